@@ -1,0 +1,1193 @@
+-- Pyay-L2 client coherence protocol: MESI clients on the five channels and one inclusive L2 bank
+-- (line lock, MSHRs, fill queue, grant-ack table, writeback buffer, memory, DMA and AMO),
+-- checked with rumur for the four invariants of the specification and for progress.
+
+const
+  NUM_CLIENTS: 3;
+  NUM_LINES: 2;      -- both lines map to the one set below, so each miss evicts the other
+  NUM_MSHRS: 2;
+  NUM_FILLQ: 1;
+  NUM_GRANTACK: 2;   -- MSHRS entries per bank
+  NUM_WB: 2;         -- MSHRS entries per bank
+  A_DEPTH: 1;
+  B_DEPTH: 1;
+  C_DEPTH: 1;
+  D_DEPTH: 1;
+  E_DEPTH: 1;
+  DMA_ON: true;      -- I/O port requests (read, full write, partial write)
+  AMO_ON: true;      -- client Atomic on channel A
+
+type
+  client_t: scalarset(NUM_CLIENTS);
+  line_t: scalarset(NUM_LINES);
+  mshr_t: scalarset(NUM_MSHRS);
+  fill_t: scalarset(NUM_FILLQ);
+  ga_t: scalarset(NUM_GRANTACK);
+  wb_t: scalarset(NUM_WB);
+  value_t: 0..1;
+
+  l1_state_t: enum { L1_I, L1_S, L1_E, L1_M };
+  l1_pend_t: enum { P_NONE, P_ACQ_S, P_ACQ_M_I, P_ACQ_M_S, P_REL, P_AMO };
+
+  a_op_t: enum { A_ACQ_S, A_ACQ_M_I, A_ACQ_M_S, A_ATOMIC };
+  b_op_t: enum { B_PROBE_S, B_PROBE_I };
+  c_op_t: enum { C_PROBE_ACK, C_PROBE_ACK_DATA, C_RELEASE, C_RELEASE_DATA };
+  d_op_t: enum { D_GRANT_DATA, D_GRANT, D_RELEASE_ACK, D_ATOMIC_ACK };
+
+  a_msg_t: record op: a_op_t; line: line_t; end;
+  b_msg_t: record op: b_op_t; line: line_t; end;
+  c_msg_t: record op: c_op_t; line: line_t; had_copy: boolean; data: value_t; end;
+  d_msg_t: record op: d_op_t; line: line_t; cap: l1_state_t; data: value_t; sink: ga_t; end;
+  e_msg_t: record sink: ga_t; end;
+
+  a_queue_t: record count: 0..A_DEPTH; entry: array[0..A_DEPTH-1] of a_msg_t; end;
+  b_queue_t: record count: 0..B_DEPTH; entry: array[0..B_DEPTH-1] of b_msg_t; end;
+  c_queue_t: record count: 0..C_DEPTH; entry: array[0..C_DEPTH-1] of c_msg_t; end;
+  d_queue_t: record count: 0..D_DEPTH; entry: array[0..D_DEPTH-1] of d_msg_t; end;
+  e_queue_t: record count: 0..E_DEPTH; entry: array[0..E_DEPTH-1] of e_msg_t; end;
+
+  l1_line_t: record state: l1_state_t; pend: l1_pend_t; data: value_t; end;
+  client_rec_t: record
+    line: array[line_t] of l1_line_t;
+    a: a_queue_t;  -- client to L2
+    b: b_queue_t;  -- L2 to client
+    c: c_queue_t;  -- client to L2
+    d: d_queue_t;  -- L2 to client
+    e: e_queue_t;  -- client to L2
+  end;
+
+  -- the one way of the one set: tag, L2 state, directory and the line's data
+  way_t: record
+    valid: boolean;
+    line: line_t;
+    dirty: boolean;
+    data: value_t;
+    sharer: array[client_t] of boolean;
+    owned: boolean;  -- one client holds E or M; L2 data may be stale
+  end;
+
+  mshr_kind_t: enum { M_FREE, M_ACQ, M_ATOMIC, M_DMA_RD, M_DMA_WR };
+  mshr_phase_t: enum {
+    PH_WAIT,    -- parked behind the line's lock holder
+    PH_LOOKUP,  -- owns the line; looks up (again while its set has no free way)
+    PH_PROBE,   -- hit: probes of the request line out, acks pending
+    PH_READY,   -- hit, acks in: grant, DMA data, DMA merge or AMO read-modify-write
+    PH_MISS,    -- miss: victim back-invalidation and memory read in parallel
+    PH_MEM_WR   -- DMA write miss: memory write out, line held until B
+  };
+  victim_state_t: enum { V_NONE, V_PROBE };
+  read_state_t: enum { R_NONE, R_MEM, R_FWD, R_DONE };
+  mshr_rec_t: record
+    kind: mshr_kind_t;
+    phase: mshr_phase_t;
+    client: client_t;
+    line: line_t;
+    op: a_op_t;
+    probe_op: b_op_t;
+    to_probe: array[client_t] of boolean;  -- B not yet sent
+    ack_wait: array[client_t] of boolean;  -- C ack not yet sunk
+    victim_state: victim_state_t;
+    victim: line_t;
+    read_state: read_state_t;
+    read_data: value_t;
+    fill: fill_t;
+    dma_data: value_t;
+  end;
+
+  fill_rec_t: record
+    valid: boolean;
+    client: client_t;
+    line: line_t;
+    cap: l1_state_t;
+    data: value_t;
+    holder: boolean;   -- requester still in the directory image
+    handed: boolean;   -- MSHR freed: victim gone, way free for the fill write
+    granted: boolean;
+    written: boolean;
+  end;
+
+  grant_ack_rec_t: record valid: boolean; client: client_t; line: line_t; end;
+
+  wb_rec_t: record
+    valid: boolean;
+    line: line_t;
+    data: value_t;
+    issued: boolean;  -- AW/W out, waiting for B
+    behind: boolean;  -- an older write of the same line is in flight
+  end;
+
+  waiter_queue_t: record count: 0..NUM_MSHRS; entry: array[0..NUM_MSHRS-1] of mshr_t; end;
+
+  dma_op_t: enum { DMA_RD, DMA_WR_FULL, DMA_WR_PART };
+  dma_state_t: enum { DMA_IDLE, DMA_QUEUED, DMA_BUSY };
+
+var
+  cl: array[client_t] of client_rec_t;
+  way: way_t;
+  mshr: array[mshr_t] of mshr_rec_t;
+  fillq: array[fill_t] of fill_rec_t;
+  grant_ack: array[ga_t] of grant_ack_rec_t;
+  wb: array[wb_t] of wb_rec_t;
+  waiters: array[line_t] of waiter_queue_t;
+  mem: array[line_t] of value_t;
+  dma_state: dma_state_t;
+  dma_op: dma_op_t;
+  dma_line: line_t;
+  dma_data: value_t;
+  -- ghost state
+  latest: array[line_t] of value_t;                     -- last value in each line's coherence order
+  grant_out: array[client_t] of array[line_t] of boolean;  -- grant sent, not yet taken by the client
+
+------------------------------------------------------------------------------------------------
+-- channel queues
+
+procedure send_a(c: client_t; op: a_op_t; l: line_t);
+begin
+  alias q: cl[c].a do
+    assert q.count < A_DEPTH "A queue overflow";
+    q.entry[q.count].op := op;
+    q.entry[q.count].line := l;
+    q.count := q.count + 1;
+  end;
+end;
+
+procedure pop_a(c: client_t);
+begin
+  alias q: cl[c].a do
+    for i: 0..A_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    undefine q.entry[q.count - 1];
+    q.count := q.count - 1;
+  end;
+end;
+
+procedure send_b(c: client_t; op: b_op_t; l: line_t);
+begin
+  alias q: cl[c].b do
+    assert q.count < B_DEPTH "B queue overflow";
+    q.entry[q.count].op := op;
+    q.entry[q.count].line := l;
+    q.count := q.count + 1;
+  end;
+end;
+
+procedure pop_b(c: client_t);
+begin
+  alias q: cl[c].b do
+    for i: 0..B_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    undefine q.entry[q.count - 1];
+    q.count := q.count - 1;
+  end;
+end;
+
+procedure send_c(c: client_t; op: c_op_t; l: line_t; had_copy: boolean; data: value_t; with_data: boolean);
+begin
+  alias q: cl[c].c do
+    assert q.count < C_DEPTH "C queue overflow";
+    q.entry[q.count].op := op;
+    q.entry[q.count].line := l;
+    if op = C_PROBE_ACK | op = C_PROBE_ACK_DATA then
+      q.entry[q.count].had_copy := had_copy;
+    end;
+    if with_data then
+      q.entry[q.count].data := data;
+    end;
+    q.count := q.count + 1;
+  end;
+end;
+
+procedure pop_c(c: client_t);
+begin
+  alias q: cl[c].c do
+    for i: 0..C_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    undefine q.entry[q.count - 1];
+    q.count := q.count - 1;
+  end;
+end;
+
+procedure send_d(c: client_t; op: d_op_t; l: line_t);
+begin
+  alias q: cl[c].d do
+    assert q.count < D_DEPTH "D queue overflow";
+    q.entry[q.count].op := op;
+    q.entry[q.count].line := l;
+    q.count := q.count + 1;
+  end;
+end;
+
+procedure pop_d(c: client_t);
+begin
+  alias q: cl[c].d do
+    for i: 0..D_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    undefine q.entry[q.count - 1];
+    q.count := q.count - 1;
+  end;
+end;
+
+procedure send_e(c: client_t; g: ga_t);
+begin
+  alias q: cl[c].e do
+    assert q.count < E_DEPTH "E queue overflow";
+    q.entry[q.count].sink := g;
+    q.count := q.count + 1;
+  end;
+end;
+
+procedure pop_e(c: client_t);
+begin
+  alias q: cl[c].e do
+    for i: 0..E_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    undefine q.entry[q.count - 1];
+    q.count := q.count - 1;
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
+-- bank helpers
+
+function way_holds(l: line_t): boolean;
+begin
+  return way.valid & way.line = l;
+end;
+
+function is_acquire(p: l1_pend_t): boolean;
+begin
+  return p = P_ACQ_S | p = P_ACQ_M_I | p = P_ACQ_M_S;
+end;
+
+-- lock holders of a line: an active MSHR (request line, or victim while evicting), a fill-queue
+-- entry, a grant-ack entry; parked waiters hold nothing
+function line_held(l: line_t): boolean;
+begin
+  for m: mshr_t do
+    if mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT then
+      if mshr[m].line = l then return true; end;
+      if mshr[m].victim_state = V_PROBE & mshr[m].victim = l then return true; end;
+    end;
+  end;
+  for f: fill_t do
+    if fillq[f].valid & fillq[f].line = l then return true; end;
+  end;
+  for g: ga_t do
+    if grant_ack[g].valid & grant_ack[g].line = l then return true; end;
+  end;
+  return false;
+end;
+
+function wb_has(l: line_t): boolean;
+begin
+  return exists w: wb_t do wb[w].valid & wb[w].line = l end;
+end;
+
+-- a read of a line in the writeback buffer takes the newest copy from there
+function wb_newest(l: line_t): value_t;
+begin
+  for w: wb_t do
+    if wb[w].valid & wb[w].line = l & wb[w].behind then return wb[w].data; end;
+  end;
+  for w: wb_t do
+    if wb[w].valid & wb[w].line = l then return wb[w].data; end;
+  end;
+  error "no writeback entry for the line";
+  return 0;
+end;
+
+-- the way is free for a new allocation: no other miss or pending fill owns it and its line is not locked
+function way_claimable(m: mshr_t): boolean;
+begin
+  for n: mshr_t do
+    if n != m & mshr[n].kind != M_FREE & mshr[n].phase = PH_MISS &
+       (mshr[n].kind = M_ACQ | mshr[n].kind = M_ATOMIC) then
+      return false;
+    end;
+  end;
+  for f: fill_t do
+    if fillq[f].valid & !fillq[f].written then return false; end;
+  end;
+  if way.valid then
+    return !line_held(way.line);
+  end;
+  return true;
+end;
+
+function free_ga_exists(): boolean;
+begin
+  return exists g: ga_t do !grant_ack[g].valid end;
+end;
+
+function probes_done(m: mshr_t): boolean;
+begin
+  return forall t: client_t do !mshr[m].to_probe[t] & !mshr[m].ack_wait[t] end;
+end;
+
+procedure clear_mshr(m: mshr_t);
+begin
+  alias r: mshr[m] do
+    r.kind := M_FREE;
+    undefine r.phase;
+    undefine r.client;
+    undefine r.line;
+    undefine r.op;
+    undefine r.probe_op;
+    for t: client_t do
+      r.to_probe[t] := false;
+      r.ack_wait[t] := false;
+    end;
+    r.victim_state := V_NONE;
+    undefine r.victim;
+    r.read_state := R_NONE;
+    undefine r.read_data;
+    undefine r.fill;
+    undefine r.dma_data;
+  end;
+end;
+
+procedure clear_way();
+begin
+  way.valid := false;
+  undefine way.line;
+  way.dirty := false;
+  undefine way.data;
+  for t: client_t do way.sharer[t] := false; end;
+  way.owned := false;
+end;
+
+procedure clear_fill(f: fill_t);
+begin
+  fillq[f].valid := false;
+  undefine fillq[f].client;
+  undefine fillq[f].line;
+  undefine fillq[f].cap;
+  undefine fillq[f].data;
+  fillq[f].holder := false;
+  fillq[f].handed := false;
+  fillq[f].granted := false;
+  fillq[f].written := false;
+end;
+
+-- a new request (A or DMA) in its reserved MSHR: park behind the lock holder, or own the line
+procedure enter_line(m: mshr_t);
+begin
+  alias r: mshr[m] do
+    if line_held(r.line) | waiters[r.line].count > 0 then
+      r.phase := PH_WAIT;
+      alias q: waiters[r.line] do
+        q.entry[q.count] := m;
+        q.count := q.count + 1;
+      end;
+    else
+      r.phase := PH_LOOKUP;
+    end;
+  end;
+end;
+
+-- the grant of an acquire: ghost check of one grant per acquire, grant-ack entry before the first beat
+procedure send_grant(c: client_t; l: line_t; op: d_op_t; cap: l1_state_t; data: value_t);
+var g: ga_t;
+begin
+  assert is_acquire(cl[c].line[l].pend) "grant without an outstanding acquire";
+  assert !grant_out[c][l] "second grant for one acquire";
+  grant_out[c][l] := true;
+  undefine g;
+  for h: ga_t do
+    if isundefined(g) & !grant_ack[h].valid then g := h; end;
+  end;
+  assert !isundefined(g) "no free grant-ack entry";
+  grant_ack[g].valid := true;
+  grant_ack[g].client := c;
+  grant_ack[g].line := l;
+  send_d(c, op, l);
+  alias e: cl[c].d.entry[cl[c].d.count - 1] do
+    e.cap := cap;
+    if op = D_GRANT_DATA then e.data := data; end;
+    e.sink := g;
+  end;
+end;
+
+-- a miss is done when its victim is gone and its data is in; an acquire hands over to its fill entry
+procedure miss_progress(m: mshr_t);
+begin
+  alias r: mshr[m] do
+    if r.victim_state = V_NONE & r.read_state = R_DONE then
+      if r.kind = M_ACQ then
+        fillq[r.fill].handed := true;
+        clear_mshr(m);
+      elsif r.kind = M_ATOMIC then
+        -- the AMO fills the way itself and goes on to its read-modify-write
+        assert !way.valid "way not free for the AMO fill";
+        way.valid := true;
+        way.line := r.line;
+        way.dirty := false;
+        way.data := r.read_data;
+        for t: client_t do way.sharer[t] := false; end;
+        way.owned := false;
+        undefine r.read_data;
+        r.read_state := R_NONE;
+        r.phase := PH_READY;
+      end;
+    end;
+  end;
+end;
+
+-- start probing: request line (hit) or victim (miss)
+procedure start_hit(m: mshr_t);
+var any: boolean;
+begin
+  alias r: mshr[m] do
+    any := false;
+    for t: client_t do
+      r.to_probe[t] := false;
+      if way.sharer[t] then
+        if r.kind = M_ACQ then
+          if r.op = A_ACQ_S then
+            r.to_probe[t] := way.owned & t != r.client;   -- ProbeS to another owner
+          else
+            r.to_probe[t] := t != r.client;               -- ProbeI to every other sharer
+          end;
+        elsif r.kind = M_ATOMIC | r.kind = M_DMA_WR then
+          r.to_probe[t] := true;                          -- recall every copy, the requester's too
+        elsif r.kind = M_DMA_RD then
+          r.to_probe[t] := way.owned;                     -- ProbeS to the owner only
+        end;
+      end;
+      r.ack_wait[t] := r.to_probe[t];
+      any := any | r.to_probe[t];
+    end;
+    if r.kind = M_ACQ & r.op = A_ACQ_S | r.kind = M_DMA_RD then
+      r.probe_op := B_PROBE_S;
+    else
+      r.probe_op := B_PROBE_I;
+    end;
+    if any then
+      r.phase := PH_PROBE;
+    else
+      undefine r.probe_op;
+      r.phase := PH_READY;
+    end;
+  end;
+end;
+
+procedure start_miss(m: mshr_t);
+var any: boolean;
+begin
+  alias r: mshr[m] do
+    r.phase := PH_MISS;
+    -- AR at once, or the newest copy from the writeback buffer
+    if wb_has(r.line) then
+      r.read_state := R_FWD;
+      r.read_data := wb_newest(r.line);
+    else
+      r.read_state := R_MEM;
+    end;
+    r.victim_state := V_NONE;
+    if (r.kind = M_ACQ | r.kind = M_ATOMIC) & way.valid then
+      -- inclusive eviction: back-invalidate every sharer of the victim
+      r.victim_state := V_PROBE;
+      r.victim := way.line;
+      r.probe_op := B_PROBE_I;
+      for t: client_t do
+        r.to_probe[t] := way.sharer[t];
+        r.ack_wait[t] := way.sharer[t];
+      end;
+    end;
+  end;
+end;
+
+function probe_line(m: mshr_t): line_t;
+begin
+  if mshr[m].phase = PH_PROBE then return mshr[m].line; end;
+  return mshr[m].victim;
+end;
+
+------------------------------------------------------------------------------------------------
+-- start state: everything invalid, memory and the coherence order at value 0
+
+startstate "reset"
+begin
+  for c: client_t do
+    for l: line_t do
+      cl[c].line[l].state := L1_I;
+      cl[c].line[l].pend := P_NONE;
+      undefine cl[c].line[l].data;
+      grant_out[c][l] := false;
+    end;
+    cl[c].a.count := 0; undefine cl[c].a.entry;
+    cl[c].b.count := 0; undefine cl[c].b.entry;
+    cl[c].c.count := 0; undefine cl[c].c.entry;
+    cl[c].d.count := 0; undefine cl[c].d.entry;
+    cl[c].e.count := 0; undefine cl[c].e.entry;
+  end;
+  clear_way();
+  for m: mshr_t do clear_mshr(m); end;
+  for f: fill_t do clear_fill(f); end;
+  for g: ga_t do
+    grant_ack[g].valid := false;
+    undefine grant_ack[g].client;
+    undefine grant_ack[g].line;
+  end;
+  for w: wb_t do
+    wb[w].valid := false;
+    undefine wb[w].line;
+    undefine wb[w].data;
+    wb[w].issued := false;
+    wb[w].behind := false;
+  end;
+  for l: line_t do
+    waiters[l].count := 0;
+    undefine waiters[l].entry;
+    mem[l] := 0;
+    latest[l] := 0;
+  end;
+  dma_state := DMA_IDLE;
+  undefine dma_op;
+  undefine dma_line;
+  undefine dma_data;
+end;
+
+------------------------------------------------------------------------------------------------
+-- clients (L1 with MESI state and data)
+
+ruleset c: client_t; l: line_t do
+  alias ln: cl[c].line[l] do
+
+  rule "client sends AcquireS"
+    ln.state = L1_I & ln.pend = P_NONE & cl[c].a.count < A_DEPTH
+  ==>
+  begin
+    send_a(c, A_ACQ_S, l);
+    ln.pend := P_ACQ_S;
+  end;
+
+  rule "client sends AcquireM"
+    (ln.state = L1_I | ln.state = L1_S) & ln.pend = P_NONE & cl[c].a.count < A_DEPTH
+  ==>
+  begin
+    if ln.state = L1_I then
+      send_a(c, A_ACQ_M_I, l);
+      ln.pend := P_ACQ_M_I;
+    else
+      send_a(c, A_ACQ_M_S, l);  -- the S copy is kept until the grant
+      ln.pend := P_ACQ_M_S;
+    end;
+  end;
+
+  rule "client sends Atomic"
+    AMO_ON & ln.pend = P_NONE & cl[c].a.count < A_DEPTH
+  ==>
+  begin
+    send_a(c, A_ATOMIC, l);
+    ln.pend := P_AMO;
+  end;
+
+  rule "client stores"
+    ln.state = L1_E | ln.state = L1_M
+  ==>
+  begin
+    ln.state := L1_M;  -- E to M is silent
+    ln.data := 1 - ln.data;
+    latest[l] := ln.data;
+  end;
+
+  rule "client drops clean line"
+    (ln.state = L1_S | ln.state = L1_E) & ln.pend = P_NONE
+  ==>
+  begin
+    ln.state := L1_I;
+    undefine ln.data;
+  end;
+
+  rule "client sends Release"
+    ln.state != L1_I & ln.pend = P_NONE & cl[c].c.count < C_DEPTH
+  ==>
+  begin
+    if ln.state = L1_M then
+      send_c(c, C_RELEASE_DATA, l, true, ln.data, true);
+    else
+      send_c(c, C_RELEASE, l, true, 0, false);
+    end;
+    ln.state := L1_I;
+    undefine ln.data;
+    ln.pend := P_REL;
+  end;
+
+  end;
+end;
+
+-- probes are answered in every state, also with an acquire or release outstanding
+ruleset c: client_t do
+  rule "client answers probe"
+    cl[c].b.count > 0 & cl[c].c.count < C_DEPTH
+  ==>
+  var l: line_t; op: b_op_t;
+  begin
+    l := cl[c].b.entry[0].line;
+    op := cl[c].b.entry[0].op;
+    pop_b(c);
+    alias ln: cl[c].line[l] do
+      if ln.state = L1_M then
+        send_c(c, C_PROBE_ACK_DATA, l, true, ln.data, true);
+      else
+        send_c(c, C_PROBE_ACK, l, ln.state != L1_I, 0, false);
+      end;
+      if op = B_PROBE_I | ln.state = L1_I then
+        ln.state := L1_I;
+        undefine ln.data;
+      else
+        ln.state := L1_S;
+      end;
+    end;
+  end;
+
+  -- D is always accepted; a grant is followed by its GrantAck on E
+  rule "client takes D"
+    cl[c].d.count > 0 &
+    (cl[c].e.count < E_DEPTH |
+     cl[c].d.entry[0].op = D_RELEASE_ACK | cl[c].d.entry[0].op = D_ATOMIC_ACK)
+  ==>
+  var l: line_t;
+  begin
+    l := cl[c].d.entry[0].line;
+    alias msg: cl[c].d.entry[0]; ln: cl[c].line[l] do
+      if msg.op = D_GRANT_DATA | msg.op = D_GRANT then
+        assert is_acquire(ln.pend) "grant without an outstanding acquire";
+        assert grant_out[c][l] "grant not sent by the bank";
+        grant_out[c][l] := false;
+        if ln.pend = P_ACQ_S then
+          assert msg.cap = L1_S | msg.cap = L1_E "AcquireS granted M";
+        else
+          assert msg.cap = L1_M "AcquireM not granted M";
+        end;
+        if msg.op = D_GRANT then
+          assert ln.pend = P_ACQ_M_S "dataless Grant to a request that was not an upgrade";
+          assert ln.state = L1_S "dataless Grant to a client that holds no copy";
+        else
+          ln.data := msg.data;
+        end;
+        ln.state := msg.cap;
+        ln.pend := P_NONE;
+        send_e(c, msg.sink);
+      elsif msg.op = D_RELEASE_ACK then
+        assert ln.pend = P_REL "ReleaseAck without a Release";
+        ln.pend := P_NONE;
+      else
+        assert ln.pend = P_AMO "AtomicAck without an Atomic";
+        ln.pend := P_NONE;
+      end;
+    end;
+    pop_d(c);
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
+-- bank: C and E sinks (always drain; ReleaseAck needs a D slot, and D always drains)
+
+ruleset c: client_t do
+  rule "bank sinks C"
+    cl[c].c.count > 0 &
+    (cl[c].c.entry[0].op = C_PROBE_ACK | cl[c].c.entry[0].op = C_PROBE_ACK_DATA |
+     cl[c].d.count < D_DEPTH)
+  ==>
+  var l: line_t; found: boolean;
+  begin
+    alias msg: cl[c].c.entry[0] do
+      l := msg.line;
+      if msg.op = C_PROBE_ACK | msg.op = C_PROBE_ACK_DATA then
+        -- matched by line: unique under the line lock
+        found := false;
+        for m: mshr_t do
+          if mshr[m].kind != M_FREE & !found &
+             (mshr[m].phase = PH_PROBE | mshr[m].phase = PH_MISS & mshr[m].victim_state = V_PROBE) then
+            if probe_line(m) = l & mshr[m].ack_wait[c] & !mshr[m].to_probe[c] then
+              found := true;
+              assert way_holds(l) "probed line not in the array";
+              if msg.op = C_PROBE_ACK_DATA then
+                way.data := msg.data;  -- probe data goes into the line's way before the ack counts
+                way.dirty := true;
+              end;
+              if mshr[m].probe_op = B_PROBE_I | !msg.had_copy then
+                way.sharer[c] := false;
+              end;
+              way.owned := false;
+              mshr[m].ack_wait[c] := false;
+              if mshr[m].phase = PH_PROBE & probes_done(m) then
+                undefine mshr[m].probe_op;
+                mshr[m].phase := PH_READY;
+              end;
+            end;
+          end;
+        end;
+        assert found "probe ack without a probe";
+      else
+        -- Release or ReleaseData: absorbed whether or not the line is locked, ReleaseAck at once
+        if way_holds(l) then
+          assert way.sharer[c] "release from a client not in the directory";
+          if msg.op = C_RELEASE_DATA then
+            way.data := msg.data;
+            way.dirty := true;
+          end;
+          way.sharer[c] := false;
+          way.owned := false;
+        else
+          -- only a line whose fill is not yet written can be held by a client and be absent
+          found := false;
+          for f: fill_t do
+            if fillq[f].valid & fillq[f].line = l then
+              found := true;
+              assert fillq[f].client = c & fillq[f].holder "release from a client not in the fill image";
+              -- as written: data into the line's way, then the sharer bit in the holder's image
+              if msg.op = C_RELEASE_DATA then
+                way.data := msg.data;
+                way.dirty := true;
+              end;
+              fillq[f].holder := false;
+            end;
+          end;
+          assert found "release of a line the L2 does not hold";
+        end;
+        send_d(c, D_RELEASE_ACK, l);
+      end;
+    end;
+    pop_c(c);
+  end;
+
+  rule "bank sinks E"
+    cl[c].e.count > 0
+  ==>
+  var g: ga_t;
+  begin
+    g := cl[c].e.entry[0].sink;
+    assert grant_ack[g].valid & grant_ack[g].client = c "GrantAck with an unknown sink";
+    grant_ack[g].valid := false;
+    undefine grant_ack[g].client;
+    undefine grant_ack[g].line;
+    pop_e(c);
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
+-- bank: request intake (an MSHR is reserved before an A or DMA request is accepted)
+
+ruleset c: client_t; m: mshr_t do
+  rule "bank accepts A"
+    cl[c].a.count > 0 & mshr[m].kind = M_FREE
+  ==>
+  begin
+    alias r: mshr[m]; msg: cl[c].a.entry[0] do
+      if msg.op = A_ATOMIC then
+        r.kind := M_ATOMIC;
+      else
+        r.kind := M_ACQ;
+      end;
+      r.client := c;
+      r.line := msg.line;
+      r.op := msg.op;
+    end;
+    pop_a(c);
+    enter_line(m);
+  end;
+end;
+
+ruleset m: mshr_t do
+  rule "bank accepts DMA"
+    DMA_ON & dma_state = DMA_QUEUED & mshr[m].kind = M_FREE
+  ==>
+  begin
+    alias r: mshr[m] do
+      if dma_op = DMA_RD then
+        r.kind := M_DMA_RD;
+      else
+        r.kind := M_DMA_WR;
+      end;
+      r.line := dma_line;
+      if dma_op = DMA_WR_FULL then r.dma_data := dma_data; end;
+      if dma_op = DMA_WR_PART then r.op := A_ATOMIC; end;  -- marks a partial write (merge with old data)
+    end;
+    dma_state := DMA_BUSY;
+    enter_line(m);
+  end;
+end;
+
+ruleset l: line_t do
+  rule "bank wakes oldest waiter"
+    waiters[l].count > 0 & !line_held(l)
+  ==>
+  var m: mshr_t;
+  begin
+    alias q: waiters[l] do
+      m := q.entry[0];
+      for i: 0..NUM_MSHRS-2 do q.entry[i] := q.entry[i + 1]; end;
+      undefine q.entry[q.count - 1];
+      q.count := q.count - 1;
+    end;
+    mshr[m].phase := PH_LOOKUP;
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
+-- bank: MSHR work
+
+ruleset m: mshr_t do
+  alias r: mshr[m] do
+
+  rule "bank lookup"
+    r.kind != M_FREE & r.phase = PH_LOOKUP &
+    (way_holds(r.line) |
+     (r.kind = M_ACQ | r.kind = M_ATOMIC) & way_claimable(m) |
+     r.kind = M_DMA_RD |
+     r.kind = M_DMA_WR & !wb_has(r.line))
+  ==>
+  begin
+    if way_holds(r.line) then
+      start_hit(m);
+    elsif r.kind = M_DMA_WR then
+      -- write memory with strobes; MSHR and line lock held until B
+      assert mem[r.line] = latest[r.line] "memory stale for an uncached line";
+      if isundefined(r.op) then
+        mem[r.line] := r.dma_data;
+      else
+        mem[r.line] := 1 - mem[r.line];
+      end;
+      latest[r.line] := mem[r.line];
+      r.phase := PH_MEM_WR;
+    else
+      start_miss(m);
+    end;
+  end;
+
+  rule "bank gets DMA write B"
+    r.kind = M_DMA_WR & r.phase = PH_MEM_WR
+  ==>
+  begin
+    clear_mshr(m);
+    dma_state := DMA_IDLE;
+  end;
+
+  rule "bank victim done"
+    r.kind != M_FREE & r.phase = PH_MISS & r.victim_state = V_PROBE & probes_done(m) &
+    (!way.dirty | exists w: wb_t do !wb[w].valid end)
+  ==>
+  var w: wb_t;
+  begin
+    assert way_holds(r.victim) "victim left the array";
+    assert forall t: client_t do !way.sharer[t] end "victim still has sharers";
+    if way.dirty then
+      undefine w;
+      for x: wb_t do
+        if isundefined(w) & !wb[x].valid then w := x; end;
+      end;
+      wb[w].behind := wb_has(r.victim);
+      wb[w].valid := true;
+      wb[w].line := r.victim;
+      wb[w].data := way.data;
+      wb[w].issued := false;
+    end;
+    clear_way();
+    r.victim_state := V_NONE;
+    undefine r.victim;
+    undefine r.probe_op;
+    miss_progress(m);
+  end;
+
+  -- R beats land in a fill-queue entry, taken at the first beat (RREADY low while none is free)
+  rule "memory returns read data"
+    r.kind != M_FREE & r.phase = PH_MISS & (r.read_state = R_MEM | r.read_state = R_FWD) &
+    (r.kind != M_ACQ | exists f: fill_t do !fillq[f].valid end)
+  ==>
+  var data: value_t; f: fill_t;
+  begin
+    if r.read_state = R_MEM then
+      assert !wb_has(r.line) "memory read overlaps a write of the same line";
+      data := mem[r.line];
+    else
+      data := r.read_data;
+    end;
+    if r.kind = M_DMA_RD then
+      -- DMA read miss: no allocation
+      assert data = latest[r.line] "DMA read returned a stale value";
+      clear_mshr(m);
+      dma_state := DMA_IDLE;
+    else
+      r.read_state := R_DONE;
+      if r.kind = M_ACQ then
+        undefine r.read_data;
+        undefine f;
+        for x: fill_t do
+          if isundefined(f) & !fillq[x].valid then f := x; end;
+        end;
+        r.fill := f;
+        fillq[f].valid := true;
+        fillq[f].client := r.client;
+        fillq[f].line := r.line;
+        if r.op = A_ACQ_S then fillq[f].cap := L1_E; else fillq[f].cap := L1_M; end;
+        fillq[f].data := data;
+        fillq[f].holder := true;
+        fillq[f].handed := false;
+        fillq[f].granted := false;
+        fillq[f].written := false;
+      else
+        r.read_data := data;
+      end;
+      miss_progress(m);
+    end;
+  end;
+
+  -- hit with acks in: grant from the array (rule 5 for AcquireM fromS)
+  rule "bank grants hit"
+    r.kind = M_ACQ & r.phase = PH_READY & free_ga_exists() & cl[r.client].d.count < D_DEPTH
+  ==>
+  var c: client_t; l: line_t; others: boolean;
+  begin
+    c := r.client;
+    l := r.line;
+    assert way_holds(l) "hit line left the array";
+    others := exists t: client_t do t != c & way.sharer[t] end;
+    if r.op = A_ACQ_S then
+      if others then
+        send_grant(c, l, D_GRANT_DATA, L1_S, way.data);
+        way.owned := false;
+      else
+        send_grant(c, l, D_GRANT_DATA, L1_E, way.data);
+        way.owned := true;
+      end;
+    else
+      assert !others "AcquireM granted with other sharers left";
+      if r.op = A_ACQ_M_S & way.sharer[c] then
+        send_grant(c, l, D_GRANT, L1_M, 0);
+      else
+        send_grant(c, l, D_GRANT_DATA, L1_M, way.data);
+      end;
+      way.owned := true;
+    end;
+    way.sharer[c] := true;
+    clear_mshr(m);
+  end;
+
+  rule "bank does AMO"
+    r.kind = M_ATOMIC & r.phase = PH_READY & cl[r.client].d.count < D_DEPTH
+  ==>
+  var l: line_t;
+  begin
+    l := r.line;
+    assert way_holds(l) "AMO line left the array";
+    assert forall t: client_t do !way.sharer[t] end "AMO with copies left in clients";
+    assert way.data = latest[l] "AMO read a stale value";
+    send_d(r.client, D_ATOMIC_ACK, l);
+    cl[r.client].d.entry[cl[r.client].d.count - 1].data := way.data;
+    way.data := 1 - way.data;
+    way.dirty := true;
+    way.owned := false;
+    latest[l] := way.data;
+    clear_mshr(m);
+  end;
+
+  rule "bank does DMA read hit"
+    r.kind = M_DMA_RD & r.phase = PH_READY
+  ==>
+  begin
+    assert way_holds(r.line) "DMA line left the array";
+    assert way.data = latest[r.line] "DMA read returned a stale value";
+    clear_mshr(m);
+    dma_state := DMA_IDLE;
+  end;
+
+  rule "bank does DMA write hit"
+    r.kind = M_DMA_WR & r.phase = PH_READY
+  ==>
+  begin
+    assert way_holds(r.line) "DMA line left the array";
+    assert forall t: client_t do !way.sharer[t] end "DMA write with copies left in clients";
+    if isundefined(r.op) then
+      way.data := r.dma_data;
+    else
+      assert way.data = latest[r.line] "DMA partial write merged into stale data";
+      way.data := 1 - way.data;
+    end;
+    way.dirty := true;
+    latest[r.line] := way.data;
+    clear_mshr(m);
+    dma_state := DMA_IDLE;
+  end;
+
+  end;
+end;
+
+-- probe fan-out: one B per target client
+ruleset m: mshr_t; t: client_t do
+  rule "bank sends probe"
+    mshr[m].kind != M_FREE &
+    (mshr[m].phase = PH_PROBE | mshr[m].phase = PH_MISS & mshr[m].victim_state = V_PROBE) &
+    mshr[m].to_probe[t] & cl[t].b.count < B_DEPTH
+  ==>
+  begin
+    -- rule (2): never a probe to a client whose grant of this line is unacknowledged
+    assert !(exists g: ga_t do grant_ack[g].valid & grant_ack[g].client = t &
+                               grant_ack[g].line = probe_line(m) end)
+      "probe to a client with an unacknowledged grant";
+    send_b(t, mshr[m].probe_op, probe_line(m));
+    mshr[m].to_probe[t] := false;
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
+-- fill queue: grant and array write of a miss (GrantData may start before the MSHR frees)
+
+ruleset f: fill_t do
+  alias e: fillq[f] do
+
+  rule "fill sends GrantData"
+    e.valid & !e.granted & free_ga_exists() & cl[e.client].d.count < D_DEPTH
+  ==>
+  begin
+    send_grant(e.client, e.line, D_GRANT_DATA, e.cap, e.data);
+    e.granted := true;
+    if e.written then clear_fill(f); end;
+  end;
+
+  rule "fill writes array"
+    e.valid & e.handed & !e.written
+  ==>
+  begin
+    assert !way.valid "way not free for the fill";
+    way.valid := true;
+    way.line := e.line;
+    way.dirty := false;
+    way.data := e.data;
+    for t: client_t do way.sharer[t] := false; end;
+    way.sharer[e.client] := e.holder;
+    way.owned := e.holder;
+    e.written := true;
+    if e.granted then clear_fill(f); end;
+  end;
+
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
+-- memory writes (writeback buffer; entries free on B)
+
+ruleset w: wb_t do
+  rule "writeback sends AW/W"
+    wb[w].valid & !wb[w].issued & !wb[w].behind
+  ==>
+  begin
+    assert !(exists m: mshr_t do mshr[m].kind != M_FREE & mshr[m].read_state = R_MEM &
+                                 mshr[m].line = wb[w].line end)
+      "memory write overlaps a read of the same line";
+    mem[wb[w].line] := wb[w].data;
+    wb[w].issued := true;
+  end;
+
+  rule "writeback gets B"
+    wb[w].valid & wb[w].issued
+  ==>
+  begin
+    for x: wb_t do
+      if x != w & wb[x].valid & wb[x].line = wb[w].line then wb[x].behind := false; end;
+    end;
+    wb[w].valid := false;
+    undefine wb[w].line;
+    undefine wb[w].data;
+    wb[w].issued := false;
+    wb[w].behind := false;
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
+-- I/O DMA master: one line operation at a time
+
+ruleset l: line_t; v: value_t do
+  rule "DMA issues read"
+    DMA_ON & dma_state = DMA_IDLE & v = 0
+  ==>
+  begin
+    dma_state := DMA_QUEUED;
+    dma_op := DMA_RD;
+    dma_line := l;
+    undefine dma_data;
+  end;
+
+  rule "DMA issues full write"
+    DMA_ON & dma_state = DMA_IDLE
+  ==>
+  begin
+    dma_state := DMA_QUEUED;
+    dma_op := DMA_WR_FULL;
+    dma_line := l;
+    dma_data := v;
+  end;
+
+  rule "DMA issues partial write"
+    DMA_ON & dma_state = DMA_IDLE & v = 0
+  ==>
+  begin
+    dma_state := DMA_QUEUED;
+    dma_op := DMA_WR_PART;
+    dma_line := l;
+    undefine dma_data;
+  end;
+end;
+
+rule "DMA idles"
+  DMA_ON & dma_state = DMA_IDLE & !isundefined(dma_line)
+==>
+begin
+  undefine dma_op;
+  undefine dma_line;
+  undefine dma_data;
+end;
+
+------------------------------------------------------------------------------------------------
+-- invariants
+
+-- directory image of a line for one client: the array, or a fill entry not yet written
+function dir_has(c: client_t; l: line_t): boolean;
+begin
+  if way_holds(l) & way.sharer[c] then return true; end;
+  return exists f: fill_t do
+    fillq[f].valid & !fillq[f].written & fillq[f].line = l & fillq[f].client = c & fillq[f].holder
+  end;
+end;
+
+ruleset l: line_t do
+  invariant "single writer or many readers"
+    forall c: client_t do
+      (cl[c].line[l].state = L1_E | cl[c].line[l].state = L1_M) ->
+        forall d: client_t do d = c | cl[d].line[l].state = L1_I end
+    end;
+
+  invariant "every held copy is the latest value"
+    forall c: client_t do
+      cl[c].line[l].state != L1_I -> cl[c].line[l].data = latest[l]
+    end;
+
+  invariant "inclusion: directory covers every holder"
+    forall c: client_t do
+      cl[c].line[l].state != L1_I -> dir_has(c, l)
+    end;
+
+  invariant "grant in flight only for an outstanding acquire"
+    forall c: client_t do
+      grant_out[c][l] -> is_acquire(cl[c].line[l].pend)
+    end;
+
+  invariant "one transaction per line"
+    (exists m: mshr_t do mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT &
+       (mshr[m].line = l | mshr[m].victim_state = V_PROBE & mshr[m].victim = l) end) ->
+      (forall m: mshr_t do forall n: mshr_t do
+         (m != n & mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT &
+                   mshr[n].kind != M_FREE & mshr[n].phase != PH_WAIT) ->
+           !((mshr[m].line = l | mshr[m].victim_state = V_PROBE & mshr[m].victim = l) &
+             (mshr[n].line = l | mshr[n].victim_state = V_PROBE & mshr[n].victim = l))
+       end end &
+       !(exists f: fill_t do fillq[f].valid & fillq[f].line = l end) &
+       !(exists g: ga_t do grant_ack[g].valid & grant_ack[g].line = l end));
+
+  invariant "L2 holds the latest value of a line no client owns"
+    (way_holds(l) & !way.owned) -> way.data = latest[l];
+end;
+
+-- progress: from every state each request can still complete (rumur liveness is AG EF)
+ruleset c: client_t; l: line_t do
+  liveness "every client request completes" cl[c].line[l].pend = P_NONE;
+end;
+
+liveness "every DMA request completes" dma_state = DMA_IDLE;

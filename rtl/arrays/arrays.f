@@ -1,0 +1,1 @@
+// arrays unit sources, in dependency order

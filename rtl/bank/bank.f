@@ -1,0 +1,1 @@
+// bank unit sources, in dependency order

@@ -1,0 +1,1 @@
+// csr unit sources, in dependency order

@@ -1,0 +1,1 @@
+// fabric unit sources, in dependency order

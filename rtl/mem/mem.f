@@ -1,0 +1,1 @@
+// mem unit sources, in dependency order

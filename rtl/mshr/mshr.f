@@ -1,0 +1,1 @@
+// mshr unit sources, in dependency order

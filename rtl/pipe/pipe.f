@@ -1,0 +1,1 @@
+// pipe unit sources, in dependency order
