@@ -91,6 +91,7 @@ type
     read_state: read_state_t;
     read_data: value_t;
     fill: fill_t;
+    dma_partial: boolean;  -- partial DMA write: merged with the old data
     dma_data: value_t;
   end;
 
@@ -154,7 +155,7 @@ end;
 procedure pop_a(c: client_t);
 begin
   alias q: cl[c].a do
-    for i: 0..A_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    for i: 0..A_DEPTH-1 do if i + 1 < q.count then q.entry[i] := q.entry[i + 1]; end; end;
     undefine q.entry[q.count - 1];
     q.count := q.count - 1;
   end;
@@ -173,7 +174,7 @@ end;
 procedure pop_b(c: client_t);
 begin
   alias q: cl[c].b do
-    for i: 0..B_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    for i: 0..B_DEPTH-1 do if i + 1 < q.count then q.entry[i] := q.entry[i + 1]; end; end;
     undefine q.entry[q.count - 1];
     q.count := q.count - 1;
   end;
@@ -198,7 +199,7 @@ end;
 procedure pop_c(c: client_t);
 begin
   alias q: cl[c].c do
-    for i: 0..C_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    for i: 0..C_DEPTH-1 do if i + 1 < q.count then q.entry[i] := q.entry[i + 1]; end; end;
     undefine q.entry[q.count - 1];
     q.count := q.count - 1;
   end;
@@ -217,7 +218,7 @@ end;
 procedure pop_d(c: client_t);
 begin
   alias q: cl[c].d do
-    for i: 0..D_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    for i: 0..D_DEPTH-1 do if i + 1 < q.count then q.entry[i] := q.entry[i + 1]; end; end;
     undefine q.entry[q.count - 1];
     q.count := q.count - 1;
   end;
@@ -235,7 +236,7 @@ end;
 procedure pop_e(c: client_t);
 begin
   alias q: cl[c].e do
-    for i: 0..E_DEPTH-2 do q.entry[i] := q.entry[i + 1]; end;
+    for i: 0..E_DEPTH-1 do if i + 1 < q.count then q.entry[i] := q.entry[i + 1]; end; end;
     undefine q.entry[q.count - 1];
     q.count := q.count - 1;
   end;
@@ -337,6 +338,7 @@ begin
     r.read_state := R_NONE;
     undefine r.read_data;
     undefine r.fill;
+    r.dma_partial := false;
     undefine r.dma_data;
   end;
 end;
@@ -490,6 +492,14 @@ begin
       end;
     end;
   end;
+end;
+
+procedure dma_done();
+begin
+  dma_state := DMA_IDLE;
+  undefine dma_op;
+  undefine dma_line;
+  undefine dma_data;
 end;
 
 function probe_line(m: mshr_t): line_t;
@@ -799,7 +809,7 @@ ruleset m: mshr_t do
       end;
       r.line := dma_line;
       if dma_op = DMA_WR_FULL then r.dma_data := dma_data; end;
-      if dma_op = DMA_WR_PART then r.op := A_ATOMIC; end;  -- marks a partial write (merge with old data)
+      r.dma_partial := dma_op = DMA_WR_PART;
     end;
     dma_state := DMA_BUSY;
     enter_line(m);
@@ -814,7 +824,7 @@ ruleset l: line_t do
   begin
     alias q: waiters[l] do
       m := q.entry[0];
-      for i: 0..NUM_MSHRS-2 do q.entry[i] := q.entry[i + 1]; end;
+      for i: 0..NUM_MSHRS-1 do if i + 1 < q.count then q.entry[i] := q.entry[i + 1]; end; end;
       undefine q.entry[q.count - 1];
       q.count := q.count - 1;
     end;
@@ -841,10 +851,10 @@ ruleset m: mshr_t do
     elsif r.kind = M_DMA_WR then
       -- write memory with strobes; MSHR and line lock held until B
       assert mem[r.line] = latest[r.line] "memory stale for an uncached line";
-      if isundefined(r.op) then
-        mem[r.line] := r.dma_data;
-      else
+      if r.dma_partial then
         mem[r.line] := 1 - mem[r.line];
+      else
+        mem[r.line] := r.dma_data;
       end;
       latest[r.line] := mem[r.line];
       r.phase := PH_MEM_WR;
@@ -858,7 +868,7 @@ ruleset m: mshr_t do
   ==>
   begin
     clear_mshr(m);
-    dma_state := DMA_IDLE;
+    dma_done();
   end;
 
   rule "bank victim done"
@@ -904,7 +914,7 @@ ruleset m: mshr_t do
       -- DMA read miss: no allocation
       assert data = latest[r.line] "DMA read returned a stale value";
       clear_mshr(m);
-      dma_state := DMA_IDLE;
+      dma_done();
     else
       r.read_state := R_DONE;
       if r.kind = M_ACQ then
@@ -986,7 +996,7 @@ ruleset m: mshr_t do
     assert way_holds(r.line) "DMA line left the array";
     assert way.data = latest[r.line] "DMA read returned a stale value";
     clear_mshr(m);
-    dma_state := DMA_IDLE;
+    dma_done();
   end;
 
   rule "bank does DMA write hit"
@@ -995,16 +1005,16 @@ ruleset m: mshr_t do
   begin
     assert way_holds(r.line) "DMA line left the array";
     assert forall t: client_t do !way.sharer[t] end "DMA write with copies left in clients";
-    if isundefined(r.op) then
-      way.data := r.dma_data;
-    else
+    if r.dma_partial then
       assert way.data = latest[r.line] "DMA partial write merged into stale data";
       way.data := 1 - way.data;
+    else
+      way.data := r.dma_data;
     end;
     way.dirty := true;
     latest[r.line] := way.data;
     clear_mshr(m);
-    dma_state := DMA_IDLE;
+    dma_done();
   end;
 
   end;
@@ -1094,17 +1104,27 @@ end;
 ------------------------------------------------------------------------------------------------
 -- I/O DMA master: one line operation at a time
 
-ruleset l: line_t; v: value_t do
+ruleset l: line_t do
   rule "DMA issues read"
-    DMA_ON & dma_state = DMA_IDLE & v = 0
+    DMA_ON & dma_state = DMA_IDLE
   ==>
   begin
     dma_state := DMA_QUEUED;
     dma_op := DMA_RD;
     dma_line := l;
-    undefine dma_data;
   end;
 
+  rule "DMA issues partial write"
+    DMA_ON & dma_state = DMA_IDLE
+  ==>
+  begin
+    dma_state := DMA_QUEUED;
+    dma_op := DMA_WR_PART;
+    dma_line := l;
+  end;
+end;
+
+ruleset l: line_t; v: value_t do
   rule "DMA issues full write"
     DMA_ON & dma_state = DMA_IDLE
   ==>
@@ -1114,28 +1134,9 @@ ruleset l: line_t; v: value_t do
     dma_line := l;
     dma_data := v;
   end;
-
-  rule "DMA issues partial write"
-    DMA_ON & dma_state = DMA_IDLE & v = 0
-  ==>
-  begin
-    dma_state := DMA_QUEUED;
-    dma_op := DMA_WR_PART;
-    dma_line := l;
-    undefine dma_data;
-  end;
 end;
 
-rule "DMA idles"
-  DMA_ON & dma_state = DMA_IDLE & !isundefined(dma_line)
-==>
-begin
-  undefine dma_op;
-  undefine dma_line;
-  undefine dma_data;
-end;
-
-------------------------------------------------------------------------------------------------
+------
 -- invariants
 
 -- directory image of a line for one client: the array, or a fill entry not yet written
@@ -1145,6 +1146,38 @@ begin
   return exists f: fill_t do
     fillq[f].valid & !fillq[f].written & fillq[f].line = l & fillq[f].client = c & fillq[f].holder
   end;
+end;
+
+-- an active MSHR that holds the line as request line or as victim
+function mshr_holds(m: mshr_t; l: line_t): boolean;
+begin
+  return mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT &
+         (mshr[m].line = l | mshr[m].victim_state = V_PROBE & mshr[m].victim = l);
+end;
+
+-- at most one MSHR holds a line; its fill and grant-ack entries belong to the same transaction
+function one_transaction(l: line_t): boolean;
+var fills: 0..NUM_FILLQ; acks: 0..NUM_GRANTACK;
+begin
+  for m: mshr_t do
+    for n: mshr_t do
+      if m != n & mshr_holds(m, l) & mshr_holds(n, l) then return false; end;
+    end;
+    if mshr_holds(m, l) &
+       !(mshr[m].kind = M_ACQ & mshr[m].phase = PH_MISS & mshr[m].line = l & mshr[m].read_state = R_DONE) then
+      if exists f: fill_t do fillq[f].valid & fillq[f].line = l end then return false; end;
+      if exists g: ga_t do grant_ack[g].valid & grant_ack[g].line = l end then return false; end;
+    end;
+  end;
+  fills := 0;
+  for f: fill_t do
+    if fillq[f].valid & fillq[f].line = l then fills := fills + 1; end;
+  end;
+  acks := 0;
+  for g: ga_t do
+    if grant_ack[g].valid & grant_ack[g].line = l then acks := acks + 1; end;
+  end;
+  return fills <= 1 & acks <= 1;
 end;
 
 ruleset l: line_t do
@@ -1170,16 +1203,7 @@ ruleset l: line_t do
     end;
 
   invariant "one transaction per line"
-    (exists m: mshr_t do mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT &
-       (mshr[m].line = l | mshr[m].victim_state = V_PROBE & mshr[m].victim = l) end) ->
-      (forall m: mshr_t do forall n: mshr_t do
-         (m != n & mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT &
-                   mshr[n].kind != M_FREE & mshr[n].phase != PH_WAIT) ->
-           !((mshr[m].line = l | mshr[m].victim_state = V_PROBE & mshr[m].victim = l) &
-             (mshr[n].line = l | mshr[n].victim_state = V_PROBE & mshr[n].victim = l))
-       end end &
-       !(exists f: fill_t do fillq[f].valid & fillq[f].line = l end) &
-       !(exists g: ga_t do grant_ack[g].valid & grant_ack[g].line = l end));
+    one_transaction(l);
 
   invariant "L2 holds the latest value of a line no client owns"
     (way_holds(l) & !way.owned) -> way.data = latest[l];

@@ -1,0 +1,1 @@
+// bank unit bound checkers

@@ -1,0 +1,1 @@
+// csr unit bound checkers

@@ -1,0 +1,1 @@
+// fabric unit bound checkers

@@ -1,0 +1,1 @@
+// mshr unit bound checkers

@@ -1,0 +1,1 @@
+// top unit bound checkers
