@@ -1,1 +1,2 @@
 // fabric unit sources, in dependency order
+pyl2_fabric.sv
