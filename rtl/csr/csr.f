@@ -1,1 +1,2 @@
 // csr unit sources, in dependency order
+pyl2_csr.sv
