@@ -430,49 +430,51 @@ per line           at most one burst per line is outstanding over both ports
 6. Registers (APB4)
 -------------------
 
-32-bit APB4, 12-bit byte address. ``PREADY`` is always 1 (every transfer ends in
-its access phase). ``PSLVERR`` is 1, with no effect, on: an unmapped offset, an
-offset with ``PADDR[1:0] != 0``, a write to an RO register, a write with
-``PSTRB != 4'hF``, a CMO_CMD write while a command is busy or with a reserved
-encoding. ``PPROT`` is ignored. Read data of reserved bits is 0; writes to them
-are ignored.
+32-bit APB4, 12-bit byte address. ``PREADY`` is always 1: every transfer ends
+in its access phase, with ``PRDATA`` and ``PSLVERR`` valid there. ``PSLVERR``
+is 1, with no effect and read data 0, on an unmapped offset, an offset with
+``PADDR[1:0] != 0``, a write to an RO register, and a CMO_CMD write while a
+command is busy. Writes honour ``PSTRB`` (bytes with a low strobe keep their
+value); a write that clears or starts something does so whatever its other
+strobes, a W1C bit needing only the strobe of its own byte. ``PPROT`` is
+ignored. Reserved bits read 0 and ignore writes.
 
-Access types: RO read-only; RW read/write; W1C write 1 to clear; WO write-only
-(reads 0); WC any write clears the register to 0.
+Access types: RO read-only; RW read/write; W1C write 1 to clear; WC any write
+clears the register to 0.
 
 Map
 ~~~
 
-======  ==================  =====  ===========  ====================================
+======  ==================  =====  ===========  ============================================
 offset  name                acc    reset        content
-======  ==================  =====  ===========  ====================================
+======  ==================  =====  ===========  ============================================
 0x000   ID                  RO     0x50594C32   "PYL2"
 0x004   VERSION             RO     0x00010000   [31:16] major 1, [15:0] minor 0
-0x008   CONFIG0             RO     build        see below
-0x00C   CONFIG1             RO     build        see below
+0x008   CONFIG0             RO     build        CLIENTS, BANKS, WAYS, ADDR_BITS
+0x00C   CONFIG1             RO     build        KIB, MSHRS, DATA_BITS/8
 0x010   CTRL                RW     0            enables
-0x014   PF_THRESHOLD        RW     MSHRS/2      [5:0] prefetch MSHR threshold
+0x014   PF_THRESHOLD        RW     4            [5:0] prefetch MSHR threshold
 0x018   SCRUB_INTERVAL      RW     0x1000       [15:0] cycles between forced scrub slots
 0x020   IRQ_STATUS          W1C    0            interrupt causes
 0x024   IRQ_ENABLE          RW     0            same bits as IRQ_STATUS
-0x040   CMO_CMD             WO     --           start a maintenance command
-0x044   CMO_ADDR_LO         RW     0            address [31:6]; bits [5:0] read 0
-0x048   CMO_ADDR_HI         RW     0            address [ADDR_BITS-1:32] in [ADDR_BITS-33:0]
+0x040   CMO_CMD             RW     0            op and scope; a write starts the command
+0x044   CMO_ADDR_LO         RW     0            byte address [31:6]; bits [5:0] read 0
+0x048   CMO_ADDR_HI         RW     0            byte address [ADDR_BITS-1:32] in bits [ADDR_BITS-33:0]
 0x04C   CMO_SETWAY          RW     0            bank, set, way
-0x050   CMO_STATUS          mixed  0            busy, done, error
-0x080   ERR_CE_INFO         mixed  0            first correctable error
+0x050   CMO_STATUS          W1C    0            busy (RO), done, error
+0x080   ERR_CE_INFO         W1C    0            first correctable error: kind, where, valid
 0x084   ERR_CE_SET          RO     0            its set
-0x088   ERR_CE_ADDR_LO      RO     0            its line address [31:6]
-0x08C   ERR_CE_ADDR_HI      RO     0            its address [ADDR_BITS-1:32]
+0x088   ERR_CE_ADDR_LO      RO     0            its line's byte address [31:0] (bits [5:0] 0)
+0x08C   ERR_CE_ADDR_HI      RO     0            its line's byte address [ADDR_BITS-1:32]
 0x090   ERR_CE_COUNT        WC     0            correctable errors, saturating
-0x0A0   ERR_UE_INFO         mixed  0            first other error
+0x0A0   ERR_UE_INFO         W1C    0            first other error: kind, where, valid
 0x0A4   ERR_UE_SET          RO     0            its set
-0x0A8   ERR_UE_ADDR_LO      RO     0            its line address [31:6]
-0x0AC   ERR_UE_ADDR_HI      RO     0            its address [ADDR_BITS-1:32]
+0x0A8   ERR_UE_ADDR_LO      RO     0            its line's byte address [31:0] (bits [5:0] 0)
+0x0AC   ERR_UE_ADDR_HI      RO     0            its line's byte address [ADDR_BITS-1:32]
 0x0B0   ERR_UE_COUNT        WC     0            other errors, saturating
 0x100   PART_MASK[c]        RW     all ways     0x100 + 4*c, c = 0..CLIENTS-1
 0x200   COUNTER[i]          WC     0            0x200 + 4*i, i = 0..7
-======  ==================  =====  ===========  ====================================
+======  ==================  =====  ===========  ============================================
 
 Every other offset is unmapped, including ``PART_MASK[c]`` for
 ``c >= CLIENTS``.
@@ -483,14 +485,13 @@ Fields
 ==============  =======  =====  =======================================================
 register        bits     acc    field
 ==============  =======  =====  =======================================================
-CONFIG0         [4:0]    RO     CLIENTS
-CONFIG0         [11:8]   RO     BANKS
-CONFIG0         [20:16]  RO     WAYS
-CONFIG0         [26:24]  RO     SOURCE_BITS
-CONFIG1         [13:0]   RO     KIB
-CONFIG1         [21:16]  RO     MSHRS
-CONFIG1         [29:24]  RO     ADDR_BITS
-CONFIG1         [31]     RO     DATA256: 1 if DATA_BITS = 256, 0 if 128
+CONFIG0         [7:0]    RO     CLIENTS
+CONFIG0         [15:8]   RO     BANKS
+CONFIG0         [23:16]  RO     WAYS
+CONFIG0         [31:24]  RO     ADDR_BITS
+CONFIG1         [15:0]   RO     KIB
+CONFIG1         [23:16]  RO     MSHRS (per bank)
+CONFIG1         [31:24]  RO     DATA_BITS / 8 (16 or 32)
 CTRL            [0]      RW     PF_EN: prefetcher on
 CTRL            [1]      RW     SCRUB_EN: background scrub on
 PF_THRESHOLD    [5:0]    RW     a prefetch takes an MSHR only while more than this many
@@ -500,23 +501,26 @@ SCRUB_INTERVAL  [15:0]   RW     with SCRUB_EN, scrub also takes one pipe slot ev
 IRQ_*           [0]      W1C    CE: a correctable error was logged
 IRQ_*           [1]      W1C    UE: an uncorrectable data, poison, parity or memory
                                 error was logged
-IRQ_*           [2]      W1C    CMO_DONE: a maintenance command finished
-IRQ_*           [3]      W1C    CMO_ERR: a maintenance command finished with an error
-IRQ_*           [4]      W1C    PROTOCOL: a client or I/O protocol error was logged
-CMO_CMD         [1:0]    WO     OP: 0 clean, 1 invalidate (discard), 2 flush; 3 reserved
-CMO_CMD         [3:2]    WO     SCOPE: 0 by address, 1 by set/way, 2 whole cache;
-                                3 reserved
-CMO_SETWAY      [14:0]   RW     SET (bits >= SET_W read 0)
+IRQ_*           [2]      W1C    PROTOCOL: a client or DMA protocol error was logged
+IRQ_*           [3]      W1C    CMO_DONE: a maintenance command finished without error
+IRQ_*           [4]      W1C    CMO_ERR: a maintenance command finished with an error
+CMO_CMD         [1:0]    RW     OP: 0 clean, 1 invalidate (discard), 2 flush,
+                                3 reserved (the command ends with ERROR)
+CMO_CMD         [3:2]    RW     SCOPE: 0 by address, 1 by set/way, 2 whole cache,
+                                3 reserved (the command ends with ERROR)
+CMO_SETWAY      [14:0]   RW     SET (bits >= SET_W are ignored)
 CMO_SETWAY      [19:16]  RW     WAY
-CMO_SETWAY      [26:24]  RW     BANK (bits >= BANK_BITS read 0)
+CMO_SETWAY      [26:24]  RW     BANK (bits >= BANK_BITS are ignored)
 CMO_STATUS      [0]      RO     BUSY
-CMO_STATUS      [1]      W1C    DONE: set when a command finishes
-CMO_STATUS      [2]      W1C    ERROR: set when a command finishes with an error
-ERR_*_INFO      [3:0]    RO     KIND: ``err_kind_e`` of the first error
-ERR_*_INFO      [6:4]    RO     BANK
-ERR_*_INFO      [11:8]   RO     WAY
-ERR_*_INFO      [15]     RO     IO: the error came from the DMA port
-ERR_*_INFO      [19:16]  RO     CLIENT
+CMO_STATUS      [1]      W1C    DONE: the last command finished without error
+CMO_STATUS      [2]      W1C    ERROR: the last command finished with an error
+ERR_*_INFO      [3:0]    RO     KIND: ``err_kind_e`` of the logged error
+ERR_*_INFO      [7:4]    RO     CLIENT (client port of the request, where one applies)
+ERR_*_INFO      [10:8]   RO     BANK
+ERR_*_INFO      [13:12]  RO     SOURCE: 0 bank, 1 fabric (client ports), 2 memory port,
+                                3 DMA port
+ERR_*_INFO      [19:16]  RO     WAY
+ERR_*_INFO      [30]     RO     MORE: further errors of this class came after it
 ERR_*_INFO      [31]     W1C    VALID; writing 1 clears the whole log
 ERR_*_SET       [14:0]   RO     SET
 PART_MASK[c]    [15:0]   RW     ways client c may allocate into; bits >= WAYS read 0;
@@ -525,8 +529,9 @@ COUNTER[i]      [31:0]   WC     events, wrapping at 2^32
 ==============  =======  =====  =======================================================
 
 The IRQ_STATUS bits are set whatever IRQ_ENABLE holds. An event in the same
-cycle as a clearing write leaves the bit set. ``irq_o`` is a registered level:
-the OR of ``IRQ_STATUS & IRQ_ENABLE``, one cycle after the registers change.
+cycle as a clearing write leaves the bit set. ``irq_o`` is the OR of
+``IRQ_STATUS & IRQ_ENABLE``, driven from those registers (a level, no further
+delay).
 
 Partition masks. A client's misses choose victims among ``PART_MASK[c] &
 existing ways``; if that is empty, among all existing ways. A change affects
@@ -534,13 +539,18 @@ later victim choices only; lines already placed stay.
 
 Error logs. The CE log takes ``ERR_DATA_CE``; the UE log takes every other
 kind (including ``ERR_PROTOCOL``). While VALID is 0 the next error fills the
-log and sets VALID; while VALID is 1 errors only count. Fields that do not
-apply to a kind read 0 (a protocol error on E has no address; a memory error
-has the line's set but way 0 if no way was chosen). COUNT saturates at
-``0xFFFFFFFF``. The error reaches its log, count and IRQ_STATUS bit at most 16
-cycles after the affected response leaves the port.
+log and sets VALID; while VALID is 1 further errors set MORE and count. Of
+several errors in one cycle the log keeps the one from the lowest source
+(bank 0 first, then higher banks, fabric, memory, DMA) and the count adds
+them all. Fields that do not apply to a kind read 0 (a protocol error on E
+has no address; a memory error on a line without a chosen way has way 0).
+COUNT saturates at ``0xFFFFFFFF``; a clearing write drops the old count, and
+errors of the same cycle still count. An error reaches its log, count and
+IRQ_STATUS bit at most 16 cycles after the affected response leaves the
+port.
 
-Counters (summed over banks; several banks may add in one cycle):
+Counters (summed over banks; several banks may add in one cycle; a clearing
+write drops the old value and events of the same cycle still count):
 
 ==  ==========  ==========================================================
 i   name        counts
@@ -556,8 +566,8 @@ i   name        counts
 ==  ==========  ==========================================================
 
 Maintenance commands. Write CMO_ADDR or CMO_SETWAY first, then CMO_CMD. BUSY
-is 1 from the CMO_CMD write until the command finishes; then DONE (and ERROR
-if it failed) and IRQ CMO_DONE (CMO_ERR) are set.
+is 1 from the CMO_CMD write until the command finishes; then DONE and IRQ
+CMO_DONE, or ERROR and IRQ CMO_ERR, are set.
 
 ===========  ===================================  =====================================
 op           L1 copies                            L2 line
@@ -574,14 +584,17 @@ if valid; WAY >= WAYS ends the command with ERROR and no effect. Whole cache:
 every line valid when the command starts, all banks in parallel, under
 traffic; lines allocated behind the walk are not covered. A command finishes
 when all its line operations are done and all its writebacks have their
-memory B; a BRESP error or a tag parity error sets ERROR.
+memory B; a BRESP error or a tag parity error ends it with ERROR.
+
+*Current RTL: the maintenance engine is not built; every CMO_CMD write ends
+at once with ERROR and IRQ CMO_ERR.*
 
 
 7. Interrupt
 ------------
 
-``irq_o`` (see above): level, active high, registered, cleared by clearing the
-status bits or their enables.
+``irq_o`` (see above): level, active high, cleared by clearing the status
+bits or their enables.
 
 
 8. Errors
@@ -605,7 +618,7 @@ BRESP error                 writeback: nothing (data lost);     --              
 tag/dir parity error        request denied (Grant, AtomicAck,   --               UE: 3 TAG_PARITY  UE
                             DMA SLVERR); row left as is
 client protocol error       see below                           --               UE: 6 PROTOCOL    PROTOCOL
-DMA protocol error          SLVERR, no access                   --               UE: 6, IO = 1     PROTOCOL
+DMA protocol error          SLVERR, no access                   --               UE: 6, source 3   PROTOCOL
 ==========================  ==================================  ===============  ================  ========
 
 Client protocol errors (nothing else changes):
