@@ -1,0 +1,120 @@
+Design review
+=============
+
+Findings of the review of the plan, each with the failing case it was shown
+with, its severity, the fix now in the architecture, and the test or run that
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Min build: three victims owned by one client, two dirty in L2 and
+       holding both writeback entries; the third victim's ProbeAckData has
+       nowhere to go, C stalls, and the acks the two entries wait for sit
+       behind it: deadlock, or lost data if sunk anyway.
+     - critical
+     - Probe and release data always go into the line's own way (inclusion
+       keeps it until the eviction is done); a writeback entry is taken only
+       after all acks and frees on memory B alone.
+     - none yet
+   * - R2
+     - A fill sends GrantData while the MSHR still waits on a slow victim; the
+       client's E arrives before any grant-ack entry exists and is dropped as
+       an unknown sink; the entry made later is never freed and the line and
+       way stay locked.
+     - critical
+     - The grant-ack entry is taken before the first grant beat and its index
+       is the sink; E is recorded whenever it arrives; the line stays locked
+       while any holder lives.
+     - none yet
+   * - R3
+     - AMOSWAP to a line Modified in an L1: the recalled data lands in the
+       MSHR but the read-modify-write reads the stale array beat; a DMA read
+       of a dirty L1 line returns stale data the same way.
+     - critical
+     - The array holds the one copy of a present line: probe data is written
+       there before any data pass.
+     - none yet
+   * - R4
+     - A 4-byte DMA write to an uncached line goes to memory with strobes; an
+       AcquireS of that line before B takes 60 never-loaded bytes from the
+       writeback buffer, or its AR overtakes the W.
+     - critical
+     - A DMA write miss holds its MSHR and line lock until B and never enters
+       the writeback buffer; only whole victim lines forward.
+     - none yet
+   * - R5
+     - A client holding S sends AcquireM fromS and then drops the line
+       silently; the stale sharer bit earns a dataless Grant and the client
+       writes M over data it does not have.
+     - major
+     - Client rule: a line under AcquireM fromS is kept until the grant;
+       the L1 model and the protocol model check it.
+     - none yet
+   * - R6
+     - Both memory ports deliver an R beat to one bank in the same cycle
+       while a ProbeAckData beat arrives: three writes into a one-write-port
+       buffer with RREADY high.
+     - critical
+     - R beats land in a per-bank fill queue in flops with one write path per
+       port; C data goes to the array; RREADY is low only while the fill
+       queue is full.
+     - none yet
+   * - R7
+     - R beat 0 OKAY leaves as an undenied GrantData M; beat 1 returns SLVERR
+       and the grant is denied and the way freed: the client holds M with no
+       directory entry and a second client is granted E: two writers.
+     - critical
+     - A fill is never denied: errored beats go out corrupt and are stored
+       poisoned; the line is installed as usual.
+     - none yet
+   * - R8
+     - A poisoned beat given to a client comes back in ReleaseData with fresh
+       ECC, and a read-modify-write over a poisoned word re-encodes it as
+       good: a double-bit error turns into silent wrong data.
+     - major
+     - C beats carry a corrupt flag; a write into a poisoned 64-bit word keeps
+       the poison unless it covers the whole word.
+     - none yet
+   * - R9
+     - Odd build (12 ways): a partition mask of 0xF000 is not empty but selects
+       no existing way; every miss of that client waits on its set forever and
+       the bank stops.
+     - major
+     - Mask bits at or above WAYS read as zero; the empty-mask rule applies
+       after ANDing with the existing ways.
+     - none yet
+   * - R10
+     - Miss bandwidth: with the MSHR held from bank entry to the grant,
+       queueing pushes the hold time past 75.3 cycles; about 0.77 to 0.82 of
+       the ports.
+     - major
+     - The MSHR is reserved when the acquire enters S0 and frees at the last
+       R beat (or when its victim is done), handing grant and fill write to
+       its fill-queue entry: about 70 cycles plus queueing.
+     - none yet
+   * - R11
+     - Hit bandwidth: FIFO D outputs into eight client ports saturate near
+       0.82 beat a cycle per bank; tag sub-bank conflicts cap the pipe near
+       0.89; L1 release traffic would exceed the D budget.
+     - major
+     - The bank D output is a pool each client's return arbiter takes from;
+       S0 takes the first A candidate with free sub-bank slots; the hit test's
+       L1s drop clean lines silently and measure after warm-up.
+     - none yet
+   * - R12
+     - Worst wait: 256 sources on 4 MSHRs in the crowd build wait about 4,650
+       cycles; min with two writeback entries and a long random memory
+       latency passes 2,000.
+     - major
+     - The 2,000-cycle target is the min build's; crowd has 8 MSHRs and
+       reports its worst wait; the writeback buffer has MSHRS entries; the
+       saturating test's latency range is fixed before measuring.
+     - none yet
