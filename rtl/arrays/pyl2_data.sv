@@ -1,0 +1,351 @@
+// Data arrays of one bank: set-interleaved one-port sub-banks of beat-wide
+// words with (72,64) SECDED per 64 bits; reads, full writes (with poison) and
+// read-modify-writes (byte merge or AMO) in a fixed-latency pipeline.
+
+module pyl2_data
+  import pyl2_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    pyl2_data_if.arrays data
+);
+  localparam int unsigned SB_COUNT = (SETS < SUBBANKS) ? SETS : SUBBANKS;
+  localparam int unsigned SB_BITS = $clog2(SB_COUNT);
+  localparam int unsigned ROWS = SETS / SB_COUNT;  // sets per sub-bank
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned SB_WORDS = ROWS * WAYS * BEATS;  // word = {row, way, beat}
+  localparam int unsigned WADDR_W = (SB_WORDS > 1) ? $clog2(SB_WORDS) : 1;
+  localparam int unsigned CODE_BITS = DATA_BITS + BEAT_ECC_BITS;
+  localparam int unsigned LANES = DATA_BITS / 32;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned BEAT_OFFSET_W = $clog2(STRB_BITS);
+
+  // Stage timing of the pipeline below, from the request in cycle t:
+  //   t+1 macro access (A regs)   t+2 SECDED decode (B regs)   t+3 read data out (C regs),
+  //   RMW: t+3 merge and AMO ALU   t+4 insert and encode (D regs)   t+5 macro write (W regs)
+  // so the RMW write takes the macro slot of a request at t + RMW_LAT.
+  if (DATA_RD_LAT != 3 || RMW_LAT != 4) begin : g_latency_check
+    $error("pyl2_data: pipeline is built for DATA_RD_LAT = 3 and RMW_LAT = 4");
+  end
+
+  // Operation codes of pyl2_data_if (its enum literals are not reachable through
+  // the interface port in every tool)
+  typedef data.data_op_e data_op_t;
+  localparam data_op_t OP_WRITE = data_op_t'(2'd1);
+  localparam data_op_t OP_RMW = data_op_t'(2'd2);
+
+  typedef logic [SB_BITS-1:0] sb_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [WADDR_W-1:0] waddr_t;
+  typedef struct packed {
+    logic [WORDS-1:0][pyl2_secded_pkg::CHECK_W-1:0] check;
+    beat_data_t data;
+  } code_t;
+
+  // RMW operands carried from the request to the merge stage
+  typedef struct packed {
+    beat_data_t wdata;
+    beat_strb_t wstrb;
+    logic amo;
+    amo_op_e amo_op;
+    logic amo_double;
+    logic [LANE_W-1:0] amo_lane;
+    logic [AMO_BITS-1:0] amo_operand;
+  } rmw_args_t;
+
+  function automatic row_t row_of(input set_t set);
+    if (ROWS == 1) return '0;
+    return row_t'(set >> SB_BITS);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request register (stage A: macro access in t+1)
+  // ---------------------------------------------------------------------------
+  logic a_valid_q;
+  data_op_t a_op_q;
+  sb_t a_sb_q;
+  row_t a_row_q;
+  way_t a_way_q;
+  beat_t a_beat_q;
+  beat_data_t a_wdata_q;
+  word_mask_t a_wpoison_q;
+  rmw_args_t a_rmw_q;
+  rmw_args_t req_rmw;
+
+  assign req_rmw.wdata = data.req_wdata;
+  assign req_rmw.wstrb = data.req_amo ? '0 : data.req_wstrb;  // an AMO merges no bytes
+  assign req_rmw.amo = data.req_amo;
+  assign req_rmw.amo_op = data.req_amo_op;
+  assign req_rmw.amo_double = data.req_amo_double;
+  assign req_rmw.amo_lane = data.req_amo_offset[BEAT_OFFSET_W-1:2];
+
+  // The beat index is req_beat; the low offset bits are zero for an aligned AMO
+  logic unused_offset_bits;
+  assign unused_offset_bits = ^{data.req_amo_offset[OFFSET_BITS-1:BEAT_OFFSET_W],
+                                data.req_amo_offset[1:0]};
+  assign req_rmw.amo_operand = data.req_amo_operand;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) a_valid_q <= 1'b0;
+    else a_valid_q <= data.req_valid;
+  end
+
+  // Data-path registers: no reset, loaded only with a request
+  always_ff @(posedge clk_i) begin
+    if (data.req_valid) begin
+      a_op_q <= data.req_op;
+      a_sb_q <= sb_t'(data.req_set);
+      a_row_q <= row_of(data.req_set);
+      a_way_q <= data.req_way;
+      a_beat_q <= data.req_beat;
+      a_wdata_q <= data.req_wdata;
+      a_wpoison_q <= data.req_wpoison;
+      a_rmw_q <= req_rmw;
+    end
+  end
+
+  // Word address; the multiply by a constant WAYS is a shift-add (a plain
+  // concatenation for a power-of-two WAYS)
+  localparam waddr_t ADDR_WAYS = waddr_t'(WAYS);
+  localparam waddr_t ADDR_BEATS = waddr_t'(BEATS);
+  waddr_t a_addr;
+  assign a_addr = (waddr_t'(a_row_q) * ADDR_WAYS + waddr_t'(a_way_q)) * ADDR_BEATS +
+      waddr_t'(a_beat_q);
+
+  // Full-write encoding, in the macro-access cycle
+  code_t a_code;
+  for (genvar w = 0; w < WORDS; w++) begin : g_write_enc
+    pyl2_secded_enc u_enc (
+        .data_i  (a_wdata_q[w*64+:64]),
+        .poison_i(a_wpoison_q[w]),
+        .check_o (a_code.check[w])
+    );
+  end
+  assign a_code.data = a_wdata_q;
+
+  // ---------------------------------------------------------------------------
+  // Sub-banks: the access of stage A, or the RMW write of stage W
+  // ---------------------------------------------------------------------------
+  logic w_valid_q;
+  sb_t w_sb_q;
+  waddr_t w_addr_q;
+  code_t w_code_q;
+  code_t [SB_COUNT-1:0] rd_codes;
+
+  for (genvar s = 0; s < SB_COUNT; s++) begin : g_sb
+    logic   access_here;
+    logic   rmw_write_here;
+    logic   ram_req;
+    logic   ram_write;
+    waddr_t ram_addr;
+    code_t  ram_wdata;
+
+    // The pipe books sub-banks so both never meet (checked by the bound checker)
+    assign access_here = a_valid_q && (a_sb_q == sb_t'(s));
+    assign rmw_write_here = w_valid_q && (w_sb_q == sb_t'(s));
+    assign ram_req = access_here || rmw_write_here;
+    assign ram_write = rmw_write_here || (access_here && a_op_q == OP_WRITE);
+    assign ram_addr = rmw_write_here ? w_addr_q : a_addr;
+    assign ram_wdata = rmw_write_here ? w_code_q : a_code;
+
+    pyl2_sram_1p #(
+        .WIDTH(CODE_BITS),
+        .DEPTH(SB_WORDS)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req),
+        .write_i(ram_write),
+        .addr_i (ram_addr),
+        .wdata_i(ram_wdata),
+        .rdata_o(rd_codes[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage B: SECDED decode of the word read in t+1
+  // ---------------------------------------------------------------------------
+  logic b_read_q;
+  logic b_rmw_q;
+  sb_t b_sb_q;
+  waddr_t b_addr_q;
+  rmw_args_t b_rmw_args_q;
+  logic a_read;
+  logic a_rmw;
+
+  assign a_read = a_valid_q && (a_op_q != OP_WRITE);
+  assign a_rmw  = a_valid_q && (a_op_q == OP_RMW);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_read_q <= 1'b0;
+      b_rmw_q  <= 1'b0;
+    end else begin
+      b_read_q <= a_read;
+      b_rmw_q  <= a_rmw;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_read) b_sb_q <= a_sb_q;
+    if (a_rmw) begin
+      b_addr_q <= a_addr;
+      b_rmw_args_q <= a_rmw_q;
+    end
+  end
+
+  code_t b_code;
+  beat_data_t b_data;
+  word_mask_t b_ce;
+  word_mask_t b_ue;
+
+  assign b_code = rd_codes[b_sb_q];
+  for (genvar w = 0; w < WORDS; w++) begin : g_dec
+    pyl2_secded_pkg::check_t unused_syndrome;
+    pyl2_secded_dec u_dec (
+        .data_i    (b_code.data[w*64+:64]),
+        .check_i   (b_code.check[w]),
+        .data_o    (b_data[w*64+:64]),
+        .ce_o      (b_ce[w]),
+        .ue_o      (b_ue[w]),
+        .syndrome_o(unused_syndrome)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage C: registered corrected beat (read data out in t+3)
+  // ---------------------------------------------------------------------------
+  logic c_read_q;
+  logic c_rmw_q;
+  sb_t c_sb_q;
+  waddr_t c_addr_q;
+  rmw_args_t c_rmw_args_q;
+  beat_data_t c_data_q;
+  word_mask_t c_ce_q;
+  word_mask_t c_ue_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_read_q <= 1'b0;
+      c_rmw_q  <= 1'b0;
+    end else begin
+      c_read_q <= b_read_q;
+      c_rmw_q  <= b_rmw_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_read_q) begin
+      c_data_q <= b_data;
+      c_ce_q   <= b_ce;
+      c_ue_q   <= b_ue;
+    end
+    if (b_rmw_q) begin
+      c_sb_q <= sb_t'(b_sb_q);
+      c_addr_q <= b_addr_q;
+      c_rmw_args_q <= b_rmw_args_q;
+    end
+  end
+
+  assign data.rd_valid = c_read_q;
+  assign data.rd_data = c_data_q;
+  assign data.rd_ce = c_ce_q;
+  assign data.rd_ue = c_ue_q;
+
+  // ---------------------------------------------------------------------------
+  // Stage D: byte merge, poison rule and the AMO ALU (registered in t+4)
+  // ---------------------------------------------------------------------------
+  logic d_valid_q;
+  sb_t d_sb_q;
+  waddr_t d_addr_q;
+  beat_data_t d_base_q;
+  word_mask_t d_poison_q;
+  logic d_amo_q;
+  logic d_amo_double_q;
+  logic [LANE_W-1:0] d_amo_lane_q;
+  logic [AMO_BITS-1:0] amo_result;
+  beat_data_t merged;
+  word_mask_t merged_poison;
+
+  always_comb begin
+    for (int unsigned i = 0; i < STRB_BITS; i++) begin
+      merged[i*8+:8] = c_rmw_args_q.wstrb[i] ? c_rmw_args_q.wdata[i*8+:8] : c_data_q[i*8+:8];
+    end
+    // A poisoned word stays poisoned unless all its bytes are written; an AMO
+    // writes no strobes, so its poisoned words stay poisoned
+    for (int unsigned w = 0; w < WORDS; w++) begin
+      merged_poison[w] = c_ue_q[w] && !(&c_rmw_args_q.wstrb[w*8+:8]);
+    end
+  end
+
+  pyl2_amo_alu #(
+      .BEAT_BITS(DATA_BITS)
+  ) u_amo_alu (
+      .clk_i    (clk_i),
+      .enable_i (c_rmw_q && c_rmw_args_q.amo),
+      .beat_i   (c_data_q),
+      .op_i     (c_rmw_args_q.amo_op),
+      .double_i (c_rmw_args_q.amo_double),
+      .lane_i   (c_rmw_args_q.amo_lane),
+      .operand_i(c_rmw_args_q.amo_operand),
+      .result_o (amo_result)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) d_valid_q <= 1'b0;
+    else d_valid_q <= c_rmw_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_rmw_q) begin
+      d_sb_q <= c_sb_q;
+      d_addr_q <= c_addr_q;
+      d_base_q <= merged;
+      d_poison_q <= merged_poison;
+      d_amo_q <= c_rmw_args_q.amo;
+      d_amo_double_q <= c_rmw_args_q.amo_double;
+      d_amo_lane_q <= c_rmw_args_q.amo_lane;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage W: field insert and encode, registered for the macro write in t+5
+  // ---------------------------------------------------------------------------
+  logic [LANES-1:0][31:0] new_lanes;
+  code_t new_code;
+
+  always_comb begin
+    new_lanes = d_base_q;
+    if (d_amo_q) begin
+      if (d_amo_double_q) begin
+        new_lanes[{d_amo_lane_q[LANE_W-1:1], 1'b0}] = amo_result[31:0];
+        new_lanes[{d_amo_lane_q[LANE_W-1:1], 1'b1}] = amo_result[63:32];
+      end else begin
+        new_lanes[d_amo_lane_q] = amo_result[31:0];
+      end
+    end
+  end
+
+  assign new_code.data = new_lanes;
+  for (genvar w = 0; w < WORDS; w++) begin : g_rmw_enc
+    pyl2_secded_enc u_enc (
+        .data_i  (new_code.data[w*64+:64]),
+        .poison_i(d_poison_q[w]),
+        .check_o (new_code.check[w])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) w_valid_q <= 1'b0;
+    else w_valid_q <= d_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d_valid_q) begin
+      w_sb_q   <= d_sb_q;
+      w_addr_q <= d_addr_q;
+      w_code_q <= new_code;
+    end
+  end
+
+endmodule
