@@ -421,6 +421,8 @@ W                  W bursts in AW order; W may lead AW
 WSTRB              all ones for writebacks; DMA write misses use the merged DMA strobes
 WUSER              1 bit per beat: the beat holds poisoned data
 B                  BREADY always high; BRESP ``1x`` is an error
+stray beats        an R or B whose ID has no outstanding burst is dropped and
+                   logged as a protocol error (source memory port)
 per line           at most one burst per line is outstanding over both ports
                    (a read of a line being written back is served from the
                    writeback buffer; a second write waits for the first one's B)

@@ -1,0 +1,547 @@
+Pyay-L2 architecture
+====================
+
+How the cache is built: units, the interfaces between them, the bank pipeline,
+RAMs, the line lock, the miss flow and the budgets. What is seen at the ports
+is in the interface specification; this page is for designers.
+
+.. contents::
+   :local:
+   :depth: 1
+
+
+1. Blocks
+---------
+
+One clock (``clk_i``, 320 MHz target, 3.1 ns on ASAP7), synchronous active-low
+reset, no clock crossing, no clock gating.
+
+::
+
+   CLIENTS x {A,B,C,D,E}          AXI4 slave 128b (DMA)        APB4 32b
+          |                              |                        |
+   +------v------------------------------v------+           +-----v-----+
+   | pyl2_fabric  client adapters, I/O adapter, |<--------->| pyl2_csr  |--> irq_o
+   |  bank routing, per-channel queues,         |  config,  +-----+-----+
+   |  round-robin D return                      |  errors,        | cmd/status
+   +--+-------------+-------------+-------------+  events   +-----v-----+
+      | acand, b,   |             |                         | pyl2_cmo  |
+      | c, dslot, e |             |                         +-----+-----+
+   +--v---------+ +-v----------+ +-v----------+ <----------------+
+   | pyl2_bank 0| | bank 1     | | bank B-1   |   per-bank CMO ops
+   +--+---------+ +-+----------+ +-+----------+
+      | mem (line reads, writebacks, R and B per port)
+   +--v--------------------------------------------+
+   | pyl2_mem  port select, ID pools, R/B routing  |==> AXI4 master 0 (DATA_BITS)
+   |                                               |==> AXI4 master 1 (DATA_BITS)
+   +-----------------------------------------------+
+
+   pyl2_bank (structural):
+     pyl2_pipe ------ tagdir --- pyl2_tagdir  (tag, state, sharers, PLRU rows)
+         |     ------ data ----- pyl2_data    (sub-banked data, SECDED, RMW, AMO ALU)
+         | pipe_mshr
+     pyl2_mshr_unit   (MSHRs, line lock, fill queue, grant-ack table,
+                       probe engine, writeback buffer, memory requests)
+     pyl2_pf          (trains on this bank's demand misses, issues into the pipe)
+
+``pyl2_top`` has flat ports only (per-client and per-port signals as packed
+arrays); units talk through interfaces with modports. ``pyl2_pkg`` holds every
+shared definition: build parameters, derived widths, channel encodings,
+message structs, address hashes and the register offsets. RAMs sit behind
+``pyl2_sram_1p`` (one port, no write mask, as the ASAP7 fakeram) and
+``pyl2_sram_1r1w`` (register file); both have behavioural models.
+
+==============  ==============  ==========================================================
+unit            directory       job
+==============  ==============  ==========================================================
+pyl2_fabric     rtl/fabric      client A decode and per-bank A queues (A candidates), C
+                                beat queues and per-bank C arbitration in client order,
+                                B delivery to each target, per-client D return over the
+                                banks' D slots, E routing by sink; I/O adapter
+pyl2_pipe       rtl/pipe        S0..S5, S0 arbitration and booking, C ingress buffer, D
+                                pool, same-set forwarding, every directory decision at S2
+pyl2_tagdir     rtl/arrays      tag/directory sub-banks, parity per way, reset walk
+pyl2_data       rtl/arrays      data sub-banks, SECDED, read-modify-write, AMO ALU
+pyl2_mshr_unit  rtl/mshr        MSHR file, line lock and waiter order, fill queue,
+                                grant-ack table, probe engine, writeback buffer, memory
+                                requests
+pyl2_bank       rtl/bank        joins the above; merges D slots and error reports
+pyl2_mem        rtl/mem         two AXI4 masters: port by ``mem_port_of``, round-robin
+                                over banks, ID pools and tables, register slices
+pyl2_csr        rtl/csr         APB registers, interrupt, error logs, counters
+pyl2_cmo        (not built)     maintenance walks and line operations
+pyl2_pf         (not built)     per-bank stride prefetcher
+==============  ==============  ==========================================================
+
+
+2. Parameters and address split
+-------------------------------
+
+The parameter set, legality rules, derived widths and hashes are in the
+interface specification (sections 1 and 2). Fixed structure sizes in
+``pyl2_pkg``:
+
+=============  =====  =====================================================
+name           value  meaning
+=============  =====  =====================================================
+SUBBANKS       4      set-interleaved one-port sub-banks, tag and data
+DPOOL          4      pipe-owned D messages per bank
+FILLQ          4      fill-queue lines per bank
+CINGRESS       2      C data lines buffered per bank
+GACK_ENTRIES   MSHRS  grant-ack entries per bank
+WB_ENTRIES     MSHRS  writeback-buffer lines per bank
+ACAND          C+1    A candidates per bank: one per client and the I/O port
+DSLOTS         8      D slots a bank offers: DPOOL then FILLQ
+DATA_RD_LAT    3      data request (S2) to registered corrected beat (S5)
+RMW_LAT        4      an RMW's read request to its write request
+=============  =====  =====================================================
+
+Sub-bank of a set: ``set[1:0]``. The bank hash keeps a sequential stream
+sequential inside each bank, so consecutive lines of one bank fall in
+consecutive sets and sub-banks.
+
+
+3. Interfaces
+-------------
+
+One table per interface in ``rtl/if``. "out" is from the first modport named.
+
+pyl2_acand_if (fabric -> bank): A-side request candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ===  ============  ===============================================================
+signal  dir  type          meaning
+======  ===  ============  ===============================================================
+valid   out  [ACAND]       candidate c is offered: client c's oldest A for this bank; the
+                           last is the I/O port
+req     out  req_t[ACAND]  decoded request (``req_kind_e``, client, source, line, AMO and
+                           DMA fields); stable while valid
+take    in   [ACAND]       one-hot: S0 took this candidate this cycle (an MSHR is
+                           reserved in the same cycle)
+======  ===  ============  ===============================================================
+
+pyl2_b_if (bank -> fabric): probes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ===  ========  ===================================================================
+signal  dir  type      meaning
+======  ===  ========  ===================================================================
+valid   out  1         one multicast probe
+msg     out  b_msg_t   opcode, line, target mask; the fabric sends one B to each target
+ready   in   1         the fabric has taken the whole multicast
+======  ===  ========  ===================================================================
+
+pyl2_c_if (fabric -> bank): probe acks and releases, one beat a cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ===  ===========  ================================================================
+signal   dir  type         meaning
+=======  ===  ===========  ================================================================
+valid    out  1            beat present
+hdr      out  c_hdr_t      opcode, param, client, line; same on every beat of a message
+data     out  DATA_BITS    beat
+corrupt  out  1            poison of this beat
+last     out  1            last beat (the only beat of a dataless message)
+ready    in   1            the bank took the beat
+=======  ===  ===========  ================================================================
+
+The fabric keeps a message's beats together and a client's messages to one
+bank in arrival order.
+
+pyl2_dslot_if #(SLOTS) (bank -> fabric): D messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========  ===  ===================  ======================================================
+signal      dir  type                 meaning
+==========  ===  ===================  ======================================================
+valid       out  [SLOTS]              slot holds one whole message
+hdr         out  d_hdr_t[SLOTS]       opcode, param, client, source, sink, denied; stable
+beat_valid  out  [SLOTS][BEATS]       beats become valid in order (beat 0 only if dataless)
+data        out  [SLOTS][BEATS] beat  beat data
+corrupt     out  [SLOTS][BEATS]       beat poison
+done        in   [SLOTS]              pulses with the last beat sent; the slot may be
+                                      reused from the next cycle
+==========  ===  ===================  ======================================================
+
+Slot order in a bank is the order in which valid rose; each client's return
+arbiter takes the oldest slot addressed to it, round-robin over banks, and
+keeps a message's beats together. The bank's slots are DPOOL pipe slots then
+FILLQ fill-queue slots.
+
+pyl2_e_if (fabric -> bank): grant acks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ===  =========  ===================================================================
+signal  dir  type       meaning
+======  ===  =========  ===================================================================
+valid   out  1          one E; the bank sinks one every cycle (no ready)
+client  out  client_t   sender
+entry   out  gack_id_t  grant-ack entry (sink without the bank bits)
+======  ===  =========  ===================================================================
+
+pyl2_mem_if (bank -> pyl2_mem): line reads and writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===========  ===  ===================  ====================================================
+signal       dir  type                 meaning
+===========  ===  ===================  ====================================================
+rd_valid     out  1                    line read (fill or DMA read miss)
+rd_line      out  line_t
+rd_tag       out  MEM_TAG_W            MSHR
+rd_ready     in   1
+r_valid      in   [PORTS]              one lane per port: both may answer in one cycle
+r_tag        in   [PORTS] MEM_TAG_W    beats in order per tag; tags may interleave
+r_data       in   [PORTS] beat
+r_poison     in   [PORTS]              RUSER
+r_error      in   [PORTS]              RRESP not OKAY
+r_last       in   [PORTS]
+r_ready      out  [PORTS]              low only while the bank cannot place the beat
+wr_valid     out  1                    line write: writeback {0, wb entry} or DMA write
+                                       {1, MSHR}
+wr_line      out  line_t
+wr_tag       out  MEM_TAG_W
+wr_ready     in   1
+w_valid      out  1                    BEATS beats of the accepted write, in order; one
+                                       of a bank's writes in its data phase at a time
+w_data       out  beat
+w_strb       out  STRB_BITS
+w_poison     out  1                    WUSER
+w_last       out  1
+w_ready      in   1
+b_valid      in   [PORTS]              write responses, always taken
+b_tag        in   [PORTS] MEM_TAG_W
+b_error      in   [PORTS]              BRESP not OKAY
+===========  ===  ===================  ====================================================
+
+pyl2_tagdir_if (pipe -> tag arrays)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  ===  ==========  =============================================================
+signal         dir  type        meaning
+=============  ===  ==========  =============================================================
+rd_valid       out  1           S0: read the row of rd_set
+rd_set         out  set_t
+rd_row         in   tag_row_t   S1, from the macro, unregistered
+rd_parity_err  in   way_mask_t  S1, per way
+wr_valid       out  1           S3: write the whole row (parity made inside)
+wr_set         out  set_t
+wr_row         out  tag_row_t
+init_done      in   1           every row written invalid after reset
+=============  ===  ==========  =============================================================
+
+The pipe never reads and writes one sub-bank in one cycle.
+
+pyl2_data_if (pipe -> data arrays)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===============  ===  ===========  ==========================================================
+signal           dir  type         meaning
+===============  ===  ===========  ==========================================================
+req_valid        out  1            request in the pipe's S2 cycle t; macro works in t+1
+req_op           out  data_op_e    READ, WRITE, RMW
+req_set          out  set_t
+req_way          out  way_t
+req_beat         out  beat_t
+req_wdata        out  beat
+req_wstrb        out  STRB_BITS    RMW byte merge
+req_wpoison      out  word_mask_t  WRITE: store the fixed uncorrectable pattern per word
+req_amo          out  1            RMW applies the AMO instead of the byte merge
+req_amo_op       out  amo_op_e
+req_amo_double   out  1            .D
+req_amo_offset   out  6 bits       byte offset in the line
+req_amo_operand  out  64 bits
+rd_valid         in   1            t + DATA_RD_LAT, registered
+rd_data          in   beat         corrected
+rd_ce            in   word_mask_t  single-bit error corrected
+rd_ue            in   word_mask_t  uncorrectable or poisoned
+===============  ===  ===========  ==========================================================
+
+An RMW reads at t and writes the same word at t + RMW_LAT; the old corrected
+beat also returns at t + DATA_RD_LAT (the AtomicAck value). A poisoned word
+stays poisoned unless a write covers all its bytes.
+
+pyl2_pipe_mshr_if (pipe <-> MSHR unit)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============  =======  ===========  =================================================================
+group         cycle    direction    signals and meaning
+============  =======  ===========  =================================================================
+alloc         S0       mshr->pipe   ``can_alloc``, ``can_alloc_pf`` (free MSHRs exceed the
+                                    prefetch threshold), ``alloc_id``
+alloc         S0       pipe->mshr   ``alloc_valid``, ``alloc_req``: S0 took an A-side request;
+                                    it owns ``alloc_id`` from now
+work          S0       mshr->pipe   ``work_valid``, ``work`` (REPLAY, VICTIM, FILL); taken with
+                                    ``work_ready``
+cam           S1       pipe->mshr   ``cam_valid``, ``cam_line``, ``cam_is_replay``, ``cam_mshr``
+cam result    S2       mshr->pipe   ``cam_result``: line locked, locked ways of the set, probe,
+                                    fill and writeback matches
+outcome       S2       pipe->mshr   ``out_valid``, ``outcome``: DONE, PARK, PARK_SET, MISS,
+                                    PROBE, RETRY, with way, probe mask, victim, cap
+gack          S2       both         ``gack_avail``, ``gack_id``; ``gack_take``, ``gack_entry``
+                                    (line, way, client) for a clean hit
+ack           S3+      pipe->mshr   ``ack_valid``, ``ack``: a C message's row and data writes
+                                    are issued (PROBE, RELEASE, RELEASE_FILL)
+fill read     S2..     pipe->mshr   ``fill_rd_id``, ``fill_rd_beat`` -> ``fill_rd_data``,
+                                    ``fill_rd_poison`` (combinational)
+fill merge    S3+      pipe->mshr   ``fill_wr_*``: a ReleaseData beat merged into a live fill
+work done     end      pipe->mshr   ``done_valid``, ``done``: a VICTIM or FILL pass issued its
+                                    last array write (``wb_used`` for a dirty victim)
+wb write      S5       pipe->mshr   ``wb_wr_*``: victim beat into its writeback entry
+============  =======  ===========  =================================================================
+
+The cam reflects holders as of the end of the previous cycle; the pipe
+itself covers the ops one and two stages ahead of S2.
+
+
+4. Bank pipeline
+----------------
+
+======  ==================================================================================
+stage   work
+======  ==================================================================================
+S0      pick one op: C message > MSHR work (replay, victim, fill) > round-robin over A
+        candidates, DMA and CMO > prefetch > scrub; book its tag sub-bank, data sub-bank
+        beats and D slot; tag read address out; A-side ops reserve their MSHR here
+S1      tag/dir/PLRU row read (one macro read); cam of the line and set against every
+        lock holder
+S2      row (registered) plus rows forwarded from ops ahead; cam result; tag compare and
+        parity, hit way, directory decode, victim choice, action; outcome to the MSHR
+        unit; data request for beat 0
+S3      whole row written back; data macro access of beat 0 (later beats follow a cycle
+        apart)
+S4      SECDED decode and correct
+S5      corrected beat to the D slot, writeback entry, DMA return or AMO result
+======  ==================================================================================
+
+Booking rules (S0 issues nothing that would meet a busy sub-bank, so there
+are no structural replays):
+
+- Tag: an op taken at S0 in cycle t reads sub-bank s in t and writes it in
+  t+3. S0 takes no op of sub-bank s in a cycle in which the op in S3 writes s.
+  Ops one and two behind a row writer of the same set take the row forwarded
+  from S3 or the last written row.
+- Data: an op using BEATS beats of sub-bank s requests in t+2.. and uses the
+  macro in t+3..t+2+BEATS; a busy shift register per sub-bank records
+  bookings; an RMW also books its write slot t+2+RMW_LAT.
+- S0 looks at every A candidate and takes the first, in round-robin order,
+  whose tag and data slots are free, so one sub-bank conflict does not stall
+  the pipe. A-side ops also need ``can_alloc`` and a free D slot.
+
+Order. All C messages of one client to one bank pass S0 in arrival order.
+A clean hit is granted from the pipe and its MSHR frees at S2; everything
+else (probes, miss, DMA, AMO, CMO, prefetch) continues in its MSHR. A request
+whose line is locked parks in its own MSHR, linked behind the holder; when
+the last holder frees, the oldest waiter re-enters S0 as a REPLAY. New ops
+that find waiters park behind them. A miss whose every candidate way is
+locked parks on the set and replays when a holder of the set frees.
+
+Scrub and prefetch take idle S0 slots; scrub also takes one slot per
+SCRUB_INTERVAL cycles, so it runs under saturating traffic.
+
+
+5. RAMs
+-------
+
+Per bank, default build (SETS 512, WAYS 16, CLIENTS 8, TAG_W 23, DATA_BITS
+256):
+
+==================  ===================================================  =========================
+array               organisation                                         default size per bank
+==================  ===================================================  =========================
+tag/dir             4 one-port sub-banks, sub-bank = ``set[1:0]``; row   4 x 128 rows x 575 bits
+                    per set: per way {tag, state I/Clean/Dirty, owned,   = 294,400 bits
+                    sharers[CLIENTS]} and odd parity per way, plus PLRU
+                    (WAYS_P2-1 bits); read S1, whole row written S3
+data                4 one-port sub-banks; word = one beat + (72,64)      4 x 4,096 words x 288 bits
+                    SECDED per 64 bits; word address {set[SET_W-1:2],    = 4,718,592 bits
+                    way, beat}; a line is BEATS consecutive words
+fill queue          flops, FILLQ lines, one write path per memory port   4 lines, 2,048 data bits
+writeback buffer    1R1W register file, WB_ENTRIES lines of BEATS words  16 lines, 8,192 data bits
+                    plus poison per word
+C ingress           flops, CINGRESS lines                                2 lines, 1,024 bits
+D pool              flops, DPOOL whole messages                          4 messages of 2 beats
+MSHRs, grant-ack    flops                                                16 each
+==================  ===================================================  =========================
+
+Tag row width: ``WAYS * (TAG_W + 2 + 1 + CLIENTS + 1) + (WAYS_P2 - 1)``.
+
+Macro mapping: with ``PYL2_ASAP7_MACROS``, ``pyl2_sram_1p`` arrays over 4,096
+bits are tiled over the fakeram7 macro kind with the least placed area
+(2048x39, 256x256, 256x32, 128x64, 64x256); smaller arrays stay in flops. In
+the default build a tag sub-bank (128 x 575) takes 9 macros of 128x64 and a
+data sub-bank (4,096 x 288) 16 of 2048x39: 36 + 64 macros per bank, 400 for
+the four banks. The writeback buffer maps onto the platform register file.
+
+Directory. ``owned`` means one client holds E or M (sharers has one bit; L2
+data may be stale). The directory is a superset of the holders: L1s may drop
+clean lines silently. After reset each bank writes every tag row invalid,
+four rows a cycle, and accepts nothing until done. Data RAMs are never
+initialised; a line is read only after it was filled.
+
+Victim choice. PLRU is a tree over the next power of two of WAYS. Candidates
+are ``part_mask[client] & existing ways`` (all existing ways if that is
+empty), minus ways held by a lock holder of the set, minus victim ways of ops
+ahead. An invalid candidate is taken first, else the PLRU pick among the
+candidates. None left: the miss parks on the set.
+
+
+6. Line lock, holders and grant-ack table
+-----------------------------------------
+
+A present line has one copy in L2, in the array: ProbeAckData and
+ReleaseData are written into the line's way by their S0 pass before the ack
+counts. Inclusion keeps the way there: a victim keeps its tag until its
+eviction is done.
+
+======================  =====================================  ===========================
+holder                  holds                                  frees when
+======================  =====================================  ===========================
+MSHR                    its request line; its victim line      outcome DONE, or fill
+                        while evicting                         handed over, or DMA B
+fill-queue entry        the filled line                        fill pass written and its
+                                                               D slot done
+grant-ack entry         the granted line and way               E arrives (any time after
+                                                               the grant started)
+writeback entry         the victim line, for memory writes     memory B
+======================  =====================================  ===========================
+
+The line stays locked while any holder lives. Grant-ack table: MSHRS entries
+per bank, each {line, way, client, E seen}; an entry is taken before the
+first beat of its grant (clean hit at S2, fill before beat 0) and its index is
+the sink. E clears its entry whenever it arrives, even before the grant's
+fill is written. A clean hit with no free entry continues in its MSHR
+(outcome RETRY) and replays when one frees.
+
+Races the lock resolves:
+
+- Release(Data) meeting a locked line (request or victim): absorbed: data
+  into the array (or into the live fill entry), the sender's bit cleared,
+  ReleaseAck at once; never parked.
+- ProbeAck(Data) is matched by (bank, line), unique under the lock.
+- A read of a line in the writeback buffer takes the whole line from there.
+- A memory write of a line with an older write in flight waits for its B.
+- A DMA write miss holds its MSHR and lock until its B and never enters the
+  writeback buffer.
+
+
+7. Miss, eviction and fill
+--------------------------
+
+::
+
+   cycle  0   1   2   3 ...                 ~68  69  70
+   A    S0  S1  S2 -> MSHR: AR out now        R0  R1
+                     victim: ProbeI to sharers | acks | VICTIM pass (dirty ->
+                                               | in   | wb entry, way cleared)
+   fill entry taken at R0; grant-ack entry taken; GrantData beat 0 .. from the
+   fill slot as beats arrive; MSHR frees at the last R beat or victim done
+   (later of the two); the fill entry then issues a FILL pass (row + data
+   into the victim way) and frees when written and its D slot is done
+
+Steps:
+
+1. S0 takes the A with its MSHR reserved. S2 finds a miss, picks the victim
+   and reports OUT_MISS; a Clean victim with no sharers is cleared at S3 and
+   needs no eviction.
+2. The MSHR sends AR at once (no second pass), or forwards from the
+   writeback buffer on a writeback match. In parallel it evicts: ProbeI to
+   the victim's sharers (back-invalidation); once every ack is in, a VICTIM
+   pass reads a Dirty line into a writeback entry, taken then, and clears
+   the way.
+3. R beats land in a fill-queue entry, taken at a line's first beat; RREADY
+   is low only while no entry is free. GrantData may stream from the first
+   beat, with the grant-ack entry taken before it.
+4. At the last R beat, or when the victim is done if later, the MSHR frees
+   and the fill entry carries the rest: the FILL pass writes the directory
+   entry ``{tag, Clean or Dirty, owned for E/M, sharers = requester minus any
+   released bits}`` and the data into the victim way.
+5. The writeback entry writes memory and frees on B.
+
+Hits with probes: an AcquireS of a line owned elsewhere gets OUT_PROBE
+(ProbeS to the owner); an AcquireM with other holders gets ProbeI to them; the
+MSHR collects acks and replays; the replay ignores its own MSHR in the cam and
+now hits clean. AMOs recall every copy (ProbeI, the requester too), fill on a
+miss, and do one RMW pass; the line ends L2 Dirty with no sharers.
+
+
+8. Other units
+--------------
+
+- pyl2_mem: per port, round-robin AR and AW over the banks; an ID pool of 64
+  read and 64 write IDs, one per outstanding burst, and an ID table that
+  routes R and B back to {bank, tag}; register slices on AR, AW, W and R; W in
+  AW order. No reliance on AXI same-ID order; interleaved R beats are fine.
+  An R or B with no outstanding burst is dropped and reported.
+- Probe engine (MSHR unit): multicast ProbeS/ProbeI for one line to a sharer
+  mask; collects acks (their data already in the array) and reports the new
+  directory image to the MSHR.
+- AMO: RISC-V AMOs on the data path's RMW (``pyl2_amo_alu`` in the data
+  pipeline), after the MSHR has recalled all L1 copies.
+- I/O adapter (fabric): splits bursts into line operations that reserve MSHRs
+  like acquires; a reorder buffer returns responses in order per ID. Read:
+  ProbeS to an owner, data from L2 or memory (no allocation). Write: ProbeI
+  to all holders, merge into the L2 line or write memory with strobes.
+- pyl2_cmo: line operations each take an MSHR and the line lock, probe
+  holders (ProbeS for clean, ProbeI otherwise) and write back dirty data
+  unless invalidating; whole-cache walks run in all banks in parallel at CMO
+  priority under traffic.
+- pyl2_pf: per bank a few streams keyed by client over bank-local indices of
+  demand misses; a confirmed stride issues prefetches in the same 4 KiB page;
+  a prefetch takes an MSHR only while free MSHRs exceed PF_THRESHOLD, fills
+  L2 only, and is dropped if the line is present or locked.
+- pyl2_csr: registers of the interface specification; error reports
+  (``err_rpt_t``) come from each bank (pipe, MSHR unit), the fabric, each
+  memory port direction and the DMA port, registered on entry.
+
+Error paths: pipe reports DATA_CE, DATA_UE, TAG_PARITY, PROTOCOL; the MSHR
+unit MEM_READ, MEM_WRITE, POISON_IN, PROTOCOL (E, ack mismatch); the fabric
+malformed A messages; pyl2_mem stray R and B.
+
+
+9. Budgets (default build)
+--------------------------
+
+Idle load hit. A handshake (cycle 0), fabric dispatch (1), S0..S5 (2..7),
+fabric D return register (8): first beat at the client port in cycle 9;
+limit 12.
+
+Hit bandwidth. Bank peak is one beat a cycle (32 B). 96 B/cycle over four
+banks is 0.375 lines a cycle per bank: 0.75 of the D output, 0.375 tag reads
+plus 0.375 row writes over four tag sub-banks, 0.75 beat reads over four data
+sub-banks. A FIFO D output would cap a bank near 0.82 beat a cycle
+(head-of-line blocking with 4 banks and 8 clients); the D pool removes that
+cap. The hit test's L1s drop clean lines silently (a Release per eviction
+would add a C pass and a ReleaseAck per hit, over the D budget); a line
+granted E to a reader that then dropped it costs one ProbeS on its next
+reader, so the figure is taken after warm-up.
+
+Miss bandwidth. Two ports at one beat a cycle carry one line a cycle; 85%
+needs 0.85 lines a cycle, so with 64 MSHRs the mean hold must stay under
+64 / 0.85 = 75.3 cycles. Hold = S0..S2 (3) + AR out (1) + memory (64) +
+second beat (1) + hand-off (1) = 70 cycles plus queueing: 0.91 lines a cycle,
+leaving 5 cycles for S0 waits, port arbitration and R queueing. This rests on
+AR from S2, reservation at S0 entry and release at the last R beat; an MSHR
+held until E (about 78 cycles) would give 0.82. Each miss costs up to three
+S0 passes (A, a victim's ProbeAck, fill write): 0.64 of the pipe at the
+target. Eight clients with 16 sources each keep 128 acquires available for 64
+MSHRs.
+
+Fairness. Banks take A candidates round-robin, line waiters are FIFO, MSHR
+work never waits on new A, and the writeback buffer has an entry per MSHR,
+so every wait is bounded by the requests ahead times the transaction time.
+The 2,000-cycle target is the min build's (32 sources on 4 MSHRs: about 31/4
+transactions ahead); the saturating test fixes its memory latency range
+before measuring. Crowd (256 sources on 8 MSHRs) reports its worst wait
+without a target.
+
+
+10. Verification layout
+-----------------------
+
+``dv/``: behavioural L1 models (MESI, data, loads, stores, AMOs, releases),
+AXI4 memory model (random latency and backpressure, fixed 64-cycle mode,
+error and poison injection), DMA model, APB driver, golden memory with a
+per-line coherence order and the four invariants, bound checkers per unit,
+test inputs in ``dv/tests/cases/``. ``dv/protocol/``: the rumur model (3
+clients, 2 lines, 2 values) for the invariants and deadlock freedom,
+run by ``make protocol``.
