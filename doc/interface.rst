@@ -64,12 +64,12 @@ name           value                                 default    note
 line           64 bytes                              64         fixed
 BEATS          512 / DATA_BITS                       2          beats per line message
 STRB_BITS      DATA_BITS / 8                         32         memory WSTRB width
-BANK_BITS      log2(BANKS), 0 for one bank           2
+BANK_BITS      log2(BANKS), 0 for one bank           2 
 SET_W          log2(SETS)                            9          SETS = 512
 LINE_W         ADDR_BITS - 6                         34         line address
 IDX_W          LINE_W - BANK_BITS                    32         bank-local index
 TAG_W          IDX_W - SET_W                         23
-GACK_ID_W      log2(MSHRS), at least 1               4          grant-ack entries = MSHRS
+GACK_ID_W      ceil(log2(MSHRS)), at least 1         4          grant-ack entries = MSHRS
 SINK_W         BANK_BITS + GACK_ID_W                 6          D sink, E sink
 DMA data       128 bits, 16 strobes, 4-bit IDs       --         fixed
 memory IDs     6 bits per port                       --         fixed
@@ -111,8 +111,9 @@ crowd    16       1      16    128   8      128        128   3
    memory port  = XOR of all bits of idx                   (mem_port_of)
 
 The address is recovered from {tag, set, bank}: ``line[BANK_BITS-1:0] = bank ^
-fold({tag, set})``. Consecutive lines visit all banks every ``BANKS`` lines,
-and the lines of one bank have consecutive ``idx``.
+fold({tag, set})``. Each aligned group of ``BANKS`` consecutive lines has one
+``idx`` and covers every bank once, so the lines of one bank have consecutive
+``idx``.
 
 Worked example, default build (BANK_BITS 2, SET_W 9), address
 ``0x12_3456_7890``:
@@ -256,31 +257,31 @@ C7. C data beats carry ``corrupt`` for poisoned data it holds, so poison
 C8. Clean lines (S, E) may be dropped silently; E to M is silent. M data
     leaves only by ProbeAckData or ReleaseData.
 
-L2 rules:
+L2 (home) rules:
 
-L1. C and E are always sunk. ``c_ready``/``e_ready`` may be low only while the
+H1. C and E are always sunk. ``c_ready``/``e_ready`` may be low only while the
     fabric takes another client's message to the same bank; they never wait on
     A, B, D or memory.
-L2. No probe goes to client X for line L while X has a grant of L not yet
+H2. No probe goes to client X for line L while X has a grant of L not yet
     acknowledged by E. At most one probe per line is outstanding to a client.
-L3. A bank accepts an A only with an MSHR reserved for it; an accepted A is
+H3. A bank accepts an A only with an MSHR reserved for it; an accepted A is
     never refused for lack of resources.
-L4. One transaction per line at a time (line lock); waiters are served in
+H4. One transaction per line at a time (line lock); waiters are served in
     arrival order.
-L5. AcquireM fromS is answered Grant only if the requester is still a sharer,
+H5. AcquireM fromS is answered Grant only if the requester is still a sharer,
     else GrantData M.
 
 Why no wait cycle can form:
 
 - D always drains (C2).
-- B drains while C drains (C3), and C drains (L1).
+- B drains while C drains (C3), and C drains (H1).
 - C and E drain: banks take them at top priority, their data goes into the
   array, and ReleaseAck goes on D, which drains.
 - Memory B always drains (BREADY high).
 - Memory R drains: a fill-queue entry frees by sending its grant (D) and
   writing the array, which waits only on its victim's probes (B, C) and a
   writeback entry, which frees on memory B.
-- An accepted A waits only on B, C, D, E and memory, never on a later A (L3),
+- An accepted A waits only on B, C, D, E and memory, never on a later A (H3),
   so the wait graph has no cycle.
 
 3.5 Probe answers
@@ -337,7 +338,7 @@ holder remains.
   ProbeAck never overtakes an earlier Release of the same line).
 - Per client and bank: D messages leave in the order the bank made them.
   Across banks there is no D order.
-- A probe never overtakes a grant of the same line to the same client (L2).
+- A probe never overtakes a grant of the same line to the same client (H2).
 - Probe crossing a release: the client has sent Release(Data) and receives a
   probe of that line; it answers ProbeAck I (C4). The L2 absorbs the release
   (data into the line, sender removed from the directory), sends ReleaseAck,
@@ -346,7 +347,7 @@ holder remains.
 - Release meeting a line under any transaction (request or victim): absorbed
   and acknowledged at once, never parked.
 - Upgrade losing a race: a client with AcquireM fromS outstanding receives
-  ProbeI, answers ProbeAck S, goes to I, and later receives GrantData M (L5).
+  ProbeI, answers ProbeAck S, goes to I, and later receives GrantData M (H5).
 
 
 4. DMA port (AXI4 slave, 128 bits)
