@@ -5,6 +5,8 @@ The one list of features not built, missed targets and failing tests. Each
 entry starts with a stable name; failing tests appear as
 ``test:<name>@<build>``.
 
+- ``top``: ``pyl2_top`` is not assembled yet (bank pipeline, MSHR unit and
+  memory ports not integrated); no top-level test runs.
 - ``dma-port``: the I/O adapter is not built; the DMA port answers SLVERR to
   every burst.
 - ``amo``: far atomics (the AMO unit and the MSHR recall flow) are not built.
