@@ -7,17 +7,17 @@ ROOT := $(abspath .)
 BUILD ?= $(ROOT)/build
 JOBS ?= $(shell nproc)
 
-# name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS (doc/architecture.rst, test configurations)
-CONFIG_default := 8 4 16 2048 16 256
-CONFIG_min     := 2 1 4 128 4 256
-CONFIG_max     := 16 8 16 8192 32 256
-CONFIG_pnr     := 4 1 8 256 8 128
-CONFIG_odd     := 3 2 12 768 6 128
-CONFIG_solo    := 1 8 4 128 32 256
-CONFIG_crowd   := 16 1 16 128 8 128
+# name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS ADDR_BITS SOURCE_BITS (doc/architecture.rst)
+CONFIG_default := 8 4 16 2048 16 256 40 4
+CONFIG_min     := 2 1 4 128 4 256 40 4
+CONFIG_max     := 16 8 16 8192 32 256 40 4
+CONFIG_pnr     := 4 1 8 256 8 128 40 4
+CONFIG_odd     := 3 2 12 768 6 128 40 4
+CONFIG_solo    := 1 8 4 128 32 256 40 4
+CONFIG_crowd   := 16 1 16 128 8 128 40 4
 CORNERS := min max pnr odd solo crowd
 
-CONFIG_KEYS := CLIENTS BANKS WAYS KIB MSHRS DATA_BITS
+CONFIG_KEYS := CLIENTS BANKS WAYS KIB MSHRS DATA_BITS ADDR_BITS SOURCE_BITS
 GIVEN := $(strip $(foreach k,$(CONFIG_KEYS),$(if $(filter command line,$(origin $(k))),$(k))))
 
 ifneq ($(GIVEN),)
@@ -29,7 +29,9 @@ ifneq ($(GIVEN),)
   KIB       ?= $(call default_value,4)
   MSHRS     ?= $(call default_value,5)
   DATA_BITS ?= $(call default_value,6)
-  CONFIG_custom := $(CLIENTS) $(BANKS) $(WAYS) $(KIB) $(MSHRS) $(DATA_BITS)
+  ADDR_BITS ?= $(call default_value,7)
+  SOURCE_BITS ?= $(call default_value,8)
+  CONFIG_custom := $(CLIENTS) $(BANKS) $(WAYS) $(KIB) $(MSHRS) $(DATA_BITS) $(ADDR_BITS) $(SOURCE_BITS)
   BUILDS := custom
 else
   BUILDS ?= default $(CORNERS)
@@ -37,7 +39,8 @@ endif
 
 # defines for a build name
 defines = $(shell set -- $(CONFIG_$(1)); \
-  echo PYL2_CLIENTS=$$1 PYL2_BANKS=$$2 PYL2_WAYS=$$3 PYL2_KIB=$$4 PYL2_MSHRS=$$5 PYL2_DATA_BITS=$$6)
+  echo PYL2_CLIENTS=$$1 PYL2_BANKS=$$2 PYL2_WAYS=$$3 PYL2_KIB=$$4 PYL2_MSHRS=$$5 PYL2_DATA_BITS=$$6 \
+    PYL2_ADDR_BITS=$$7 PYL2_SOURCE_BITS=$$8)
 
 RTL_F := $(ROOT)/rtl/pyl2.f
 SVA_F := $(ROOT)/rtl/pyl2_sva.f
