@@ -15,11 +15,10 @@ in the known-issues page.
 -------------------
 
 A build is chosen at elaboration by defines ``PYL2_<NAME>``. The make line
-sets the first six (``make test CLIENTS=2 BANKS=1 WAYS=4 KIB=128 MSHRS=4``);
+sets them by name (``make test CLIENTS=2 BANKS=1 WAYS=4 KIB=128 MSHRS=4``);
 keys not given take the default build's values; with no key, ``lint``,
-``elab`` and ``test`` run all seven test builds. ``ADDR_BITS`` and
-``SOURCE_BITS`` are set only through their defines; every make build uses 40
-and 4.
+``elab`` and ``test`` run all seven test builds, each with ``ADDR_BITS=40``
+and ``SOURCE_BITS=4``.
 
 =============  ==============  =======  =====================================
 parameter      legal           default  meaning
