@@ -1,1 +1,2 @@
 // bank unit sources, in dependency order
+pyl2_bank.sv

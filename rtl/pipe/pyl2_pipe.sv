@@ -1,0 +1,386 @@
+// One bank's lookup pipeline: S0 pick and booking, S1 tag read and lock cam,
+// S2 decision on the forwarded row, S3 row write, S4/S5 data return; C ingress
+// buffer and D pool.
+
+module pyl2_pipe
+  import pyl2_pkg::*;
+  import pyl2_pipe_pkg::*;
+(
+    input logic  clk_i,
+    input logic  rst_ni,
+    input bank_t bank_id_i,
+    input cfg_t  cfg_i,
+
+    pyl2_acand_if.bank acand,
+    pyl2_c_if.bank c_in,
+    pyl2_dslot_if.bank d_out,  // SLOTS = DPOOL
+    pyl2_tagdir_if.pipe tagdir,
+    pyl2_data_if.pipe data,
+    pyl2_pipe_mshr_if.pipe mshr,
+
+    output evt_t     evt_o,
+    output err_rpt_t err_o
+);
+  // ---------------------------------------------------------------------------
+  // C ingress and D pool
+  // ---------------------------------------------------------------------------
+  logic cin_valid;
+  c_hdr_t cin_hdr;
+  cin_id_t cin_id;
+  logic cin_data;
+  logic cin_take;
+  logic cin_free_s2;
+  logic cin_free_burst;
+  cin_id_t cin_free_burst_id;
+  cin_id_t cin_rd_id;
+  beat_t cin_rd_beat;
+  beat_data_t cin_rd_data;
+  logic cin_rd_corrupt;
+
+  op_t op_s1;
+  op_t op_s2;
+
+  pyl2_pipe_cin u_cin (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .c_in(c_in),
+      .head_valid_o(cin_valid),
+      .head_hdr_o(cin_hdr),
+      .head_id_o(cin_id),
+      .head_data_o(cin_data),
+      .take_i(cin_take),
+      .free_i(cin_free_s2 || cin_free_burst),
+      .free_id_i(cin_free_s2 ? op_s2.c_entry : cin_free_burst_id),
+      .rd_id_i(cin_rd_id),
+      .rd_beat_i(cin_rd_beat),
+      .rd_data_o(cin_rd_data),
+      .rd_corrupt_o(cin_rd_corrupt)
+  );
+
+  logic dslot_avail;
+  dpool_id_t dslot_book_id;
+  logic dslot_book;
+  logic dslot_open;
+  d_hdr_t dslot_hdr;
+  logic dslot_dataless;
+  logic dslot_release;
+  logic dslot_beat;
+  dpool_id_t dslot_beat_id;
+  beat_t dslot_beat_idx;
+  beat_data_t dslot_beat_data;
+  logic dslot_beat_corrupt;
+  logic [DPOOL-1:0] dslot_booked;
+
+  pyl2_pipe_dpool u_dpool (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .d_out(d_out),
+      .avail_o(dslot_avail),
+      .book_id_o(dslot_book_id),
+      .book_i(dslot_book),
+      .open_i(dslot_open),
+      .open_id_i(op_s2.dslot),
+      .open_hdr_i(dslot_hdr),
+      .open_dataless_i(dslot_dataless),
+      .release_i(dslot_release),
+      .release_id_i(op_s2.dslot),
+      .beat_i(dslot_beat),
+      .beat_id_i(dslot_beat_id),
+      .beat_idx_i(dslot_beat_idx),
+      .beat_data_i(dslot_beat_data),
+      .beat_corrupt_i(dslot_beat_corrupt),
+      .booked_o(dslot_booked)
+  );
+
+  // ---------------------------------------------------------------------------
+  // S0
+  // ---------------------------------------------------------------------------
+  op_t op_s0;
+  logic s3_wr_valid;
+  set_t s3_wr_set;
+  tag_row_t s3_wr_row;
+  logic unbook;
+  logic unbook_rmw;
+
+  pyl2_pipe_s0_arb u_s0 (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_done_i(tagdir.init_done),
+      .c_valid_i(cin_valid),
+      .c_hdr_i(cin_hdr),
+      .c_id_i(cin_id),
+      .c_data_i(cin_data),
+      .c_take_o(cin_take),
+      .work_valid_i(mshr.work_valid),
+      .work_i(mshr.work),
+      .work_ready_o(mshr.work_ready),
+      .can_alloc_i(mshr.can_alloc),
+      .alloc_id_i(mshr.alloc_id),
+      .alloc_valid_o(mshr.alloc_valid),
+      .alloc_req_o(mshr.alloc_req),
+      .acand(acand),
+      .dslot_avail_i(dslot_avail),
+      .dslot_id_i(dslot_book_id),
+      .dslot_book_o(dslot_book),
+      .s3_wr_valid_i(s3_wr_valid),
+      .s3_wr_set_i(s3_wr_set),
+      .unbook_i(unbook),
+      .unbook_rmw_i(unbook_rmw),
+      .unbook_subbank_i(subbank_of_line(op_s2.line)),
+      .op_o(op_s0),
+      .tag_rd_valid_o(tagdir.rd_valid),
+      .tag_rd_set_o(tagdir.rd_set)
+  );
+
+  // ---------------------------------------------------------------------------
+  // S1: tag macro read; lock cam
+  // ---------------------------------------------------------------------------
+  logic s1_fwd3;  // the op now in S2 is one ahead: its row is in S3 when this op is in S2
+  logic s1_fwd4;  // the op now in S3 is two ahead: its row is in S4 then
+
+  logic s1_valid;
+  logic s2_valid;
+  op_t  op_s1_q;
+  op_t  op_s2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      s1_valid <= op_s0.valid;
+      s2_valid <= s1_valid;
+    end
+  end
+
+  // Op payload needs no reset: used only under the stage valid
+  always_ff @(posedge clk_i) begin
+    op_s1_q <= op_s0;
+    op_s2_q <= op_s1;
+  end
+
+  always_comb begin
+    op_s1 = op_s1_q;
+    op_s1.valid = s1_valid;
+    op_s2 = op_s2_q;
+    op_s2.valid = s2_valid;
+  end
+
+  assign mshr.cam_valid = op_s1.valid && op_s1.reads_tag;
+  assign mshr.cam_line = op_s1.line;
+  assign mshr.cam_is_replay = op_s1.holds_mshr && (op_s1.src == SRC_WORK);
+  assign mshr.cam_mshr = op_s1.mshr;
+
+  assign s1_fwd3 = op_s2.valid && (set_of(op_s2.line) == set_of(op_s1.line));
+  assign s1_fwd4 = s3_wr_valid && (s3_wr_set == set_of(op_s1.line));
+
+  tag_row_t row_s2_mem;
+  way_mask_t parity_s2_mem;
+  logic fwd3_s2;
+  logic fwd4_s2;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fwd3_s2 <= 1'b0;
+      fwd4_s2 <= 1'b0;
+    end else begin
+      fwd3_s2 <= s1_fwd3;
+      fwd4_s2 <= s1_fwd4;
+    end
+  end
+
+  // Macro output registered at the end of S1
+  always_ff @(posedge clk_i) begin
+    row_s2_mem <= tagdir.rd_row;
+    parity_s2_mem <= tagdir.rd_parity_err;
+  end
+
+  // ---------------------------------------------------------------------------
+  // S2: forwarded row and decision
+  // ---------------------------------------------------------------------------
+  logic s4_wr_valid;
+  tag_row_t s4_wr_row;
+  tag_row_t row_s2;
+  way_mask_t parity_s2;
+  logic use_s3;
+  logic use_s4;
+
+  // Rows written but not yet visible in the read: S3 (newest) over S4
+  assign use_s3 = fwd3_s2 && s3_wr_valid;
+  assign use_s4 = fwd4_s2 && s4_wr_valid;
+  assign row_s2 = use_s3 ? s3_wr_row : (use_s4 ? s4_wr_row : row_s2_mem);
+  assign parity_s2 = (use_s3 || use_s4 || !op_s2.reads_tag) ? '0 : parity_s2_mem;
+
+  ahead_lock_t lock_s2;
+  ahead_lock_t lock_s3;
+  ahead_lock_t lock_s4;
+  ahead_lock_t ahead[2];
+  assign ahead[0] = lock_s3;
+  assign ahead[1] = lock_s4;
+
+  logic row_wr;
+  tag_row_t row_new;
+  late_t late_s2;
+  burst_t burst_s2;
+  err_rpt_t err_s2;
+  evt_t evt_s2;
+
+  pyl2_pipe_decide u_decide (
+      .bank_id_i(bank_id_i),
+      .part_mask_i(cfg_i.part_mask),
+      .op_i(op_s2),
+      .row_i(row_s2),
+      .parity_err_i(parity_s2),
+      .cam_i(mshr.cam_result),
+      .ahead_i(ahead),
+      .gack_avail_i(mshr.gack_avail),
+      .gack_id_i(mshr.gack_id),
+      .row_wr_o(row_wr),
+      .row_o(row_new),
+      .out_valid_o(mshr.out_valid),
+      .outcome_o(mshr.outcome),
+      .gack_take_o(mshr.gack_take),
+      .gack_entry_o(mshr.gack_entry),
+      .late_o(late_s2),
+      .dslot_open_o(dslot_open),
+      .dslot_hdr_o(dslot_hdr),
+      .dslot_dataless_o(dslot_dataless),
+      .dslot_release_o(dslot_release),
+      .burst_o(burst_s2),
+      .unbook_o(unbook),
+      .unbook_rmw_o(unbook_rmw),
+      .cin_free_o(cin_free_s2),
+      .lock_o(lock_s2),
+      .err_o(err_s2),
+      .evt_o(evt_s2)
+  );
+
+  // ---------------------------------------------------------------------------
+  // S3 row write, S4 last written row, ahead locks
+  // ---------------------------------------------------------------------------
+  set_t s4_wr_set;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s3_wr_valid <= 1'b0;
+      s4_wr_valid <= 1'b0;
+      lock_s3 <= '0;
+      lock_s4 <= '0;
+    end else begin
+      s3_wr_valid <= op_s2.valid && row_wr;
+      s4_wr_valid <= s3_wr_valid;
+      lock_s3 <= op_s2.valid ? lock_s2 : '0;
+      lock_s4 <= lock_s3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_wr_set <= set_of(op_s2.line);
+    s3_wr_row <= row_new;
+    s4_wr_set <= s3_wr_set;
+    s4_wr_row <= s3_wr_row;
+  end
+
+  assign tagdir.wr_valid = s3_wr_valid;
+  assign tagdir.wr_set   = s3_wr_set;
+  assign tagdir.wr_row   = s3_wr_row;
+
+  // ---------------------------------------------------------------------------
+  // Late reports: ack and work done at S2 + BEATS - 1
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LATE_STAGES = BEATS - 1;
+  late_t [LATE_STAGES-1:0] late_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else begin
+      late_q[0] <= op_s2.valid ? late_s2 : '0;
+      for (int i = 1; i < LATE_STAGES; i++) late_q[i] <= late_q[i-1];
+    end
+  end
+
+  assign mshr.ack_valid = late_q[LATE_STAGES-1].ack_valid;
+  assign mshr.ack = late_q[LATE_STAGES-1].ack;
+  assign mshr.done_valid = late_q[LATE_STAGES-1].done_valid;
+  assign mshr.done = late_q[LATE_STAGES-1].done;
+
+  // ---------------------------------------------------------------------------
+  // Data path
+  // ---------------------------------------------------------------------------
+  burst_t burst_go;
+  logic dpath_busy;
+  err_rpt_t err_s5;
+
+  always_comb begin
+    burst_go = burst_s2;
+    burst_go.valid = op_s2.valid && burst_s2.valid;
+  end
+
+  pyl2_pipe_dpath u_dpath (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .burst_i(burst_go),
+      .busy_o(dpath_busy),
+      .data(data),
+      .cin_rd_id_o(cin_rd_id),
+      .cin_rd_beat_o(cin_rd_beat),
+      .cin_rd_data_i(cin_rd_data),
+      .cin_rd_corrupt_i(cin_rd_corrupt),
+      .cin_free_o(cin_free_burst),
+      .cin_free_id_o(cin_free_burst_id),
+      .fill_rd_id_o(mshr.fill_rd_id),
+      .fill_rd_beat_o(mshr.fill_rd_beat),
+      .fill_rd_data_i(mshr.fill_rd_data),
+      .fill_rd_poison_i(mshr.fill_rd_poison),
+      .fill_wr_valid_o(mshr.fill_wr_valid),
+      .fill_wr_id_o(mshr.fill_wr_id),
+      .fill_wr_beat_o(mshr.fill_wr_beat),
+      .fill_wr_data_o(mshr.fill_wr_data),
+      .fill_wr_corrupt_o(mshr.fill_wr_corrupt),
+      .dslot_beat_o(dslot_beat),
+      .dslot_id_o(dslot_beat_id),
+      .dslot_idx_o(dslot_beat_idx),
+      .dslot_data_o(dslot_beat_data),
+      .dslot_corrupt_o(dslot_beat_corrupt),
+      .wb_wr_valid_o(mshr.wb_wr_valid),
+      .wb_wr_id_o(mshr.wb_wr_id),
+      .wb_wr_beat_o(mshr.wb_wr_beat),
+      .wb_wr_data_o(mshr.wb_wr_data),
+      .wb_wr_poison_o(mshr.wb_wr_poison),
+      .err_o(err_s5)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events and errors (one report a cycle; a second one waits a cycle)
+  // ---------------------------------------------------------------------------
+  err_rpt_t err_s3;
+  err_rpt_t err_pending;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evt_o <= '0;
+      err_s3 <= '0;
+      err_pending <= '0;
+      err_o <= '0;
+    end else begin
+      evt_o  <= op_s2.valid ? evt_s2 : '0;
+      err_s3 <= op_s2.valid ? err_s2 : '0;
+      if (err_pending.valid) begin
+        err_o <= err_pending;
+        err_pending <= err_s3.valid ? err_s3 : err_s5;
+      end else if (err_s3.valid) begin
+        err_o <= err_s3;
+        err_pending <= err_s5;
+      end else begin
+        err_o <= err_s5;
+        err_pending <= '0;
+      end
+    end
+  end
+
+  logic unused_pipe;
+  assign unused_pipe = ^{s4_wr_set, dpath_busy, dslot_booked, mshr.can_alloc_pf, cfg_i.pf_enable,
+                        cfg_i.pf_threshold, cfg_i.scrub_enable, cfg_i.scrub_interval};
+
+endmodule

@@ -1,0 +1,222 @@
+// Pipe data path: issues the burst started at S2 (beat 0 at S2, beat k at S2+k)
+// to the data arrays or a fill entry, and routes corrected read beats at S5 to
+// the D pool or the writeback buffer, with data error reports.
+
+module pyl2_pipe_dpath
+  import pyl2_pkg::*;
+  import pyl2_pipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  burst_t burst_i,  // from S2; never while a burst is running (booked at S0)
+    output logic   busy_o,   // a burst is running (checker)
+
+    pyl2_data_if.pipe data,
+
+    // C ingress beats and entry release
+    output cin_id_t    cin_rd_id_o,
+    output beat_t      cin_rd_beat_o,
+    input  beat_data_t cin_rd_data_i,
+    input  logic       cin_rd_corrupt_i,
+    output logic       cin_free_o,
+    output cin_id_t    cin_free_id_o,
+
+    // Fill queue read (FILL pass) and merge (ReleaseData into a live fill entry)
+    output fill_id_t   fill_rd_id_o,
+    output beat_t      fill_rd_beat_o,
+    input  beat_data_t fill_rd_data_i,
+    input  word_mask_t fill_rd_poison_i,
+    output logic       fill_wr_valid_o,
+    output fill_id_t   fill_wr_id_o,
+    output beat_t      fill_wr_beat_o,
+    output beat_data_t fill_wr_data_o,
+    output logic       fill_wr_corrupt_o,
+
+    // S5: D pool beats
+    output logic       dslot_beat_o,
+    output dpool_id_t  dslot_id_o,
+    output beat_t      dslot_idx_o,
+    output beat_data_t dslot_data_o,
+    output logic       dslot_corrupt_o,
+
+    // S5: writeback entry beats
+    output logic       wb_wr_valid_o,
+    output wb_id_t     wb_wr_id_o,
+    output beat_t      wb_wr_beat_o,
+    output beat_data_t wb_wr_data_o,
+    output word_mask_t wb_wr_poison_o,
+
+    output err_rpt_t err_o
+);
+  // Operation codes of pyl2_data_if (its enum literals are not reachable through
+  // the interface port in every tool)
+  typedef data.data_op_e data_op_t;
+  localparam data_op_t OP_READ = data_op_t'(2'd0);
+  localparam data_op_t OP_WRITE = data_op_t'(2'd1);
+  localparam data_op_t OP_RMW = data_op_t'(2'd2);
+
+  localparam int unsigned BEAT_BYTES_W = $clog2(DATA_BITS / 8);
+
+  // ---------------------------------------------------------------------------
+  // Beat sequencer
+  // ---------------------------------------------------------------------------
+  burst_t seq_burst;
+  beat_t  seq_beat;
+  logic   seq_active;
+
+  burst_t cur;
+  beat_t  cur_beat;
+  logic   cur_valid;
+  logic   cur_last;
+
+  assign cur_valid = burst_i.valid || seq_active;
+  assign cur = burst_i.valid ? burst_i : seq_burst;
+  assign cur_beat = burst_i.valid ? ((burst_i.op == BURST_RMW) ? burst_i.amo_beat : '0) : seq_beat;
+  assign cur_last = (cur.op == BURST_RMW) || (cur_beat == beat_t'(BEATS - 1));
+  assign busy_o = seq_active;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seq_active <= 1'b0;
+      seq_beat   <= '0;
+    end else if (cur_valid) begin
+      seq_active <= !cur_last;
+      seq_beat   <= cur_beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (burst_i.valid) seq_burst <= burst_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+  logic from_c;
+  assign from_c = (cur.wsrc == WSRC_C);
+
+  assign cin_rd_id_o = cur.c_entry;
+  assign cin_rd_beat_o = cur_beat;
+  assign fill_rd_id_o = cur.fill_id;
+  assign fill_rd_beat_o = cur_beat;
+
+  assign data.req_valid = cur_valid && (cur.op != BURST_MERGE);
+  always_comb begin
+    case (cur.op)
+      BURST_WRITE: data.req_op = OP_WRITE;
+      BURST_RMW: data.req_op = OP_RMW;
+      default: data.req_op = OP_READ;
+    endcase
+  end
+  assign data.req_set = cur.set;
+  assign data.req_way = cur.way;
+  assign data.req_beat = cur_beat;
+  assign data.req_wdata = from_c ? cin_rd_data_i : fill_rd_data_i;
+  assign data.req_wpoison = from_c ? {WORDS{cin_rd_corrupt_i}} : fill_rd_poison_i;
+  assign data.req_wstrb = '0;
+  assign data.req_amo = (cur.op == BURST_RMW);
+  assign data.req_amo_op = cur.amo_op;
+  assign data.req_amo_double = cur.amo_double;
+  assign data.req_amo_offset = cur.amo_offset;
+  assign data.req_amo_operand = cur.amo_operand;
+
+  assign fill_wr_valid_o = cur_valid && (cur.op == BURST_MERGE);
+  assign fill_wr_id_o = cur.fill_id;
+  assign fill_wr_beat_o = cur_beat;
+  assign fill_wr_data_o = cin_rd_data_i;
+  assign fill_wr_corrupt_o = cin_rd_corrupt_i;
+
+  assign cin_free_o = cur_valid && from_c && cur_last &&
+      ((cur.op == BURST_WRITE) || (cur.op == BURST_MERGE));
+  assign cin_free_id_o = cur.c_entry;
+
+  // ---------------------------------------------------------------------------
+  // Read tags, DATA_RD_LAT cycles to S5
+  // ---------------------------------------------------------------------------
+  rd_tag_t tag_in;
+  rd_tag_t [DATA_RD_LAT-1:0] tag_q;
+  rd_tag_t tag_s5;
+  logic s5_tag_valid;
+
+  always_comb begin
+    tag_in = '0;
+    tag_in.valid = cur_valid && ((cur.op == BURST_READ) || (cur.op == BURST_RMW));
+    tag_in.rdest = cur.rdest;
+    tag_in.dslot = cur.dslot;
+    tag_in.wb_id = cur.wb_id;
+    tag_in.beat = cur_beat;
+    tag_in.last = cur_last;
+    tag_in.set = cur.set;
+    tag_in.way = cur.way;
+    tag_in.line = cur.line;
+    tag_in.client = cur.client;
+    tag_in.amo_double = cur.amo_double;
+    tag_in.amo_offset = cur.amo_offset;
+  end
+
+  logic [DATA_RD_LAT-1:0] tag_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_valid_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[DATA_RD_LAT-2:0], tag_in.valid};
+    end
+  end
+
+  // Tag payload needs no reset: used only under tag_valid_q
+  always_ff @(posedge clk_i) begin
+    tag_q[0] <= tag_in;
+    for (int i = 1; i < DATA_RD_LAT; i++) tag_q[i] <= tag_q[i-1];
+  end
+
+  assign tag_s5 = tag_q[DATA_RD_LAT-1];
+  assign s5_tag_valid = tag_valid_q[DATA_RD_LAT-1];
+
+  // ---------------------------------------------------------------------------
+  // S5 routing
+  // ---------------------------------------------------------------------------
+  logic s5_valid;
+  assign s5_valid = s5_tag_valid && data.rd_valid;
+
+  // AtomicAck: the old 64-bit word (or 32-bit half, zero-extended) in data[63:0]
+  logic [$clog2(WORDS > 1 ? WORDS : 2)-1:0] amo_word;
+  logic [63:0] amo_old;
+  logic amo_corrupt;
+
+  always_comb begin
+    amo_word = '0;
+    if (WORDS > 1) amo_word = tag_s5.amo_offset[3+:$clog2(WORDS>1?WORDS : 2)];
+    amo_old = data.rd_data[64*amo_word+:64];
+    if (!tag_s5.amo_double)
+      amo_old = {32'b0, tag_s5.amo_offset[2] ? amo_old[63:32] : amo_old[31:0]};
+    amo_corrupt = data.rd_ue[amo_word];
+  end
+
+  assign dslot_beat_o = s5_valid && (tag_s5.rdest != RDEST_WB);
+  assign dslot_id_o = tag_s5.dslot;
+  assign dslot_idx_o = (tag_s5.rdest == RDEST_AMO) ? '0 : tag_s5.beat;
+  assign dslot_data_o = (tag_s5.rdest == RDEST_AMO) ? beat_data_t'(amo_old) : data.rd_data;
+  assign dslot_corrupt_o = (tag_s5.rdest == RDEST_AMO) ? amo_corrupt : (|data.rd_ue);
+
+  assign wb_wr_valid_o = s5_valid && (tag_s5.rdest == RDEST_WB);
+  assign wb_wr_id_o = tag_s5.wb_id;
+  assign wb_wr_beat_o = tag_s5.beat;
+  assign wb_wr_data_o = data.rd_data;
+  assign wb_wr_poison_o = data.rd_ue;
+
+  always_comb begin
+    err_o = '0;
+    err_o.valid = s5_valid && ((data.rd_ue != '0) || (data.rd_ce != '0));
+    err_o.kind = (data.rd_ue != '0) ? ERR_DATA_UE : ERR_DATA_CE;
+    err_o.client = tag_s5.client;
+    err_o.set = tag_s5.set;
+    err_o.way = tag_s5.way;
+    err_o.line = tag_s5.line;
+  end
+
+  logic unused_tag;
+  assign unused_tag = ^{tag_s5.last, tag_s5.valid, cur.valid, cur.amo_beat, BEAT_BYTES_W};
+
+endmodule

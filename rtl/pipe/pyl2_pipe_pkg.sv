@@ -1,0 +1,125 @@
+// Pipe-internal types: the op that travels S0..S2, data bursts issued at S2 and
+// the per-request tags that follow a data read to S5.
+
+package pyl2_pipe_pkg;
+  import pyl2_pkg::*;
+
+  parameter int unsigned CIN_ID_W = width_of(CINGRESS);
+  parameter int unsigned DPOOL_ID_W = width_of(DPOOL);
+  // Booking window of the data request port and sub-banks, in cycles after S0
+  parameter int unsigned BOOK_LEN = 2 + max_u(BEATS, RMW_LAT + 1);
+
+  typedef logic [CIN_ID_W-1:0] cin_id_t;
+  typedef logic [DPOOL_ID_W-1:0] dpool_id_t;
+
+  typedef enum logic [2:0] {
+    OPK_ACQUIRE = 3'd0,  // AcquireS/AcquireM, new or replayed
+    OPK_ATOMIC  = 3'd1,  // far atomic, new or replayed
+    OPK_BAD     = 3'd2,  // malformed A: denied answer only
+    OPK_C       = 3'd3,  // ProbeAck(Data), Release(Data)
+    OPK_VICTIM  = 3'd4,  // MSHR victim pass
+    OPK_FILL    = 3'd5   // fill-queue write pass
+  } op_kind_e;
+
+  typedef enum logic [1:0] {
+    SRC_C    = 2'd0,
+    SRC_WORK = 2'd1,
+    SRC_A    = 2'd2
+  } op_src_e;
+
+  typedef struct packed {
+    logic valid;
+    op_src_e src;
+    op_kind_e kind;
+    line_t line;  // request, C or work line
+    logic holds_mshr;  // A-side op or replay: reports one outcome
+    mshr_id_t mshr;
+    req_t req;  // A-side and replay
+    c_hdr_t c_hdr;  // C
+    cin_id_t c_entry;  // C ingress entry holding the data beats
+    logic c_data;  // ProbeAckData / ReleaseData
+    work_t work;  // VICTIM, FILL
+    logic has_dslot;
+    dpool_id_t dslot;
+    logic reads_tag;  // the op read the tag row at S0
+  } op_t;
+
+  typedef enum logic [1:0] {
+    BURST_READ  = 2'd0,
+    BURST_WRITE = 2'd1,
+    BURST_RMW   = 2'd2,
+    BURST_MERGE = 2'd3   // ReleaseData into a live fill entry: no array access
+  } burst_op_e;
+
+  typedef enum logic [1:0] {
+    WSRC_C    = 2'd0,  // C ingress entry
+    WSRC_FILL = 2'd1   // fill-queue entry (fill_rd_*)
+  } wsrc_e;
+
+  typedef enum logic [1:0] {
+    RDEST_DSLOT = 2'd0,  // GrantData beat
+    RDEST_AMO   = 2'd1,  // AtomicAck old value
+    RDEST_WB    = 2'd2   // victim beat to the writeback entry
+  } rdest_e;
+
+  // A data burst started by the op in S2: beat 0 at S2, beat k at S2+k
+  typedef struct packed {
+    logic valid;
+    burst_op_e op;
+    set_t set;
+    way_t way;
+    line_t line;
+    client_t client;
+    wsrc_e wsrc;
+    cin_id_t c_entry;
+    fill_id_t fill_id;
+    rdest_e rdest;
+    dpool_id_t dslot;
+    wb_id_t wb_id;
+    beat_t amo_beat;  // RMW: the one beat
+    logic amo_double;
+    amo_op_e amo_op;
+    logic [OFFSET_BITS-1:0] amo_offset;
+    logic [AMO_BITS-1:0] amo_operand;
+  } burst_t;
+
+  // What a data read returns to at S5 (request cycle + DATA_RD_LAT)
+  typedef struct packed {
+    logic valid;
+    rdest_e rdest;
+    dpool_id_t dslot;
+    wb_id_t wb_id;
+    beat_t beat;
+    logic last;
+    set_t set;
+    way_t way;
+    line_t line;
+    client_t client;
+    logic amo_double;
+    logic [OFFSET_BITS-1:0] amo_offset;
+  } rd_tag_t;
+
+  // Per-op reports issued at S2 + BEATS - 1 (with the last data request)
+  typedef struct packed {
+    logic ack_valid;
+    ack_t ack;
+    logic done_valid;
+    work_done_t done;
+  } late_t;
+
+  // Same-line / same-set lock left by an op that passed S2 (ops one and two ahead)
+  typedef struct packed {
+    logic line_valid;  // the op allocated, parked, probed or took a grant-ack entry
+    line_t line;
+    logic victim_valid;  // a miss's victim line is locked while it is evicted
+    line_t victim_line;
+    logic way_valid;  // a miss holds its victim way for the fill
+    set_t set;
+    way_t way;
+  } ahead_lock_t;
+
+  function automatic logic [SUBBANK_W-1:0] subbank_of_line(input line_t line);
+    return subbank_of(set_of(line));
+  endfunction
+
+endpackage

@@ -1,0 +1,349 @@
+// S0: pick one op (C > MSHR work > round-robin A candidates), only where its tag
+// sub-bank, data port cycles, data sub-bank and D slot are free; book them.
+// No structural replays: nothing leaves S0 that can meet a busy resource.
+
+module pyl2_pipe_s0_arb
+  import pyl2_pkg::*;
+  import pyl2_pipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // C ingress head
+    input  logic    c_valid_i,
+    input  c_hdr_t  c_hdr_i,
+    input  cin_id_t c_id_i,
+    input  logic    c_data_i,
+    output logic    c_take_o,
+
+    // MSHR work and allocation
+    input  logic     work_valid_i,
+    input  work_t    work_i,
+    output logic     work_ready_o,
+    input  logic     can_alloc_i,
+    input  mshr_id_t alloc_id_i,
+    output logic     alloc_valid_o,
+    output req_t     alloc_req_o,
+
+    // A candidates
+    pyl2_acand_if.bank acand,
+
+    // D pool booking
+    input  logic      dslot_avail_i,
+    input  dpool_id_t dslot_id_i,
+    output logic      dslot_book_o,
+
+    // Tag row written this cycle by the op in S3
+    input logic s3_wr_valid_i,
+    input set_t s3_wr_set_i,
+
+    // The op in S2 leaves its booked data cycles unused
+    input logic                 unbook_i,
+    input logic                 unbook_rmw_i,
+    input logic [SUBBANK_W-1:0] unbook_subbank_i,
+
+    // Picked op and its tag read
+    output op_t  op_o,
+    output logic tag_rd_valid_o,
+    output set_t tag_rd_set_o
+);
+  localparam int unsigned LEN = BOOK_LEN;
+  typedef logic [LEN-1:0] book_t;
+
+  // Port and sub-bank use, bit k = k cycles from now
+  book_t port_busy;
+  book_t [SUBBANKS-1:0] subbank_busy;
+
+  // Booking masks relative to S0
+  function automatic book_t line_mask();
+    book_t mask = '0;
+    for (int unsigned k = 0; k < BEATS; k++) mask[2+k] = 1'b1;
+    return mask;
+  endfunction
+  function automatic book_t rmw_port_mask();
+    book_t mask = '0;
+    mask[2] = 1'b1;
+    return mask;
+  endfunction
+  function automatic book_t rmw_subbank_mask();
+    book_t mask = '0;
+    for (int unsigned k = 0; k <= RMW_LAT; k++) mask[2+k] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam book_t LINE_MASK = line_mask();
+  localparam book_t RMW_PORT_MASK = rmw_port_mask();
+  localparam book_t RMW_SUBBANK_MASK = rmw_subbank_mask();
+
+  // What an op needs
+  typedef struct packed {
+    logic tag;
+    logic line_data;  // BEATS consecutive accesses
+    logic rmw;  // one RMW access
+    logic dslot;
+    logic [SUBBANK_W-1:0] subbank;
+  } needs_t;
+
+  function automatic logic resources_free(
+      input needs_t needs, input book_t port_busy_now, input book_t [SUBBANKS-1:0] subbank_busy_now,
+      input logic s3_write, input set_t s3_set, input logic dslot_avail);
+    book_t sb = subbank_busy_now[needs.subbank];
+    logic tag_ok = !needs.tag || !(s3_write && (subbank_of(s3_set) == needs.subbank));
+    logic data_ok = !needs.line_data || (((port_busy_now | sb) & LINE_MASK) == '0);
+    logic rmw_ok = !needs.rmw ||
+        (((port_busy_now & RMW_PORT_MASK) == '0) && ((sb & RMW_SUBBANK_MASK) == '0));
+    logic dslot_ok = !needs.dslot || dslot_avail;
+    return tag_ok && data_ok && rmw_ok && dslot_ok;
+  endfunction
+
+  function automatic needs_t req_needs(input req_kind_e kind, input line_t line);
+    needs_t needs;
+    needs.tag = (kind != REQ_BAD);
+    needs.line_data = (kind == REQ_ACQUIRE_S) || (kind == REQ_ACQUIRE_M);
+    needs.rmw = (kind == REQ_ATOMIC);
+    needs.dslot = 1'b1;
+    needs.subbank = subbank_of_line(line);
+    return needs;
+  endfunction
+
+  // Kinds S0 takes from the A side now (DMA, CMO and prefetch ops join later)
+  function automatic logic req_supported(input req_kind_e kind);
+    return (kind == REQ_ACQUIRE_S) || (kind == REQ_ACQUIRE_M) || (kind == REQ_ATOMIC) ||
+        (kind == REQ_BAD);
+  endfunction
+
+  function automatic op_kind_e req_op_kind(input req_kind_e kind);
+    case (kind)
+      REQ_ATOMIC: return OPK_ATOMIC;
+      REQ_BAD: return OPK_BAD;
+      default: return OPK_ACQUIRE;
+    endcase
+  endfunction
+
+  // Resources held back for a higher-priority op that waits this cycle
+  typedef struct packed {
+    logic [SUBBANKS-1:0] tag;
+    logic data;
+    logic dslot;
+  } reserve_t;
+
+  function automatic reserve_t reserve_of(input logic waiting, input needs_t needs);
+    reserve_t res = '0;
+    if (waiting) begin
+      if (needs.tag) res.tag[needs.subbank] = 1'b1;
+      res.data  = needs.line_data || needs.rmw;
+      res.dslot = needs.dslot;
+    end
+    return res;
+  endfunction
+
+  function automatic logic clear_of(input reserve_t res, input needs_t needs);
+    return !(needs.tag && res.tag[needs.subbank]) && !((needs.line_data || needs.rmw) && res.data)
+        && !(needs.dslot && res.dslot);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // C
+  // ---------------------------------------------------------------------------
+  needs_t c_needs;
+  logic c_ok;
+  reserve_t c_reserve;
+
+  always_comb begin
+    c_needs.tag = 1'b1;
+    c_needs.line_data = c_data_i;
+    c_needs.rmw = 1'b0;
+    c_needs.dslot = (c_hdr_i.opcode == C_RELEASE) || (c_hdr_i.opcode == C_RELEASE_DATA);
+    c_needs.subbank = subbank_of_line(c_hdr_i.line);
+  end
+  assign c_ok = init_done_i && c_valid_i && resources_free(
+      c_needs, port_busy, subbank_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
+  );
+  assign c_reserve = reserve_of(c_valid_i && !c_ok, c_needs);
+
+  // ---------------------------------------------------------------------------
+  // MSHR work
+  // ---------------------------------------------------------------------------
+  needs_t work_needs;
+  logic work_ok;
+  reserve_t work_reserve;
+  line_t work_line;
+
+  always_comb begin
+    if (work_i.kind == WORK_REPLAY) begin
+      work_needs = req_needs(work_i.req.kind, work_i.req.line);
+      work_line  = work_i.req.line;
+    end else begin
+      work_needs.tag = 1'b1;
+      work_needs.line_data = 1'b1;
+      work_needs.rmw = 1'b0;
+      work_needs.dslot = 1'b0;
+      work_needs.subbank = subbank_of_line(work_i.line);
+      work_line = work_i.line;
+    end
+  end
+  assign work_ok = init_done_i && work_valid_i && clear_of(
+      c_reserve, work_needs
+  ) && resources_free(
+      work_needs, port_busy, subbank_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
+  );
+  assign work_reserve = reserve_of(work_valid_i && !work_ok, work_needs) | c_reserve;
+
+  // ---------------------------------------------------------------------------
+  // A candidates, round-robin over those that can go
+  // ---------------------------------------------------------------------------
+  needs_t [ACAND-1:0] a_needs;
+  logic [ACAND-1:0] a_ok;
+  logic [ACAND-1:0] a_grant;
+  logic [(ACAND > 1 ? $clog2(ACAND) : 1)-1:0] a_grant_index;
+  logic a_pick;
+  req_t a_req;
+
+  always_comb begin
+    for (int i = 0; i < ACAND; i++) begin
+      a_needs[i] = req_needs(acand.req[i].kind, acand.req[i].line);
+      a_ok[i] = init_done_i && acand.valid[i] && req_supported(acand.req[i].kind) && can_alloc_i &&
+          clear_of(work_reserve, a_needs[i]) && resources_free(
+          a_needs[i], port_busy, subbank_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i);
+    end
+  end
+
+  assign a_pick = !c_ok && !work_ok && (a_ok != '0);
+
+  pyl2_rr_arb #(
+      .N(ACAND)
+  ) u_a_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(a_ok),
+      .advance_i(a_pick),
+      .grant_o(a_grant),
+      .grant_index_o(a_grant_index)
+  );
+
+  // One-hot select of the granted request
+  always_comb begin
+    a_req = '0;
+    for (int i = 0; i < ACAND; i++) begin
+      a_req = a_req | (a_grant[i] ? acand.req[i] : '0);
+    end
+  end
+
+  assign acand.take = a_pick ? a_grant : '0;
+
+  // ---------------------------------------------------------------------------
+  // Picked op
+  // ---------------------------------------------------------------------------
+  needs_t pick_needs;
+
+  always_comb begin
+    op_o = '0;
+    pick_needs = '0;
+    if (c_ok) begin
+      pick_needs = c_needs;
+      op_o.valid = 1'b1;
+      op_o.src = SRC_C;
+      op_o.kind = OPK_C;
+      op_o.line = c_hdr_i.line;
+      op_o.c_hdr = c_hdr_i;
+      op_o.c_entry = c_id_i;
+      op_o.c_data = c_data_i;
+    end else if (work_ok) begin
+      pick_needs = work_needs;
+      op_o.valid = 1'b1;
+      op_o.src   = SRC_WORK;
+      op_o.line  = work_line;
+      op_o.work  = work_i;
+      op_o.mshr  = work_i.mshr;
+      case (work_i.kind)
+        WORK_REPLAY: begin
+          op_o.kind = req_op_kind(work_i.req.kind);
+          op_o.holds_mshr = 1'b1;
+          op_o.req = work_i.req;
+        end
+        WORK_VICTIM: op_o.kind = OPK_VICTIM;
+        default: op_o.kind = OPK_FILL;
+      endcase
+    end else if (a_pick) begin
+      pick_needs = req_needs(a_req.kind, a_req.line);
+      op_o.valid = 1'b1;
+      op_o.src = SRC_A;
+      op_o.kind = req_op_kind(a_req.kind);
+      op_o.line = a_req.line;
+      op_o.holds_mshr = 1'b1;
+      op_o.mshr = alloc_id_i;
+      op_o.req = a_req;
+    end
+    op_o.has_dslot = op_o.valid && pick_needs.dslot;
+    op_o.dslot = dslot_id_i;
+    op_o.reads_tag = op_o.valid && pick_needs.tag;
+  end
+
+  assign c_take_o = c_ok;
+  assign work_ready_o = !c_ok && work_ok;
+  assign alloc_valid_o = a_pick;
+  assign alloc_req_o = a_req;
+  assign dslot_book_o = op_o.has_dslot;
+  assign tag_rd_valid_o = op_o.reads_tag;
+  assign tag_rd_set_o = set_of(op_o.line);
+
+  // ---------------------------------------------------------------------------
+  // Booking registers
+  // ---------------------------------------------------------------------------
+  book_t port_book;
+  book_t subbank_book;
+  book_t unbook_port;
+  book_t unbook_subbank;
+
+  always_comb begin
+    port_book = '0;
+    subbank_book = '0;
+    if (op_o.valid && pick_needs.line_data) begin
+      port_book = LINE_MASK;
+      subbank_book = LINE_MASK;
+    end else if (op_o.valid && pick_needs.rmw) begin
+      port_book = RMW_PORT_MASK;
+      subbank_book = RMW_SUBBANK_MASK;
+    end
+    // The op in S2 holds offsets 0.. of its booking; offset 0 is this cycle
+    unbook_port = '0;
+    unbook_subbank = '0;
+    if (unbook_i) begin
+      if (unbook_rmw_i) begin
+        for (int unsigned k = 1; k <= RMW_LAT; k++) unbook_subbank[k] = 1'b1;
+      end else begin
+        for (int unsigned k = 1; k < BEATS; k++) begin
+          unbook_port[k] = 1'b1;
+          unbook_subbank[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  book_t [SUBBANKS-1:0] subbank_mine;
+  book_t [SUBBANKS-1:0] subbank_drop;
+
+  always_comb begin
+    for (int s = 0; s < SUBBANKS; s++) begin
+      subbank_mine[s] = (pick_needs.subbank == SUBBANK_W'(s)) ? subbank_book : '0;
+      subbank_drop[s] = (unbook_subbank_i == SUBBANK_W'(s)) ? unbook_subbank : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      port_busy <= '0;
+      subbank_busy <= '0;
+    end else begin
+      port_busy <= ((port_busy & ~unbook_port) | port_book) >> 1;
+      for (int s = 0; s < SUBBANKS; s++) begin
+        subbank_busy[s] <= ((subbank_busy[s] & ~subbank_drop[s]) | subbank_mine[s]) >> 1;
+      end
+    end
+  end
+
+  logic unused_grant_index;
+  assign unused_grant_index = ^a_grant_index;
+
+endmodule
