@@ -1,1 +1,10 @@
 // mshr unit sources, in dependency order
+pyl2_gack.sv
+pyl2_probe.sv
+pyl2_fillq.sv
+pyl2_wbuf.sv
+pyl2_mshr_lock.sv
+pyl2_mshr_wake.sv
+pyl2_mshr_work.sv
+pyl2_mshr_file.sv
+pyl2_mshr_unit.sv

@@ -1,0 +1,381 @@
+// Fill queue of one bank: FILLQ lines in flops. An entry is taken at a line's
+// first beat (either memory lane or the writeback-buffer forward lane), streams
+// GrantData from its D slot as beats arrive, and writes the line through a FILL
+// pass once its MSHR hands over (all beats in, victim done).
+
+module pyl2_fillq
+  import pyl2_pkg::*;
+(
+    input logic  clk_i,
+    input logic  rst_ni,
+    input bank_t bank_id_i,
+
+    // memory read data, one lane per port
+    input  logic       [MEM_PORTS-1:0]                r_valid_i,
+    output logic       [MEM_PORTS-1:0]                r_ready_o,
+    input  logic       [MEM_PORTS-1:0][MEM_TAG_W-1:0] r_tag_i,
+    input  beat_data_t [MEM_PORTS-1:0]                r_data_i,
+    input  logic       [MEM_PORTS-1:0]                r_poison_i,
+    input  logic       [MEM_PORTS-1:0]                r_error_i,
+
+    // read-after-evict forwarding from the writeback buffer, in beat order
+    input  logic       fwd_valid_i,
+    output logic       fwd_ready_o,
+    input  mshr_id_t   fwd_mshr_i,
+    input  beat_data_t fwd_data_i,
+    input  logic       fwd_poison_i,
+
+    // the MSHRs' requests, read at a line's first beat
+    input line_t   [MSHRS-1:0] mshr_line_i,
+    input way_t    [MSHRS-1:0] mshr_way_i,
+    input client_t [MSHRS-1:0] mshr_client_i,
+    input source_t [MSHRS-1:0] mshr_source_i,
+    input mesi_e   [MSHRS-1:0] mshr_cap_i,
+    input logic    [MSHRS-1:0] mshr_grant_i,   // GrantData goes from this entry
+    input logic    [MSHRS-1:0] mshr_replay_i,  // the MSHR replays once the fill is written
+
+    output logic [MSHRS-1:0] last_beat_o,  // the line's last beat was taken (pulse)
+    input  logic [MSHRS-1:0] handoff_i,    // MSHR done with the victim: the entry may write
+    output logic [MSHRS-1:0] written_o,    // FILL written, for MSHRs that replay (pulse)
+
+    // grant-ack entry, taken before beat 0 is offered
+    output logic        gack_take_o,
+    output gack_entry_t gack_entry_o,
+    input  logic        gack_grant_i,
+    input  gack_id_t    gack_id_i,
+
+    // D slots (one per entry)
+    output logic       [FILLQ-1:0]            d_valid_o,
+    output d_hdr_t     [FILLQ-1:0]            d_hdr_o,
+    output logic       [FILLQ-1:0][BEATS-1:0] d_beat_valid_o,
+    output beat_data_t [FILLQ-1:0][BEATS-1:0] d_data_o,
+    output logic       [FILLQ-1:0][BEATS-1:0] d_corrupt_o,
+    input  logic       [FILLQ-1:0]            d_done_i,
+
+    // FILL work
+    output logic       [FILLQ-1:0] work_ready_o,
+    output dir_entry_t [FILLQ-1:0] dir_o,
+    input  logic       [FILLQ-1:0] work_load_i,   // FILL loaded into the work register
+    input  logic                   done_valid_i,  // FILL pass done
+    input  fill_id_t               done_id_i,
+
+    // FILL pass beat reads
+    input  fill_id_t   rd_id_i,
+    input  beat_t      rd_beat_i,
+    output beat_data_t rd_data_o,
+    output word_mask_t rd_poison_o,
+
+    // Release(Data) merged into a live entry
+    input logic       wr_valid_i,
+    input fill_id_t   wr_id_i,
+    input beat_t      wr_beat_i,
+    input beat_data_t wr_data_i,
+    input logic       wr_corrupt_i,
+    input logic       rel_valid_i,
+    input fill_id_t   rel_id_i,
+    input client_t    rel_client_i,
+    input logic       rel_dirty_i,
+
+    // lock cam: this cycle's cam line hits these entries (holds their FILL back)
+    input  logic  [FILLQ-1:0] cam_hit_i,
+    output logic  [FILLQ-1:0] live_o,
+    output logic  [FILLQ-1:0] merge_ok_o,  // a Release may still merge (FILL not loaded)
+    output line_t [FILLQ-1:0] line_o,
+    output way_t  [FILLQ-1:0] way_o,
+
+    // one entry freed this cycle (wakes its line)
+    output logic  freed_o,
+    output line_t freed_line_o,
+
+    output logic      err_valid_o,
+    output err_kind_e err_kind_o,
+    output line_t     err_line_o,
+    output client_t   err_client_o
+);
+  localparam int unsigned LANES = MEM_PORTS + 1;  // memory ports, then the forward lane
+  localparam int unsigned FWD_LANE = MEM_PORTS;
+  localparam int unsigned COUNT_W = $clog2(BEATS + 1);
+  // A Release that hit an entry in the cam acks by S2+BEATS-1: hold the FILL that long
+  localparam int unsigned GUARD_CYCLES = BEATS + 3;
+  localparam int unsigned GUARD_W = $clog2(GUARD_CYCLES + 1);
+
+  // entry state
+  logic         [FILLQ-1:0]              live_q;
+  logic         [FILLQ-1:0]              handed_q;
+  logic         [FILLQ-1:0]              loaded_q;
+  logic         [FILLQ-1:0]              written_q;
+  logic         [FILLQ-1:0]              gack_held_q;
+  logic         [FILLQ-1:0]              d_done_q;
+  logic         [FILLQ-1:0]              dirty_q;
+  logic         [FILLQ-1:0]              grant_q;
+  logic         [FILLQ-1:0]              replay_q;
+  logic         [FILLQ-1:0][COUNT_W-1:0] beats_q;
+  logic         [FILLQ-1:0][GUARD_W-1:0] guard_q;
+  logic         [FILLQ-1:0][  BEATS-1:0] beat_in_q;
+  logic         [FILLQ-1:0][  BEATS-1:0] poison_q;
+  client_mask_t [FILLQ-1:0]              released_q;
+  mshr_id_t     [FILLQ-1:0]              owner_q;
+  line_t        [FILLQ-1:0]              line_q;
+  way_t         [FILLQ-1:0]              way_q;
+  client_t      [FILLQ-1:0]              client_q;
+  source_t      [FILLQ-1:0]              source_q;
+  mesi_e        [FILLQ-1:0]              cap_q;
+  gack_id_t     [FILLQ-1:0]              gack_id_q;
+  beat_data_t   [FILLQ-1:0][  BEATS-1:0] data_q;
+
+  // lanes
+  logic         [LANES-1:0]              lane_valid;
+  mshr_id_t     [LANES-1:0]              lane_tag;
+  beat_data_t   [LANES-1:0]              lane_data;
+  logic         [LANES-1:0]              lane_poison;
+  logic         [LANES-1:0]              lane_error;
+  logic         [LANES-1:0][  FILLQ-1:0] cont_hit;
+  logic         [LANES-1:0]              cont;
+  logic         [LANES-1:0]              got;
+  fill_id_t     [LANES-1:0]              alloc_id;
+  logic         [LANES-1:0]              accept;
+  logic         [LANES-1:0]              lane_last;
+
+  always_comb begin
+    for (int l = 0; l < MEM_PORTS; l++) begin
+      lane_valid[l] = r_valid_i[l];
+      lane_tag[l] = mshr_id_t'(r_tag_i[l]);  // {0, MSHR}
+      lane_data[l] = r_data_i[l];
+      lane_poison[l] = r_poison_i[l] || r_error_i[l];
+      lane_error[l] = r_error_i[l];
+    end
+    lane_valid[FWD_LANE] = fwd_valid_i;
+    lane_tag[FWD_LANE] = fwd_mshr_i;
+    lane_data[FWD_LANE] = fwd_data_i;
+    lane_poison[FWD_LANE] = fwd_poison_i;
+    lane_error[FWD_LANE] = 1'b0;
+  end
+
+  // A beat continues the receiving entry of its MSHR, or takes a free entry
+  always_comb begin
+    logic [FILLQ-1:0] avail;
+    avail = ~live_q;
+    for (int l = 0; l < LANES; l++) begin
+      for (int f = 0; f < FILLQ; f++) begin
+        cont_hit[l][f] = live_q[f] && (beats_q[f] != COUNT_W'(BEATS)) && (owner_q[f] == lane_tag[l]);
+      end
+      cont[l] = |cont_hit[l];
+      got[l] = 1'b0;
+      alloc_id[l] = '0;
+      if (lane_valid[l] && !cont[l]) begin
+        for (int f = FILLQ - 1; f >= 0; f--) begin
+          if (avail[f]) begin
+            got[l] = 1'b1;
+            alloc_id[l] = fill_id_t'(f);
+          end
+        end
+        if (got[l]) avail[alloc_id[l]] = 1'b0;
+      end
+      accept[l] = lane_valid[l] && (cont[l] || got[l]);
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < MEM_PORTS; l++) r_ready_o[l] = cont[l] || got[l];
+    fwd_ready_o = cont[FWD_LANE] || got[FWD_LANE];
+  end
+
+  // the beat a lane writes and whether it is the line's last
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_last[l] = 1'b0;
+      for (int f = 0; f < FILLQ; f++) begin
+        if (cont_hit[l][f] && (beats_q[f] == COUNT_W'(BEATS - 1))) lane_last[l] = 1'b1;
+      end
+    end
+    last_beat_o = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (accept[l] && lane_last[l]) last_beat_o[lane_tag[l]] = 1'b1;
+    end
+  end
+
+  // grant-ack request: lowest entry that grants and has none yet
+  logic [FILLQ-1:0] gack_want;
+  fill_id_t gack_pick;
+  always_comb begin
+    gack_want = live_q & grant_q & ~gack_held_q;
+    gack_pick = '0;
+    for (int f = FILLQ - 1; f >= 0; f--) begin
+      if (gack_want[f]) gack_pick = fill_id_t'(f);
+    end
+  end
+  assign gack_take_o = |gack_want;
+  assign gack_entry_o = '{
+          line: line_q[gack_pick],
+          way: way_q[gack_pick],
+          client: client_q[gack_pick]
+      };
+
+  // freeing: written and its grant (if any) delivered; one per cycle
+  logic [FILLQ-1:0] freeable;
+  logic [FILLQ-1:0] free_onehot;
+  fill_id_t free_pick;
+  always_comb begin
+    freeable  = live_q & written_q & (~grant_q | d_done_q);
+    free_pick = '0;
+    for (int f = FILLQ - 1; f >= 0; f--) begin
+      if (freeable[f]) free_pick = fill_id_t'(f);
+    end
+    free_onehot = '0;
+    if (freeable != '0) free_onehot[free_pick] = 1'b1;
+  end
+  assign freed_o = |freeable;
+  assign freed_line_o = line_q[free_pick];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      handed_q <= '0;
+      loaded_q <= '0;
+      written_q <= '0;
+      gack_held_q <= '0;
+      d_done_q <= '0;
+      dirty_q <= '0;
+      grant_q <= '0;
+      replay_q <= '0;
+      beats_q <= '0;
+      guard_q <= '0;
+      beat_in_q <= '0;
+      released_q <= '0;
+      owner_q <= '0;
+    end else begin
+      for (int f = 0; f < FILLQ; f++) begin
+        if (free_onehot[f]) live_q[f] <= 1'b0;
+        if (live_q[f] && !handed_q[f] && handoff_i[owner_q[f]] &&
+            (beats_q[f] == COUNT_W'(BEATS))) begin
+          handed_q[f] <= 1'b1;
+        end
+        if (work_load_i[f]) loaded_q[f] <= 1'b1;
+        if (done_valid_i && (done_id_i == fill_id_t'(f))) written_q[f] <= 1'b1;
+        if (gack_grant_i && (gack_pick == fill_id_t'(f))) gack_held_q[f] <= 1'b1;
+        if (d_done_i[f]) d_done_q[f] <= 1'b1;
+        if (cam_hit_i[f]) guard_q[f] <= GUARD_W'(GUARD_CYCLES);
+        else if (guard_q[f] != '0) guard_q[f] <= guard_q[f] - 1'b1;
+        if (rel_valid_i && (rel_id_i == fill_id_t'(f))) begin
+          released_q[f] <= released_q[f] | (client_mask_t'(1) << rel_client_i);
+          if (rel_dirty_i) dirty_q[f] <= 1'b1;
+          if (!cam_hit_i[f]) guard_q[f] <= '0;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        for (int f = 0; f < FILLQ; f++) begin
+          if (accept[l] && cont_hit[l][f]) begin
+            beats_q[f] <= beats_q[f] + 1'b1;
+            beat_in_q[f][beats_q[f][BEAT_W-1:0]] <= 1'b1;
+          end
+        end
+        if (accept[l] && got[l]) begin
+          live_q[alloc_id[l]] <= 1'b1;
+          handed_q[alloc_id[l]] <= 1'b0;
+          loaded_q[alloc_id[l]] <= 1'b0;
+          written_q[alloc_id[l]] <= 1'b0;
+          gack_held_q[alloc_id[l]] <= 1'b0;
+          d_done_q[alloc_id[l]] <= 1'b0;
+          dirty_q[alloc_id[l]] <= 1'b0;
+          guard_q[alloc_id[l]] <= '0;
+          released_q[alloc_id[l]] <= '0;
+          grant_q[alloc_id[l]] <= mshr_grant_i[lane_tag[l]];
+          replay_q[alloc_id[l]] <= mshr_replay_i[lane_tag[l]];
+          owner_q[alloc_id[l]] <= lane_tag[l];
+          beats_q[alloc_id[l]] <= COUNT_W'(1);
+          beat_in_q[alloc_id[l]] <= BEATS'(1);
+        end
+      end
+    end
+  end
+
+  // payload: meaningful only while live
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int f = 0; f < FILLQ; f++) begin
+        if (accept[l] && cont_hit[l][f]) begin
+          data_q[f][beats_q[f][BEAT_W-1:0]]   <= lane_data[l];
+          poison_q[f][beats_q[f][BEAT_W-1:0]] <= lane_poison[l];
+        end
+      end
+      if (accept[l] && got[l]) begin
+        data_q[alloc_id[l]][0] <= lane_data[l];
+        poison_q[alloc_id[l]][0] <= lane_poison[l];
+        line_q[alloc_id[l]] <= mshr_line_i[lane_tag[l]];
+        way_q[alloc_id[l]] <= mshr_way_i[lane_tag[l]];
+        client_q[alloc_id[l]] <= mshr_client_i[lane_tag[l]];
+        source_q[alloc_id[l]] <= mshr_source_i[lane_tag[l]];
+        cap_q[alloc_id[l]] <= mshr_cap_i[lane_tag[l]];
+      end
+    end
+    if (wr_valid_i) begin
+      data_q[wr_id_i][wr_beat_i]   <= wr_data_i;
+      poison_q[wr_id_i][wr_beat_i] <= wr_corrupt_i;
+    end
+    if (gack_grant_i) gack_id_q[gack_pick] <= gack_id_i;
+  end
+
+  // D slots
+  always_comb begin
+    for (int f = 0; f < FILLQ; f++) begin
+      d_valid_o[f] = live_q[f] && grant_q[f] && gack_held_q[f] && !d_done_q[f];
+      d_hdr_o[f] = '{
+          opcode: D_GRANT_DATA,
+          param: cap_q[f],
+          client: client_q[f],
+          source: source_q[f],
+          sink: sink_t'({bank_id_i, gack_id_q[f]}),
+          denied: 1'b0
+      };
+      d_beat_valid_o[f] = beat_in_q[f];
+      d_data_o[f] = data_q[f];
+      d_corrupt_o[f] = poison_q[f];
+    end
+  end
+
+  // FILL work: all beats in, handed over, no Release about to merge
+  always_comb begin
+    for (int f = 0; f < FILLQ; f++) begin
+      client_mask_t sharers;
+      sharers = grant_q[f] ? ((client_mask_t'(1) << client_q[f]) & ~released_q[f]) : '0;
+      work_ready_o[f] = live_q[f] && handed_q[f] && !loaded_q[f] && (guard_q[f] == '0) &&
+          !cam_hit_i[f];
+      dir_o[f] = '{
+          tag: tag_of(line_q[f]),
+          state: dirty_q[f] ? L2_DIRTY : L2_CLEAN,
+          owned: (sharers != '0) && ((cap_q[f] == MESI_E) || (cap_q[f] == MESI_M)),
+          sharers: sharers
+      };
+    end
+  end
+
+  always_comb begin
+    written_o = '0;
+    if (done_valid_i && replay_q[done_id_i]) written_o[owner_q[done_id_i]] = 1'b1;
+  end
+
+  assign rd_data_o = data_q[rd_id_i][rd_beat_i];
+  assign rd_poison_o = {WORDS{poison_q[rd_id_i][rd_beat_i]}};
+
+  assign live_o = live_q;
+  assign merge_ok_o = live_q & ~loaded_q;
+  assign line_o = line_q;
+  assign way_o = way_q;
+
+  // error report: memory lanes only (forwarded poison was reported when stored)
+  always_comb begin
+    err_valid_o  = 1'b0;
+    err_kind_o   = ERR_MEM_READ;
+    err_line_o   = '0;
+    err_client_o = '0;
+    for (int l = MEM_PORTS - 1; l >= 0; l--) begin
+      if (accept[l] && lane_poison[l]) begin
+        err_valid_o  = 1'b1;
+        err_kind_o   = lane_error[l] ? ERR_MEM_READ : ERR_POISON_IN;
+        err_line_o   = mshr_line_i[lane_tag[l]];
+        err_client_o = mshr_client_i[lane_tag[l]];
+      end
+    end
+  end
+
+endmodule

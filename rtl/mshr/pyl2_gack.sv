@@ -1,0 +1,112 @@
+// Grant-ack table of one bank: an entry {line, way, client} per grant not yet
+// acknowledged. Taken by the pipe (clean hits, S2) and by fill entries (the pipe
+// wins); freed only by E, which is always taken. A live entry locks its line.
+
+module pyl2_gack
+  import pyl2_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // pipe, S2: the entry index is the grant's sink
+    output logic        avail_o,
+    output gack_id_t    free_id_o,
+    input  logic        pipe_take_i,
+    input  gack_entry_t pipe_entry_i,
+
+    // fill entries: take free_id_o when the pipe does not
+    input  logic        fill_take_i,
+    input  gack_entry_t fill_entry_i,
+    output logic        fill_grant_o,
+
+    // E channel
+    input logic     e_valid_i,
+    input client_t  e_client_i,
+    input gack_id_t e_entry_i,
+
+    // table state for the lock cam and the checker
+    output logic        [GACK_ENTRIES-1:0] live_o,
+    output gack_entry_t [GACK_ENTRIES-1:0] entry_o,
+
+    // an entry freed by E this cycle (wakes its line and the retry waiters)
+    output logic  freed_o,
+    output line_t freed_line_o,
+
+    // E for a free entry, an index past the table or from the wrong client
+    output logic    err_valid_o,
+    output client_t err_client_o
+);
+  logic [GACK_ENTRIES-1:0] live_q;
+  logic [GACK_ENTRIES-1:0] live_d;
+  gack_entry_t [GACK_ENTRIES-1:0] entry_q;
+  logic avail_q;
+  gack_id_t free_id_q;
+
+  logic take;
+  gack_entry_t take_entry;
+  logic [GACK_ENTRIES-1:0] take_onehot;
+  logic e_in_range;
+  logic e_hit;
+  logic [GACK_ENTRIES-1:0] e_onehot;
+  logic [GACK_ENTRIES-1:0] free_next;
+  logic any_free_next;
+  gack_id_t pick_next;
+
+  assign fill_grant_o = fill_take_i && avail_q && !pipe_take_i;
+  assign take = (pipe_take_i && avail_q) || fill_grant_o;
+  assign take_entry = pipe_take_i ? pipe_entry_i : fill_entry_i;
+
+  always_comb begin
+    take_onehot = '0;
+    if (take) take_onehot[free_id_q] = 1'b1;
+  end
+
+  // E: the entry must be live and belong to the sender
+  assign e_in_range = (32'(e_entry_i) < GACK_ENTRIES);
+  assign e_hit = e_valid_i && e_in_range && live_q[e_entry_i] &&
+      (entry_q[e_entry_i].client == e_client_i);
+
+  always_comb begin
+    e_onehot = '0;
+    if (e_hit) e_onehot[e_entry_i] = 1'b1;
+  end
+
+  assign live_d = (live_q | take_onehot) & ~e_onehot;
+
+  // Next free entry, precomputed from the next-state mask (lowest index first)
+  assign free_next = ~live_d;
+  assign any_free_next = |free_next;
+  always_comb begin
+    pick_next = '0;
+    for (int i = GACK_ENTRIES - 1; i >= 0; i--) begin
+      if (free_next[i]) pick_next = gack_id_t'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      avail_q <= 1'b0;
+      free_id_q <= '0;
+    end else begin
+      live_q <= live_d;
+      avail_q <= any_free_next;
+      free_id_q <= pick_next;
+    end
+  end
+
+  // Entry payload is meaningful only while live
+  always_ff @(posedge clk_i) begin
+    if (take) entry_q[free_id_q] <= take_entry;
+  end
+
+  assign avail_o = avail_q;
+  assign free_id_o = free_id_q;
+  assign live_o = live_q;
+  assign entry_o = entry_q;
+  assign freed_o = e_hit;
+  assign freed_line_o = entry_q[e_entry_i].line;
+  assign err_valid_o = e_valid_i && !e_hit;
+  assign err_client_o = e_client_i;
+
+endmodule

@@ -1,0 +1,432 @@
+// MSHR file of one bank: MSHRS entries reserved at S0, sequenced by their S2
+// outcome (park, retry, probe then replay, miss with AR and victim eviction),
+// with an allocation age matrix for waiter order and the memory read queue.
+
+module pyl2_mshr_file
+  import pyl2_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [5:0] pf_threshold_i,  // a prefetch needs more free MSHRs than this
+
+    // S0 reservation
+    output logic     can_alloc_o,
+    output logic     can_alloc_pf_o,
+    output mshr_id_t alloc_id_o,
+    input  logic     alloc_valid_i,
+    input  req_t     alloc_req_i,
+
+    // S2 outcome
+    input logic     out_valid_i,
+    input outcome_t outcome_i,
+    input logic     gack_take_i,
+
+    // probe engine
+    output logic                 probe_start_valid_o,
+    output mshr_id_t             probe_start_mshr_o,
+    output b_msg_t               probe_start_msg_o,
+    input  logic     [MSHRS-1:0] probe_done_i,
+
+    // wakeup
+    input  logic [MSHRS-1:0] wake_i,
+    input  logic [MSHRS-1:0] set_hit_i,
+    input  logic             gack_freed_i,
+    output logic [MSHRS-1:0] park_line_o,
+    output logic [MSHRS-1:0] park_set_o,
+    output logic [MSHRS-1:0] retry_o,
+
+    // fill queue
+    input  logic  [MSHRS-1:0] last_beat_i,
+    input  logic  [MSHRS-1:0] written_i,
+    output logic  [MSHRS-1:0] handoff_o,
+    output logic  [MSHRS-1:0] grant_o,        // the fill entry grants
+    output logic  [MSHRS-1:0] fill_replay_o,  // the MSHR replays once the fill is written
+    output mesi_e [MSHRS-1:0] cap_o,
+
+    // VICTIM pass done
+    input logic     vdone_valid_i,
+    input mshr_id_t vdone_mshr_i,
+
+    // work
+    output logic [MSHRS-1:0] replay_ready_o,
+    output logic [MSHRS-1:0] victim_ready_o,
+    input  logic [MSHRS-1:0] replay_load_i,
+    input  logic [MSHRS-1:0] victim_load_i,
+
+    // memory reads
+    output logic                  rd_valid_o,
+    input  logic                  rd_ready_i,
+    output line_t                 rd_line_o,
+    output logic  [MEM_TAG_W-1:0] rd_tag_o,
+
+    // read-after-evict forwarding request
+    output logic     fwd_req_valid_o,
+    output mshr_id_t fwd_req_mshr_o,
+    output wb_id_t   fwd_req_id_o,
+
+    // state for the lock cam, wakeup and work payloads
+    output req_t  [MSHRS-1:0]            req_o,
+    output line_t [MSHRS-1:0]            vline_o,
+    output way_t  [MSHRS-1:0]            way_o,
+    output logic  [MSHRS-1:0]            holds_o,
+    output logic  [MSHRS-1:0]            waits_o,
+    output logic  [MSHRS-1:0]            vheld_o,
+    output logic  [MSHRS-1:0]            probing_o,
+    output logic  [MSHRS-1:0]            vprobing_o,
+    output logic  [MSHRS-1:0][MSHRS-1:0] older_o,
+
+    // lock releases: an MSHR freed at OUT_DONE with no grant-ack entry taking over,
+    // and a victim line whose eviction is done
+    output logic  ev_done_valid_o,
+    output line_t ev_done_line_o,
+    output logic  ev_victim_valid_o,
+    output line_t ev_victim_line_o
+);
+  typedef enum logic [3:0] {
+    M_FREE      = 4'd0,
+    M_PIPE      = 4'd1,  // op in S0..S2, outcome expected
+    M_PARK_LINE = 4'd2,
+    M_PARK_SET  = 4'd3,
+    M_RETRY     = 4'd4,  // waits for a grant-ack entry
+    M_READY     = 4'd5,  // replay wanted
+    M_PROBE     = 4'd6,  // probes out, replay when all acks are in
+    M_MISS      = 4'd7,  // AR sent, victim evicting, fill arriving
+    M_FILLWAIT  = 4'd8   // fill handed over; replay once it is written
+  } mshr_state_e;
+
+  typedef enum logic [1:0] {
+    V_NONE  = 2'd0,  // no victim, or its eviction is done
+    V_PROBE = 2'd1,  // ProbeI to its sharers out
+    V_READY = 2'd2,  // VICTIM pass wanted
+    V_PASS  = 2'd3   // VICTIM pass issued
+  } victim_state_e;
+
+  localparam int unsigned COUNT_W = $clog2(MSHRS + 1);
+
+  mshr_state_e   [MSHRS-1:0]            state_q;
+  victim_state_e [MSHRS-1:0]            vstate_q;
+  logic          [MSHRS-1:0]            holds_q;
+  logic          [MSHRS-1:0]            waits_q;
+  logic          [MSHRS-1:0]            pend_set_q;
+  logic          [MSHRS-1:0]            pend_gack_q;
+  logic          [MSHRS-1:0]            rd_pend_q;
+  logic          [MSHRS-1:0]            r_done_q;
+  logic          [MSHRS-1:0][MSHRS-1:0] older_q;
+  req_t          [MSHRS-1:0]            req_q;
+  line_t         [MSHRS-1:0]            vline_q;
+  way_t          [MSHRS-1:0]            way_q;
+  mesi_e         [MSHRS-1:0]            cap_q;
+
+  logic                                 can_alloc_q;
+  logic                                 can_alloc_pf_q;
+  mshr_id_t                             alloc_id_q;
+
+  // ---------------------------------------------------------------------------
+  // decoded inputs
+  // ---------------------------------------------------------------------------
+  logic          [MSHRS-1:0]            alloc_onehot;
+  logic          [MSHRS-1:0]            out_onehot;
+  logic          [MSHRS-1:0]            vdone_onehot;
+  logic          [MSHRS-1:0]            free_now;
+  logic          [MSHRS-1:0]            grants;
+  logic          [MSHRS-1:0]            frees_at_handoff;
+
+  always_comb begin
+    alloc_onehot = '0;
+    if (alloc_valid_i) alloc_onehot[alloc_id_q] = 1'b1;
+    out_onehot = '0;
+    if (out_valid_i) out_onehot[outcome_i.mshr] = 1'b1;
+    vdone_onehot = '0;
+    if (vdone_valid_i) vdone_onehot[vdone_mshr_i] = 1'b1;
+    for (int i = 0; i < MSHRS; i++) begin
+      free_now[i] = (state_q[i] == M_FREE);
+      grants[i] = (req_q[i].kind == REQ_ACQUIRE_S) || (req_q[i].kind == REQ_ACQUIRE_M);
+      frees_at_handoff[i] = grants[i] || (req_q[i].kind == REQ_PREFETCH);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // allocation: next entry and free count precomputed from the free mask
+  // ---------------------------------------------------------------------------
+  logic [MSHRS-1:0] free_next;
+  mshr_id_t alloc_pick;
+  logic [COUNT_W-1:0] free_count;
+
+  always_comb begin
+    free_next  = free_now & ~alloc_onehot;
+    alloc_pick = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) begin
+      if (free_next[i]) alloc_pick = mshr_id_t'(i);
+    end
+    free_count = '0;
+    for (int i = 0; i < MSHRS; i++) free_count = free_count + COUNT_W'(free_next[i]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      can_alloc_q <= 1'b0;
+      can_alloc_pf_q <= 1'b0;
+      alloc_id_q <= '0;
+    end else begin
+      can_alloc_q <= (free_next != '0);
+      can_alloc_pf_q <= (32'(free_count) > 32'(pf_threshold_i));
+      alloc_id_q <= alloc_pick;
+    end
+  end
+
+  assign can_alloc_o = can_alloc_q;
+  assign can_alloc_pf_o = can_alloc_pf_q;
+  assign alloc_id_o = alloc_id_q;
+
+  // ---------------------------------------------------------------------------
+  // memory reads: straight from the outcome when the request register is free,
+  // else queued and picked round-robin
+  // ---------------------------------------------------------------------------
+  logic new_read;
+  logic rd_slot_free;
+  logic rd_valid_q;
+  line_t rd_line_q;
+  mshr_id_t rd_mshr_q;
+  logic [MSHRS-1:0] rd_grant;
+  mshr_id_t rd_grant_index;
+  logic rd_load_queued;
+  logic rd_load_new;
+  logic [MSHRS-1:0] rd_queue;
+
+  assign new_read = out_valid_i && (outcome_i.kind == OUT_MISS) && !outcome_i.wb_hit;
+  assign rd_slot_free = !rd_valid_q || rd_ready_i;
+  assign rd_load_queued = rd_slot_free && (rd_pend_q != '0);
+  assign rd_load_new = rd_slot_free && (rd_pend_q == '0) && new_read;
+  always_comb begin
+    rd_queue = '0;
+    if (new_read && !rd_load_new) rd_queue[outcome_i.mshr] = 1'b1;
+  end
+
+  pyl2_rr_arb #(
+      .N(MSHRS)
+  ) u_rd_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(rd_pend_q),
+      .advance_i(rd_load_queued),
+      .grant_o(rd_grant),
+      .grant_index_o(rd_grant_index)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_mshr_q  <= '0;
+    end else begin
+      if (rd_load_queued) begin
+        rd_valid_q <= 1'b1;
+        rd_mshr_q  <= rd_grant_index;
+      end else if (rd_load_new) begin
+        rd_valid_q <= 1'b1;
+        rd_mshr_q  <= outcome_i.mshr;
+      end else if (rd_ready_i) begin
+        rd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_load_queued) rd_line_q <= req_q[rd_grant_index].line;
+    else if (rd_load_new) rd_line_q <= outcome_i.line;
+  end
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_line_o = rd_line_q;
+  assign rd_tag_o = MEM_TAG_W'(rd_mshr_q);  // {0, MSHR}
+
+  assign fwd_req_valid_o = out_valid_i && (outcome_i.kind == OUT_MISS) && outcome_i.wb_hit;
+  assign fwd_req_mshr_o = outcome_i.mshr;
+  assign fwd_req_id_o = outcome_i.wb_id;
+
+  // ---------------------------------------------------------------------------
+  // probes: one outcome a cycle, so one start a cycle
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    probe_start_valid_o = 1'b0;
+    probe_start_mshr_o = outcome_i.mshr;
+    probe_start_msg_o = '{
+        opcode: outcome_i.probe_op,
+        line: outcome_i.line,
+        targets: outcome_i.probe_mask
+    };
+    if (out_valid_i && (outcome_i.probe_mask != '0)) begin
+      if (outcome_i.kind == OUT_PROBE) probe_start_valid_o = 1'b1;
+      if ((outcome_i.kind == OUT_MISS) && outcome_i.victim_valid) begin
+        probe_start_valid_o = 1'b1;
+        probe_start_msg_o = '{
+            opcode: B_PROBE_I,
+            line: outcome_i.victim_line,
+            targets: outcome_i.probe_mask
+        };
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // entry state
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      handoff_o[i] = (state_q[i] == M_MISS) && r_done_q[i] && (vstate_q[i] == V_NONE);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= {MSHRS{M_FREE}};
+      vstate_q <= {MSHRS{V_NONE}};
+      holds_q <= '0;
+      waits_q <= '0;
+      pend_set_q <= '0;
+      pend_gack_q <= '0;
+      rd_pend_q <= '0;
+      r_done_q <= '0;
+      older_q <= '0;
+    end else begin
+      rd_pend_q <= (rd_pend_q & ~(rd_load_queued ? rd_grant : '0)) | rd_queue;
+      for (int i = 0; i < MSHRS; i++) begin
+        // in the pipe: remember frees that the op's cam could not see
+        if (state_q[i] == M_PIPE) begin
+          if (set_hit_i[i]) pend_set_q[i] <= 1'b1;
+          if (gack_freed_i) pend_gack_q[i] <= 1'b1;
+        end
+
+        unique case (state_q[i])
+          M_FREE:  ;
+          M_PIPE: begin
+            if (out_onehot[i]) begin
+              holds_q[i] <= 1'b0;
+              waits_q[i] <= 1'b0;
+              unique case (outcome_i.kind)
+                OUT_DONE: state_q[i] <= M_FREE;
+                OUT_PARK: begin
+                  state_q[i] <= M_PARK_LINE;
+                  waits_q[i] <= 1'b1;
+                end
+                OUT_PARK_SET: begin
+                  state_q[i] <= M_PARK_SET;
+                  waits_q[i] <= 1'b1;
+                end
+                OUT_RETRY: begin
+                  state_q[i] <= M_RETRY;
+                  waits_q[i] <= 1'b1;
+                end
+                OUT_PROBE: begin
+                  state_q[i] <= (outcome_i.probe_mask != '0) ? M_PROBE : M_READY;
+                  holds_q[i] <= 1'b1;
+                  way_q[i]   <= outcome_i.way;
+                end
+                OUT_MISS: begin
+                  state_q[i] <= M_MISS;
+                  holds_q[i] <= 1'b1;
+                  way_q[i] <= outcome_i.way;
+                  vline_q[i] <= outcome_i.victim_line;
+                  cap_q[i] <= outcome_i.grant_cap;
+                  r_done_q[i] <= 1'b0;
+                  if (!outcome_i.victim_valid) vstate_q[i] <= V_NONE;
+                  else if (outcome_i.probe_mask != '0) vstate_q[i] <= V_PROBE;
+                  else vstate_q[i] <= V_READY;
+                end
+                default:  state_q[i] <= M_FREE;
+              endcase
+            end
+          end
+          M_PARK_LINE, M_PARK_SET: begin
+            if (wake_i[i] || pend_set_q[i]) state_q[i] <= M_READY;
+          end
+          M_RETRY: begin
+            if (wake_i[i] || pend_gack_q[i]) state_q[i] <= M_READY;
+          end
+          M_READY: begin
+            if (replay_load_i[i]) begin
+              state_q[i] <= M_PIPE;
+              pend_set_q[i] <= 1'b0;
+              pend_gack_q[i] <= 1'b0;
+            end
+          end
+          M_PROBE: begin
+            if (probe_done_i[i]) state_q[i] <= M_READY;
+          end
+          M_MISS: begin
+            if (last_beat_i[i]) r_done_q[i] <= 1'b1;
+            unique case (vstate_q[i])
+              V_NONE:  ;
+              V_PROBE: if (probe_done_i[i]) vstate_q[i] <= V_READY;
+              V_READY: if (victim_load_i[i]) vstate_q[i] <= V_PASS;
+              V_PASS:  if (vdone_onehot[i]) vstate_q[i] <= V_NONE;
+              default: ;
+            endcase
+            if (handoff_o[i]) begin
+              if (frees_at_handoff[i]) begin
+                state_q[i] <= M_FREE;
+                holds_q[i] <= 1'b0;
+              end else begin
+                state_q[i] <= M_FILLWAIT;
+              end
+            end
+          end
+          M_FILLWAIT: begin
+            if (written_i[i]) state_q[i] <= M_READY;
+          end
+          default: state_q[i] <= M_FREE;
+        endcase
+
+        if (alloc_onehot[i]) begin
+          state_q[i] <= M_PIPE;
+          vstate_q[i] <= V_NONE;
+          holds_q[i] <= 1'b0;
+          waits_q[i] <= 1'b0;
+          pend_set_q[i] <= 1'b0;
+          pend_gack_q[i] <= 1'b0;
+          r_done_q[i] <= 1'b0;
+          // every live entry is older than the new one
+          for (int j = 0; j < MSHRS; j++) begin
+            older_q[j][i] <= (j != i) && !free_now[j];
+            older_q[i][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) req_q[alloc_id_q] <= alloc_req_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      park_line_o[i] = (state_q[i] == M_PARK_LINE);
+      park_set_o[i] = (state_q[i] == M_PARK_SET);
+      retry_o[i] = (state_q[i] == M_RETRY);
+      replay_ready_o[i] = (state_q[i] == M_READY);
+      victim_ready_o[i] = (state_q[i] == M_MISS) && (vstate_q[i] == V_READY);
+      vheld_o[i] = (state_q[i] == M_MISS) && (vstate_q[i] != V_NONE);
+      probing_o[i] = (state_q[i] == M_PROBE);
+      vprobing_o[i] = (state_q[i] == M_MISS) && (vstate_q[i] == V_PROBE);
+    end
+  end
+
+  assign grant_o = grants;
+  assign fill_replay_o = ~frees_at_handoff;
+  assign cap_o = cap_q;
+  assign req_o = req_q;
+  assign vline_o = vline_q;
+  assign way_o = way_q;
+  assign holds_o = holds_q;
+  assign waits_o = waits_q;
+  assign older_o = older_q;
+
+  assign ev_done_valid_o = out_valid_i && (outcome_i.kind == OUT_DONE) && !gack_take_i;
+  assign ev_done_line_o = req_q[outcome_i.mshr].line;
+  assign ev_victim_valid_o = vdone_valid_i && (vstate_q[vdone_mshr_i] == V_PASS);
+  assign ev_victim_line_o = vline_q[vdone_mshr_i];
+
+endmodule

@@ -1,0 +1,473 @@
+// MSHR unit of one bank: MSHR file, line-lock cam and wakeup, probe engine,
+// fill queue, grant-ack table, writeback buffer and the bank's memory requests.
+// Structural, plus the error report merge.
+
+module pyl2_mshr_unit
+  import pyl2_pkg::*;
+(
+    input logic  clk_i,
+    input logic  rst_ni,
+    input bank_t bank_id_i,
+    input cfg_t  cfg_i,
+
+    pyl2_pipe_mshr_if.mshr pipe,
+    pyl2_e_if.bank         e_in,
+    pyl2_b_if.bank         b_out,
+    pyl2_dslot_if.bank     fill_d,
+    pyl2_mem_if.bank       mem,
+
+    output err_rpt_t err_o
+);
+  localparam int unsigned EVENTS = 4;  // OUT_DONE free, victim done, fill freed, E
+
+  // only the prefetch threshold concerns the MSHRs; partition masks act in the pipe
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
+
+  // MSHR file state
+  req_t    [MSHRS-1:0]            mshr_req;
+  line_t   [MSHRS-1:0]            mshr_line;
+  line_t   [MSHRS-1:0]            mshr_vline;
+  way_t    [MSHRS-1:0]            mshr_way;
+  logic    [MSHRS-1:0]            mshr_holds;
+  logic    [MSHRS-1:0]            mshr_waits;
+  logic    [MSHRS-1:0]            mshr_vheld;
+  logic    [MSHRS-1:0]            mshr_probing;
+  logic    [MSHRS-1:0]            mshr_vprobing;
+  logic    [MSHRS-1:0][MSHRS-1:0] mshr_older;
+  logic    [MSHRS-1:0]            mshr_grant;
+  logic    [MSHRS-1:0]            mshr_fill_replay;
+  mesi_e   [MSHRS-1:0]            mshr_cap;
+  client_t [MSHRS-1:0]            mshr_client;
+  source_t [MSHRS-1:0]            mshr_source;
+  logic    [MSHRS-1:0]            park_line;
+  logic    [MSHRS-1:0]            park_set;
+  logic    [MSHRS-1:0]            retry;
+  logic    [MSHRS-1:0]            replay_ready;
+  logic    [MSHRS-1:0]            victim_ready;
+  logic    [MSHRS-1:0]            replay_load;
+  logic    [MSHRS-1:0]            victim_load;
+
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      mshr_line[i]   = mshr_req[i].line;
+      mshr_client[i] = mshr_req[i].client;
+      mshr_source[i] = mshr_req[i].source;
+    end
+  end
+
+  // decoded pipe reports
+  logic vdone_valid;
+  logic fdone_valid;
+  logic probe_ack_valid;
+  logic release_fill_valid;
+
+  assign vdone_valid = pipe.done_valid && (pipe.done.kind == WORK_VICTIM);
+  assign fdone_valid = pipe.done_valid && (pipe.done.kind == WORK_FILL);
+  assign probe_ack_valid = pipe.ack_valid && (pipe.ack.kind == ACK_PROBE);
+  assign release_fill_valid = pipe.ack_valid && (pipe.ack.kind == ACK_RELEASE_FILL);
+
+  // probe engine
+  logic probe_start_valid;
+  mshr_id_t probe_start_mshr;
+  b_msg_t probe_start_msg;
+  logic [MSHRS-1:0] probe_done;
+  logic probe_err_valid;
+  client_t probe_err_client;
+
+  // wakeup
+  logic [EVENTS-1:0] ev_valid;
+  line_t [EVENTS-1:0] ev_line;
+  logic [EVENTS-1:0] ev_gack;
+  logic [MSHRS-1:0] wake;
+  logic [MSHRS-1:0] set_hit;
+  logic gack_freed_any;
+
+  // fill queue
+  logic [MSHRS-1:0] last_beat;
+  logic [MSHRS-1:0] handoff;
+  logic [MSHRS-1:0] written;
+  logic fill_gack_take;
+  gack_entry_t fill_gack_entry;
+  logic fill_gack_grant;
+  logic [FILLQ-1:0] fill_work_ready;
+  dir_entry_t [FILLQ-1:0] fill_dir;
+  logic [FILLQ-1:0] fill_load;
+  logic [FILLQ-1:0] fill_cam_hit;
+  logic [FILLQ-1:0] fill_live;
+  logic [FILLQ-1:0] fill_merge_ok;
+  line_t [FILLQ-1:0] fill_line;
+  way_t [FILLQ-1:0] fill_way;
+  logic fill_freed;
+  line_t fill_freed_line;
+  logic fill_err_valid;
+  err_kind_e fill_err_kind;
+  line_t fill_err_line;
+  client_t fill_err_client;
+
+  // grant-ack table
+  logic [GACK_ENTRIES-1:0] gack_live;
+  gack_entry_t [GACK_ENTRIES-1:0] gack_entry;
+  gack_id_t gack_free_id;
+  logic gack_freed;
+  line_t gack_freed_line;
+  logic gack_err_valid;
+  client_t gack_err_client;
+
+  // writeback buffer
+  logic wb_free_any;
+  wb_id_t wb_free_id;
+  logic wb_rsv_valid;
+  line_t wb_rsv_line;
+  logic [WB_ENTRIES-1:0] wb_match_ok;
+  line_t [WB_ENTRIES-1:0] wb_line;
+  logic fwd_req_valid;
+  mshr_id_t fwd_req_mshr;
+  wb_id_t fwd_req_id;
+  logic fwd_valid;
+  logic fwd_ready;
+  mshr_id_t fwd_mshr;
+  beat_data_t fwd_data;
+  logic fwd_poison;
+  logic wb_err_valid;
+  line_t wb_err_line;
+
+  pyl2_mshr_file u_file (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .pf_threshold_i(cfg_i.pf_threshold),
+      .can_alloc_o(pipe.can_alloc),
+      .can_alloc_pf_o(pipe.can_alloc_pf),
+      .alloc_id_o(pipe.alloc_id),
+      .alloc_valid_i(pipe.alloc_valid),
+      .alloc_req_i(pipe.alloc_req),
+      .out_valid_i(pipe.out_valid),
+      .outcome_i(pipe.outcome),
+      .gack_take_i(pipe.gack_take),
+      .probe_start_valid_o(probe_start_valid),
+      .probe_start_mshr_o(probe_start_mshr),
+      .probe_start_msg_o(probe_start_msg),
+      .probe_done_i(probe_done),
+      .wake_i(wake),
+      .set_hit_i(set_hit),
+      .gack_freed_i(gack_freed_any),
+      .park_line_o(park_line),
+      .park_set_o(park_set),
+      .retry_o(retry),
+      .last_beat_i(last_beat),
+      .written_i(written),
+      .handoff_o(handoff),
+      .grant_o(mshr_grant),
+      .fill_replay_o(mshr_fill_replay),
+      .cap_o(mshr_cap),
+      .vdone_valid_i(vdone_valid),
+      .vdone_mshr_i(pipe.done.mshr),
+      .replay_ready_o(replay_ready),
+      .victim_ready_o(victim_ready),
+      .replay_load_i(replay_load),
+      .victim_load_i(victim_load),
+      .rd_valid_o(mem.rd_valid),
+      .rd_ready_i(mem.rd_ready),
+      .rd_line_o(mem.rd_line),
+      .rd_tag_o(mem.rd_tag),
+      .fwd_req_valid_o(fwd_req_valid),
+      .fwd_req_mshr_o(fwd_req_mshr),
+      .fwd_req_id_o(fwd_req_id),
+      .req_o(mshr_req),
+      .vline_o(mshr_vline),
+      .way_o(mshr_way),
+      .holds_o(mshr_holds),
+      .waits_o(mshr_waits),
+      .vheld_o(mshr_vheld),
+      .probing_o(mshr_probing),
+      .vprobing_o(mshr_vprobing),
+      .older_o(mshr_older),
+      .ev_done_valid_o(ev_valid[0]),
+      .ev_done_line_o(ev_line[0]),
+      .ev_victim_valid_o(ev_valid[1]),
+      .ev_victim_line_o(ev_line[1])
+  );
+
+  assign ev_valid[2] = fill_freed;
+  assign ev_line[2] = fill_freed_line;
+  assign ev_valid[3] = gack_freed;
+  assign ev_line[3] = gack_freed_line;
+  assign ev_gack = 4'b1000;
+
+  pyl2_mshr_lock u_lock (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cam_valid_i(pipe.cam_valid),
+      .cam_line_i(pipe.cam_line),
+      .cam_is_replay_i(pipe.cam_is_replay),
+      .cam_mshr_i(pipe.cam_mshr),
+      .cam_result_o(pipe.cam_result),
+      .mshr_line_i(mshr_line),
+      .mshr_vline_i(mshr_vline),
+      .mshr_way_i(mshr_way),
+      .mshr_holds_i(mshr_holds),
+      .mshr_waits_i(mshr_waits),
+      .mshr_vheld_i(mshr_vheld),
+      .mshr_probing_i(mshr_probing),
+      .mshr_vprobing_i(mshr_vprobing),
+      .older_i(mshr_older),
+      .fill_live_i(fill_live),
+      .fill_merge_ok_i(fill_merge_ok),
+      .fill_line_i(fill_line),
+      .fill_way_i(fill_way),
+      .fill_cam_hit_o(fill_cam_hit),
+      .gack_live_i(gack_live),
+      .gack_entry_i(gack_entry),
+      .wb_match_ok_i(wb_match_ok),
+      .wb_line_i(wb_line),
+      .out_valid_i(pipe.out_valid),
+      .outcome_i(pipe.outcome),
+      .gack_take_i(pipe.gack_take),
+      .gack_entry_take_i(pipe.gack_entry)
+  );
+
+  pyl2_mshr_wake #(
+      .EVENTS(EVENTS)
+  ) u_wake (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ev_valid_i(ev_valid),
+      .ev_line_i(ev_line),
+      .ev_gack_i(ev_gack),
+      .mshr_line_i(mshr_line),
+      .park_line_i(park_line),
+      .park_set_i(park_set),
+      .retry_i(retry),
+      .older_i(mshr_older),
+      .wake_o(wake),
+      .set_hit_o(set_hit),
+      .gack_freed_o(gack_freed_any)
+  );
+
+  pyl2_probe u_probe (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_valid_i(probe_start_valid),
+      .start_mshr_i(probe_start_mshr),
+      .start_msg_i(probe_start_msg),
+      .b_valid_o(b_out.valid),
+      .b_msg_o(b_out.msg),
+      .b_ready_i(b_out.ready),
+      .ack_valid_i(probe_ack_valid),
+      .ack_mshr_i(pipe.ack.mshr),
+      .ack_client_i(pipe.ack.client),
+      .done_o(probe_done),
+      .err_valid_o(probe_err_valid),
+      .err_client_o(probe_err_client)
+  );
+
+  pyl2_mshr_work u_work (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .replay_ready_i(replay_ready),
+      .victim_ready_i(victim_ready),
+      .req_i(mshr_req),
+      .vline_i(mshr_vline),
+      .way_i(mshr_way),
+      .fill_ready_i(fill_work_ready),
+      .fill_line_i(fill_line),
+      .fill_way_i(fill_way),
+      .fill_dir_i(fill_dir),
+      .wb_free_any_i(wb_free_any),
+      .wb_free_id_i(wb_free_id),
+      .work_valid_o(pipe.work_valid),
+      .work_o(pipe.work),
+      .work_ready_i(pipe.work_ready),
+      .replay_load_o(replay_load),
+      .victim_load_o(victim_load),
+      .fill_load_o(fill_load),
+      .wb_rsv_valid_o(wb_rsv_valid),
+      .wb_rsv_line_o(wb_rsv_line)
+  );
+
+  pyl2_gack u_gack (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .avail_o(pipe.gack_avail),
+      .free_id_o(gack_free_id),
+      .pipe_take_i(pipe.gack_take),
+      .pipe_entry_i(pipe.gack_entry),
+      .fill_take_i(fill_gack_take),
+      .fill_entry_i(fill_gack_entry),
+      .fill_grant_o(fill_gack_grant),
+      .e_valid_i(e_in.valid),
+      .e_client_i(e_in.client),
+      .e_entry_i(e_in.entry),
+      .live_o(gack_live),
+      .entry_o(gack_entry),
+      .freed_o(gack_freed),
+      .freed_line_o(gack_freed_line),
+      .err_valid_o(gack_err_valid),
+      .err_client_o(gack_err_client)
+  );
+  assign pipe.gack_id = gack_free_id;
+
+  pyl2_fillq u_fillq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bank_id_i(bank_id_i),
+      .r_valid_i(mem.r_valid),
+      .r_ready_o(mem.r_ready),
+      .r_tag_i(mem.r_tag),
+      .r_data_i(mem.r_data),
+      .r_poison_i(mem.r_poison),
+      .r_error_i(mem.r_error),
+      .fwd_valid_i(fwd_valid),
+      .fwd_ready_o(fwd_ready),
+      .fwd_mshr_i(fwd_mshr),
+      .fwd_data_i(fwd_data),
+      .fwd_poison_i(fwd_poison),
+      .mshr_line_i(mshr_line),
+      .mshr_way_i(mshr_way),
+      .mshr_client_i(mshr_client),
+      .mshr_source_i(mshr_source),
+      .mshr_cap_i(mshr_cap),
+      .mshr_grant_i(mshr_grant),
+      .mshr_replay_i(mshr_fill_replay),
+      .last_beat_o(last_beat),
+      .handoff_i(handoff),
+      .written_o(written),
+      .gack_take_o(fill_gack_take),
+      .gack_entry_o(fill_gack_entry),
+      .gack_grant_i(fill_gack_grant),
+      .gack_id_i(gack_free_id),
+      .d_valid_o(fill_d.valid),
+      .d_hdr_o(fill_d.hdr),
+      .d_beat_valid_o(fill_d.beat_valid),
+      .d_data_o(fill_d.data),
+      .d_corrupt_o(fill_d.corrupt),
+      .d_done_i(fill_d.done),
+      .work_ready_o(fill_work_ready),
+      .dir_o(fill_dir),
+      .work_load_i(fill_load),
+      .done_valid_i(fdone_valid),
+      .done_id_i(pipe.done.fill_id),
+      .rd_id_i(pipe.fill_rd_id),
+      .rd_beat_i(pipe.fill_rd_beat),
+      .rd_data_o(pipe.fill_rd_data),
+      .rd_poison_o(pipe.fill_rd_poison),
+      .wr_valid_i(pipe.fill_wr_valid),
+      .wr_id_i(pipe.fill_wr_id),
+      .wr_beat_i(pipe.fill_wr_beat),
+      .wr_data_i(pipe.fill_wr_data),
+      .wr_corrupt_i(pipe.fill_wr_corrupt),
+      .rel_valid_i(release_fill_valid),
+      .rel_id_i(pipe.ack.fill_id),
+      .rel_client_i(pipe.ack.client),
+      .rel_dirty_i(pipe.ack.dirty),
+      .cam_hit_i(fill_cam_hit),
+      .live_o(fill_live),
+      .merge_ok_o(fill_merge_ok),
+      .line_o(fill_line),
+      .way_o(fill_way),
+      .freed_o(fill_freed),
+      .freed_line_o(fill_freed_line),
+      .err_valid_o(fill_err_valid),
+      .err_kind_o(fill_err_kind),
+      .err_line_o(fill_err_line),
+      .err_client_o(fill_err_client)
+  );
+
+  pyl2_wbuf u_wbuf (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .free_any_o(wb_free_any),
+      .free_id_o(wb_free_id),
+      .rsv_valid_i(wb_rsv_valid),
+      .rsv_line_i(wb_rsv_line),
+      .done_valid_i(vdone_valid),
+      .done_id_i(pipe.done.wb_id),
+      .done_used_i(pipe.done.wb_used),
+      .wr_valid_i(pipe.wb_wr_valid),
+      .wr_id_i(pipe.wb_wr_id),
+      .wr_beat_i(pipe.wb_wr_beat),
+      .wr_data_i(pipe.wb_wr_data),
+      .wr_poison_i(pipe.wb_wr_poison),
+      .cam_valid_i(pipe.cam_valid),
+      .cam_line_i(pipe.cam_line),
+      .match_ok_o(wb_match_ok),
+      .line_o(wb_line),
+      .fwd_req_valid_i(fwd_req_valid),
+      .fwd_req_mshr_i(fwd_req_mshr),
+      .fwd_req_id_i(fwd_req_id),
+      .fwd_valid_o(fwd_valid),
+      .fwd_ready_i(fwd_ready),
+      .fwd_mshr_o(fwd_mshr),
+      .fwd_data_o(fwd_data),
+      .fwd_poison_o(fwd_poison),
+      .wr_req_valid_o(mem.wr_valid),
+      .wr_req_ready_i(mem.wr_ready),
+      .wr_req_line_o(mem.wr_line),
+      .wr_req_tag_o(mem.wr_tag),
+      .w_valid_o(mem.w_valid),
+      .w_ready_i(mem.w_ready),
+      .w_data_o(mem.w_data),
+      .w_strb_o(mem.w_strb),
+      .w_poison_o(mem.w_poison),
+      .w_last_o(mem.w_last),
+      .b_valid_i(mem.b_valid),
+      .b_tag_i(mem.b_tag),
+      .b_error_i(mem.b_error),
+      .err_valid_o(wb_err_valid),
+      .err_line_o(wb_err_line)
+  );
+
+  // ---------------------------------------------------------------------------
+  // error reports: one held per source, the lowest pending one goes out a cycle
+  // (a second error of a source while its first waits is dropped)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ERR_SRCS = 4;  // E, probe ack, fill, writeback
+  err_rpt_t [ERR_SRCS-1:0] err_in;
+  err_rpt_t [ERR_SRCS-1:0] err_pend_q;
+  logic [ERR_SRCS-1:0] err_send;
+  err_rpt_t err_q;
+
+  always_comb begin
+    err_in = '0;
+    err_in[0].valid = gack_err_valid;
+    err_in[0].kind = ERR_PROTOCOL;
+    err_in[0].client = gack_err_client;
+    err_in[1].valid = probe_err_valid;
+    err_in[1].kind = ERR_PROTOCOL;
+    err_in[1].client = probe_err_client;
+    err_in[1].line = mshr_probing[pipe.ack.mshr] ? mshr_line[pipe.ack.mshr] :
+        mshr_vline[pipe.ack.mshr];
+    err_in[1].set = set_of(err_in[1].line);
+    err_in[2].valid = fill_err_valid;
+    err_in[2].kind = fill_err_kind;
+    err_in[2].client = fill_err_client;
+    err_in[2].line = fill_err_line;
+    err_in[2].set = set_of(fill_err_line);
+    err_in[3].valid = wb_err_valid;
+    err_in[3].kind = ERR_MEM_WRITE;
+    err_in[3].line = wb_err_line;
+    err_in[3].set = set_of(wb_err_line);
+    err_send = '0;
+    for (int s = ERR_SRCS - 1; s >= 0; s--) begin
+      if (err_pend_q[s].valid) err_send = ERR_SRCS'(1) << s;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_pend_q <= '0;
+      err_q <= '0;
+    end else begin
+      err_q <= '0;
+      for (int s = 0; s < ERR_SRCS; s++) begin
+        if (err_send[s]) begin
+          err_q <= err_pend_q[s];
+          err_pend_q[s].valid <= 1'b0;
+        end
+        if (err_in[s].valid && (!err_pend_q[s].valid || err_send[s])) err_pend_q[s] <= err_in[s];
+      end
+    end
+  end
+  assign err_o = err_q;
+
+endmodule

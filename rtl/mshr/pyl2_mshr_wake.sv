@@ -1,0 +1,78 @@
+// Waiter wakeup of one bank. Lock holders that free report their line; one cycle
+// later each report wakes the oldest waiter parked on that line, every waiter
+// parked on that set, and (for a freed grant-ack entry) the oldest retry waiter.
+// MSHRs still in the pipe are flagged so that a park decided there replays at once.
+
+module pyl2_mshr_wake
+  import pyl2_pkg::*;
+#(
+    parameter int unsigned EVENTS = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic  [EVENTS-1:0] ev_valid_i,
+    input line_t [EVENTS-1:0] ev_line_i,
+    input logic  [EVENTS-1:0] ev_gack_i,   // a grant-ack entry freed
+
+    input line_t [MSHRS-1:0] mshr_line_i,
+    input logic [MSHRS-1:0] park_line_i,
+    input logic [MSHRS-1:0] park_set_i,
+    input logic [MSHRS-1:0] retry_i,
+    input logic [MSHRS-1:0][MSHRS-1:0] older_i,  // [i][j]: i was allocated before j
+
+    output logic [MSHRS-1:0] wake_o,       // parked waiters to replay
+    output logic [MSHRS-1:0] set_hit_o,    // a holder of the MSHR's set freed
+    output logic             gack_freed_o
+);
+  logic  [EVENTS-1:0] ev_valid_q;
+  line_t [EVENTS-1:0] ev_line_q;
+  logic  [EVENTS-1:0] ev_gack_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ev_valid_q <= '0;
+      ev_gack_q  <= '0;
+    end else begin
+      ev_valid_q <= ev_valid_i;
+      ev_gack_q  <= ev_valid_i & ev_gack_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ev_line_q <= ev_line_i;
+  end
+
+  // the oldest of a set of MSHRs: no other member allocated before it
+  function automatic logic [MSHRS-1:0] oldest_of(input logic [MSHRS-1:0] members,
+                                                 input logic [MSHRS-1:0][MSHRS-1:0] older);
+    logic [MSHRS-1:0] pick;
+    for (int i = 0; i < MSHRS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < MSHRS; j++) begin
+        if (members[j] && older[j][i]) beaten = 1'b1;
+      end
+      pick[i] = members[i] && !beaten;
+    end
+    return pick;
+  endfunction
+
+  always_comb begin
+    wake_o = '0;
+    set_hit_o = '0;
+    for (int e = 0; e < EVENTS; e++) begin
+      logic [MSHRS-1:0] line_hit;
+      logic [MSHRS-1:0] set_hit;
+      for (int i = 0; i < MSHRS; i++) begin
+        set_hit[i]  = ev_valid_q[e] && (set_of(mshr_line_i[i]) == set_of(ev_line_q[e]));
+        line_hit[i] = ev_valid_q[e] && (mshr_line_i[i] == ev_line_q[e]);
+      end
+      wake_o = wake_o | oldest_of(line_hit & park_line_i, older_i) | (set_hit & park_set_i);
+      set_hit_o = set_hit_o | set_hit;
+    end
+    gack_freed_o = (ev_gack_q != '0);
+    if (gack_freed_o) wake_o = wake_o | oldest_of(retry_i, older_i);
+  end
+
+endmodule
