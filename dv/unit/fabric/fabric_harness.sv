@@ -1,6 +1,7 @@
-// Lint wrapper for pyl2_fabric alone: bank sides of the interfaces as flat ports.
+// pyl2_fabric with the bank sides of its interfaces as flat ports, for standalone
+// lint and the unit testbench.
 
-module fabric_lint_top
+module fabric_harness
   import pyl2_pkg::*;
 (
     input logic clk_i,

@@ -1,0 +1,47 @@
+# Unit test of pyl2_fabric on Verilator: builds and runs each configuration,
+# then prints the summed 'N passed, N failed'.
+
+ROOT := $(abspath ../../..)
+BUILD := $(ROOT)/build/fabric/unit
+SEED ?= 1
+
+# name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS (architecture: test configurations)
+CONFIG_default := 8 4 16 2048 16 256
+CONFIG_min     := 2 1 4 128 4 256
+CONFIG_odd     := 3 2 12 768 6 128
+CONFIG_solo    := 1 8 4 128 32 256
+CONFIG_crowd   := 16 1 16 128 8 128
+CONFIG_max     := 16 8 16 8192 32 256
+CONFIGS ?= default min odd solo crowd max
+
+defines = $(shell set -- $(CONFIG_$(1)); echo +define+PYL2_CLIENTS=$$1 +define+PYL2_BANKS=$$2 \
+  +define+PYL2_WAYS=$$3 +define+PYL2_KIB=$$4 +define+PYL2_MSHRS=$$5 +define+PYL2_DATA_BITS=$$6)
+
+SOURCES := $(ROOT)/rtl/pkg/pyl2_pkg.sv \
+  $(addprefix $(ROOT)/rtl/if/,pyl2_acand_if.sv pyl2_c_if.sv pyl2_e_if.sv pyl2_b_if.sv pyl2_dslot_if.sv) \
+  $(ROOT)/rtl/common/pyl2_fifo.sv $(ROOT)/rtl/common/pyl2_rr_arb.sv \
+  -F $(ROOT)/rtl/fabric/fabric.f \
+  $(ROOT)/rtl/sva/pyl2_handshake_sva.sv $(ROOT)/rtl/sva/pyl2_fifo_sva.sv \
+  -F $(ROOT)/rtl/fabric/fabric_sva.f \
+  fabric_harness.sv tb_fabric.sv
+
+.PHONY: all clean
+all: $(addprefix run-,$(CONFIGS))
+	@cat $(addprefix $(BUILD)/,$(addsuffix /result.txt,$(CONFIGS))) | \
+	  awk '{p += $$1; f += $$3} END {print p " passed, " f " failed"; exit (f > 0)}'
+
+# A configuration whose run gives no summary line counts one failure
+run-%:
+	@mkdir -p $(BUILD)/$*
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	  --top-module tb_fabric -Mdir $(BUILD)/$* -o tb_fabric $(call defines,$*) $(SOURCES) \
+	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; false)
+	-$(BUILD)/$*/tb_fabric +seed=$(SEED) > $(BUILD)/$*/run.log 2>&1
+	@grep -E '^(FAIL|PASS|\[)' $(BUILD)/$*/run.log | head -40
+	@if grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$*/run.log && ! grep -q 'Assertion failed' $(BUILD)/$*/run.log; then \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$*/run.log > $(BUILD)/$*/result.txt; \
+	else grep -m5 -iE 'assert|error' $(BUILD)/$*/run.log; echo "0 passed, 1 failed" > $(BUILD)/$*/result.txt; fi
+	@echo "$*: $$(cat $(BUILD)/$*/result.txt)"
+
+clean:
+	rm -rf $(BUILD)
