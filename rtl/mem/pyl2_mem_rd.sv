@@ -1,0 +1,188 @@
+// Read side of one memory port: round-robin AR over the banks, an ID pool and ID
+// table, a register slice on AR and on R, and R beats routed to the bank by ID.
+
+module pyl2_mem_rd
+  import pyl2_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Line reads of the banks that map to this port
+    input  logic  [BANKS-1:0]                req_valid_i,
+    output logic  [BANKS-1:0]                req_ready_o,
+    input  line_t [BANKS-1:0]                req_line_i,
+    input  logic  [BANKS-1:0][MEM_TAG_W-1:0] req_tag_i,
+
+    // This port's R lane of every bank
+    output logic       [    BANKS-1:0] r_valid_o,
+    input  logic       [    BANKS-1:0] r_ready_i,
+    output logic       [MEM_TAG_W-1:0] r_tag_o,
+    output beat_data_t                 r_data_o,
+    output logic                       r_poison_o,
+    output logic                       r_error_o,
+    output logic                       r_last_o,
+
+    // AXI4 AR and R
+    output logic [MEM_ID_BITS-1:0] arid_o,
+    output logic [  ADDR_BITS-1:0] araddr_o,
+    output logic                   arvalid_o,
+    input  logic                   arready_i,
+    input  logic [MEM_ID_BITS-1:0] rid_i,
+    input  logic [  DATA_BITS-1:0] rdata_i,
+    input  logic [            1:0] rresp_i,
+    input  logic                   rlast_i,
+    input  logic                   ruser_i,
+    input  logic                   rvalid_i,
+    output logic                   rready_o,
+
+    output err_rpt_t err_o  // R beat with no outstanding burst
+);
+  localparam int unsigned IDS = 1 << MEM_ID_BITS;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  typedef logic [MEM_ID_BITS-1:0] mem_id_t;
+
+  typedef struct packed {
+    mem_id_t id;
+    line_t   line;
+  } ar_t;
+
+  typedef struct packed {
+    mem_id_t id;
+    beat_data_t data;
+    logic [1:0] resp;
+    logic last;
+    logic poison;
+  } r_t;
+
+  typedef struct packed {
+    bank_t bank;
+    logic [MEM_TAG_W-1:0] tag;
+  } owner_t;
+
+  // ---------------------------------------------------------------------------
+  // AR: one bank per cycle, round-robin; needs a free ID and room in the slice
+  // ---------------------------------------------------------------------------
+  logic [BANKS-1:0] grant;
+  bank_t grant_bank;
+  logic id_avail;
+  mem_id_t id_offer;
+  logic ar_in_ready;
+  logic ar_push;
+  logic [IDS-1:0] id_busy;
+  logic id_free;
+  mem_id_t id_free_id;
+  ar_t ar_in;
+  ar_t ar_out;
+
+  pyl2_rr_arb #(
+      .N(BANKS)
+  ) u_ar_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(req_valid_i),
+      .advance_i(ar_push),
+      .grant_o(grant),
+      .grant_index_o(grant_bank)
+  );
+
+  pyl2_id_pool #(
+      .ID_BITS(MEM_ID_BITS)
+  ) u_id_pool (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .avail_o(id_avail),
+      .id_o(id_offer),
+      .take_i(ar_push),
+      .free_i(id_free),
+      .free_id_i(id_free_id),
+      .busy_o(id_busy)
+  );
+
+  assign ar_push = (|req_valid_i) && id_avail && ar_in_ready;
+  assign req_ready_o = grant & {BANKS{id_avail && ar_in_ready}};
+  assign ar_in.id = id_offer;
+  assign ar_in.line = req_line_i[grant_bank];
+
+  pyl2_mem_slice #(
+      .T(ar_t)
+  ) u_ar_slice (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(ar_push),
+      .in_ready_o(ar_in_ready),
+      .in_data_i(ar_in),
+      .out_valid_o(arvalid_o),
+      .out_ready_i(arready_i),
+      .out_data_o(ar_out)
+  );
+
+  assign arid_o   = ar_out.id;
+  assign araddr_o = {ar_out.line, OFFSET_BITS'(0)};
+
+  // ID table: who owns each outstanding read ID
+  owner_t owner_q[IDS];
+
+  always_ff @(posedge clk_i) begin
+    if (ar_push) begin
+      owner_q[id_offer] <= '{bank: grant_bank, tag: req_tag_i[grant_bank]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // R: slice first, so RREADY is a flop; the head beat goes to its owner's lane
+  // ---------------------------------------------------------------------------
+  r_t r_in;
+  r_t r_head;
+  logic r_head_valid;
+  logic r_pop;
+  logic head_known;
+  owner_t head_owner;
+
+  assign r_in = '{id: rid_i, data: rdata_i, resp: rresp_i, last: rlast_i, poison: ruser_i};
+
+  pyl2_mem_slice #(
+      .T(r_t)
+  ) u_r_slice (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(rvalid_i),
+      .in_ready_o(rready_o),
+      .in_data_i(r_in),
+      .out_valid_o(r_head_valid),
+      .out_ready_i(r_pop),
+      .out_data_o(r_head)
+  );
+
+  assign head_known = id_busy[r_head.id];
+  assign head_owner = owner_q[r_head.id];
+
+  always_comb begin
+    r_valid_o = '0;
+    r_valid_o[head_owner.bank] = r_head_valid && head_known;
+  end
+
+  // A beat with no outstanding burst is dropped at once
+  assign r_pop = r_head_valid && (!head_known || r_ready_i[head_owner.bank]);
+  assign r_tag_o = head_owner.tag;
+  assign r_data_o = r_head.data;
+  assign r_poison_o = r_head.poison;
+  assign r_error_o = (r_head.resp != RESP_OKAY);
+  assign r_last_o = r_head.last;
+
+  assign id_free = r_pop && head_known && r_head.last;
+  assign id_free_id = r_head.id;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o <= '0;
+      if (r_head_valid && !head_known) begin
+        err_o.valid <= 1'b1;
+        err_o.kind  <= ERR_PROTOCOL;
+      end
+    end
+  end
+
+endmodule
