@@ -17,6 +17,7 @@ module pyl2_rr_arb #(
   logic [N-1:0] masked_request;
   logic [N-1:0] masked_grant;
   logic [N-1:0] plain_grant;
+  logic [N:0] at_or_below_winner;
 
   assign masked_request = request_i & priority_mask;
 
@@ -32,12 +33,14 @@ module pyl2_rr_arb #(
     end
   end
 
+  assign at_or_below_winner = ({1'b0, grant_o} << 1) - 1'b1;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       priority_mask <= '1;
     end else if (advance_i && (request_i != '0)) begin
       // ones strictly above the winner
-      priority_mask <= ~((grant_o << 1) - 1'b1) & ~grant_o;
+      priority_mask <= ~at_or_below_winner[N-1:0];
     end
   end
 

@@ -12,11 +12,7 @@
 interface pyl2_data_if;
   import pyl2_pkg::*;
 
-  typedef enum logic [1:0] {
-    DATA_READ  = 2'd0,
-    DATA_WRITE = 2'd1,
-    DATA_RMW   = 2'd2
-  } data_op_e;
+  typedef pyl2_pkg::data_op_e data_op_e;  // kept for users of data.data_op_e
 
   logic req_valid;
   data_op_e req_op;

@@ -346,6 +346,13 @@ package pyl2_pkg;
     logic [PLRU_W-1:0] plru;
   } tag_row_t;
 
+  // Data-array request kinds (pyl2_data_if)
+  typedef enum logic [1:0] {
+    DATA_READ  = 2'd0,
+    DATA_WRITE = 2'd1,
+    DATA_RMW   = 2'd2
+  } data_op_e;
+
   // ---------------------------------------------------------------------------
   // Pipe <-> MSHR unit (see pyl2_pipe_mshr_if for the timing of each group)
   // ---------------------------------------------------------------------------
@@ -417,6 +424,7 @@ package pyl2_pkg;
     way_mask_t set_locked_ways;  // ways of the set held by a lock holder
     logic probe_match;  // an MSHR holds the line (request or victim) with probes out
     mshr_id_t probe_mshr;
+    b_opcode_e probe_op;  // the opcode of the probes that MSHR sent
     logic fill_match;  // a live fill entry holds the line
     fill_id_t fill_id;
     logic wb_match;  // the line waits in the writeback buffer
