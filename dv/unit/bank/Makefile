@@ -1,0 +1,62 @@
+# Bank unit testbench: builds bank_tb around pyl2_bank (or the behavioural reference bank with
+# DUT=model) for the min and default builds, runs the directed and random tests and prints
+# 'N passed, N failed'. BUILD_ONLY=1 only builds.
+
+ROOT := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/bank_tb
+RTL ?= $(ROOT)/rtl
+DUT ?= rtl
+
+# name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS
+CONFIG_min     := 2 1 4 128 4 256
+CONFIG_default := 8 4 16 2048 16 256
+CONFIGS ?= min default
+
+DIRECTED := smoke hit_after_miss read_shared read_owned write_shared upgrade release \
+  release_cross evict_dirty read_after_evict mem_error bad
+RANDOM := random:1 random:2 random:3 random_hot:1 random_hot:2 random_stress:1 random_stress:2 \
+  random_fast:1
+TESTS ?= $(DIRECTED) $(RANDOM)
+
+RTL_SOURCES := $(RTL)/pkg/pyl2_pkg.sv $(wildcard $(RTL)/if/*.sv) $(RTL)/common/pyl2_fifo.sv \
+  $(RTL)/common/pyl2_rr_arb.sv $(RTL)/common/pyl2_sram_1p.sv $(RTL)/common/pyl2_sram_1r1w.sv \
+  -F $(RTL)/arrays/arrays.f -F $(RTL)/pipe/pipe.f -F $(RTL)/mshr/mshr.f -F $(RTL)/bank/bank.f \
+  $(RTL)/sva/pyl2_handshake_sva.sv $(RTL)/sva/pyl2_fifo_sva.sv -F $(RTL)/arrays/arrays_sva.f \
+  -F $(RTL)/pipe/pipe_sva.f -F $(RTL)/mshr/mshr_sva.f -F $(RTL)/bank/bank_sva.f
+MODEL_SOURCES := $(RTL)/pkg/pyl2_pkg.sv $(wildcard $(RTL)/if/*.sv)
+TB_SOURCES := bank_tb_pkg.sv bank_mem_model.sv $(if $(filter model,$(DUT)),bank_ref_model.sv) bank_tb.sv
+SOURCES := $(if $(filter model,$(DUT)),$(MODEL_SOURCES) +define+BANK_MODEL,$(RTL_SOURCES)) $(TB_SOURCES)
+TB_DEPS := $(wildcard *.sv *.svh $(RTL)/*/*.sv $(RTL)/*/*.f)
+
+defines = $(shell set -- $(CONFIG_$(1)); \
+  echo +define+PYL2_CLIENTS=$$1+PYL2_BANKS=$$2+PYL2_WAYS=$$3+PYL2_KIB=$$4+PYL2_MSHRS=$$5+PYL2_DATA_BITS=$$6)
+
+BINS := $(foreach c,$(CONFIGS),$(BUILD)/$(DUT)-$(c)/Vbank_tb)
+
+.PHONY: all clean
+ifeq ($(BUILD_ONLY),1)
+all: $(BINS)
+else
+all: $(BINS)
+	@./run_tests.sh $(BUILD) $(DUT) "$(CONFIGS)" "$(TESTS)"
+endif
+
+$(BUILD)/$(DUT)-%/Vbank_tb: $(TB_DEPS)
+	@mkdir -p $(BUILD)/$(DUT)-$*
+	@echo "build bank_tb $(DUT) $*: $(CONFIG_$*)"
+	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module bank_tb --Mdir $(BUILD)/$(DUT)-$* $(call defines,$*) \
+	  $(SOURCES) > $(BUILD)/$(DUT)-$*/build.log 2>&1 || { tail -40 $(BUILD)/$(DUT)-$*/build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)
+
+# Checks of the testbench itself: the reference bank with a planted fault must fail
+# (1 drops ProbeAckData, 2 skips a dirty writeback, 3 skips ProbeI, 4 grants S for E)
+.PHONY: selftest
+selftest:
+	@$(MAKE) --no-print-directory DUT=model CONFIGS=min BUILD_ONLY=1
+	@caught=0; for bug in 1 2 3 4; do \
+	  if $(BUILD)/model-min/Vbank_tb +test=random +seed=1 +model_bug=$$bug > $(BUILD)/model-min/bug$$bug.log 2>&1; \
+	  then echo "FAIL planted fault $$bug not caught"; else echo "PASS planted fault $$bug caught"; caught=$$((caught + 1)); fi; \
+	done; echo "$$caught passed, $$((4 - caught)) failed"; [ $$caught -eq 4 ]
