@@ -29,9 +29,12 @@ module pyl2_secded_dec
     for (int unsigned j = 0; j < DATA_W; j++) begin
       data_flip[j] = (syndrome == DATA_COLUMN[j]);
     end
+    check_flip = 1'b0;
+    for (int unsigned i = 0; i < CHECK_W; i++) begin
+      check_flip = check_flip || (syndrome == check_t'(1 << i));
+    end
   end
 
-  assign check_flip = $onehot(syndrome);
   assign data_o = data_i ^ data_flip;
   assign ce_o = (|data_flip) || check_flip;
   assign ue_o = (syndrome != '0) && !ce_o;

@@ -54,29 +54,26 @@ module pyl2_arrays_lint_top
   assign tag_rd_parity_err_o = tagdir_bus.rd_parity_err;
   assign tag_init_done_o = tagdir_bus.init_done;
 
-  assign data_bus.req_valid = data_req_valid_i;
-  always_comb begin
-    case (data_req_op_i)
-      2'd1: data_bus.req_op = data_bus.DATA_WRITE;
-      2'd2: data_bus.req_op = data_bus.DATA_RMW;
-      default: data_bus.req_op = data_bus.DATA_READ;
-    endcase
-  end
-  assign data_bus.req_set = data_req_set_i;
-  assign data_bus.req_way = data_req_way_i;
-  assign data_bus.req_beat = data_req_beat_i;
-  assign data_bus.req_wdata = data_req_wdata_i;
-  assign data_bus.req_wstrb = data_req_wstrb_i;
-  assign data_bus.req_wpoison = data_req_wpoison_i;
-  assign data_bus.req_amo = data_req_amo_i;
-  assign data_bus.req_amo_op = data_req_amo_op_i;
-  assign data_bus.req_amo_double = data_req_amo_double_i;
-  assign data_bus.req_amo_offset = data_req_amo_offset_i;
-  assign data_bus.req_amo_operand = data_req_amo_operand_i;
-  assign data_rd_valid_o = data_bus.rd_valid;
-  assign data_rd_data_o = data_bus.rd_data;
-  assign data_rd_ce_o = data_bus.rd_ce;
-  assign data_rd_ue_o = data_bus.rd_ue;
+  pyl2_arrays_lint_data_port u_data_port (
+      .req_valid_i      (data_req_valid_i),
+      .req_op_i         (data_req_op_i),
+      .req_set_i        (data_req_set_i),
+      .req_way_i        (data_req_way_i),
+      .req_beat_i       (data_req_beat_i),
+      .req_wdata_i      (data_req_wdata_i),
+      .req_wstrb_i      (data_req_wstrb_i),
+      .req_wpoison_i    (data_req_wpoison_i),
+      .req_amo_i        (data_req_amo_i),
+      .req_amo_op_i     (data_req_amo_op_i),
+      .req_amo_double_i (data_req_amo_double_i),
+      .req_amo_offset_i (data_req_amo_offset_i),
+      .req_amo_operand_i(data_req_amo_operand_i),
+      .rd_valid_o       (data_rd_valid_o),
+      .rd_data_o        (data_rd_data_o),
+      .rd_ce_o          (data_rd_ce_o),
+      .rd_ue_o          (data_rd_ue_o),
+      .data             (data_bus)
+  );
 
   pyl2_tagdir u_tagdir (
       .clk_i (clk_i),

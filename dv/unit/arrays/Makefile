@@ -1,0 +1,49 @@
+# Arrays unit test: builds the testbench for a few configurations with
+# Verilator (assertions on) and prints the summed 'N passed, N failed' line.
+
+ROOT := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/arrays
+RTL ?= $(ROOT)/rtl
+SEED ?= 1
+
+# name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS [extra define]
+CONFIG_default := 8 4 16 2048 16 256
+CONFIG_odd     := 3 2 12 768 6 128
+CONFIG_min     := 2 1 4 128 4 256
+CONFIG_macros  := 4 1 8 256 8 128 PYL2_ASAP7_MACROS
+CONFIGS ?= default odd min macros
+
+SOURCES := $(RTL)/pkg/pyl2_pkg.sv $(RTL)/if/pyl2_tagdir_if.sv $(RTL)/if/pyl2_data_if.sv \
+  $(RTL)/common/pyl2_sram_1p.sv -F $(RTL)/arrays/arrays.f -F $(RTL)/arrays/arrays_sva.f \
+  pyl2_plru_check.sv pyl2_arrays_tb.sv
+MACRO_MODELS := $(wildcard fakeram/*.sv)
+TB_DEPS := $(wildcard $(RTL)/arrays/*.sv $(RTL)/common/*.sv $(RTL)/pkg/*.sv $(RTL)/if/*.sv *.sv) \
+  $(MACRO_MODELS)
+
+defines = $(shell set -- $(CONFIG_$(1)); \
+  echo +define+PYL2_CLIENTS=$$1+PYL2_BANKS=$$2+PYL2_WAYS=$$3+PYL2_KIB=$$4+PYL2_MSHRS=$$5+PYL2_DATA_BITS=$$6$${7:+ +define+$$7})
+
+.PHONY: all clean
+all: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vpyl2_arrays_tb)
+	@pass=0; fail=0; \
+	for c in $(CONFIGS); do \
+	  echo "== arrays $$c"; \
+	  $(BUILD)/$$c/Vpyl2_arrays_tb +verilator+seed+$(SEED) > $(BUILD)/$$c/run.log 2>&1; \
+	  cat $(BUILD)/$$c/run.log; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$$c/run.log | tail -1); \
+	  if [ -z "$$line" ]; then fail=$$((fail + 1)); echo "FAIL arrays $$c: no result line"; \
+	  else pass=$$((pass + $$(echo $$line | cut -d' ' -f1))); \
+	       fail=$$((fail + $$(echo $$line | cut -d' ' -f3))); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+$(BUILD)/%/Vpyl2_arrays_tb: $(TB_DEPS)
+	@mkdir -p $(BUILD)/$*
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module pyl2_arrays_tb --Mdir $(BUILD)/$* $(call defines,$*) \
+	  $(if $(findstring PYL2_ASAP7_MACROS,$(CONFIG_$*)),$(MACRO_MODELS)) $(SOURCES) \
+	  > $(BUILD)/$*/build.log 2>&1 || { cat $(BUILD)/$*/build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,858 @@
+// Unit test of the arrays: SECDED against a reference code built from its
+// definition, PLRU, tag/directory arrays and data arrays against behavioral models.
+
+module pyl2_arrays_tb;
+  import pyl2_pkg::*;
+
+  localparam int unsigned SB_COUNT = (SETS < SUBBANKS) ? SETS : SUBBANKS;
+  localparam int unsigned SB_BITS = $clog2(SB_COUNT);
+  localparam int unsigned ROWS = SETS / SB_COUNT;
+  localparam int unsigned ROW_BITS = $bits(tag_row_t);
+  localparam int unsigned ENTRY_BITS = $bits(dir_entry_t);
+  localparam int unsigned CODE_BITS = DATA_BITS + BEAT_ECC_BITS;
+  localparam int unsigned WORD_KEYS = SETS * WAYS * BEATS;
+`ifdef PYL2_ASAP7_MACROS
+  localparam bit INJECT = 1'b0;  // macro tiles: no behavioral array to flip bits in
+`else
+  localparam bit INJECT = 1'b1;
+`endif
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  always #5 clk = !clk;
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned checks;
+  int unsigned errors;
+
+  task automatic expect_true(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 8) $display("  mismatch at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic start_test();
+    checks = 0;
+    errors = 0;
+  endtask
+
+  // A test with no checks counts as failed: it could not have failed otherwise
+  task automatic end_test(input string name);
+    if (errors == 0 && checks > 0) begin
+      passed++;
+      $display("PASS %s (%0d checks)", name, checks);
+    end else begin
+      failed++;
+      $display("FAIL %s: %0d of %0d checks failed", name, errors, checks);
+    end
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+    cycle++;
+  endtask
+
+  // ===========================================================================
+  // SECDED
+  // ===========================================================================
+  logic [63:0] enc_data;
+  logic enc_poison;
+  logic [7:0] enc_check;
+  logic [63:0] dec_data_in;
+  logic [7:0] dec_check_in;
+  logic [63:0] dec_data;
+  logic dec_ce;
+  logic dec_ue;
+  logic [7:0] dec_syndrome;
+
+  pyl2_secded_enc u_enc (
+      .data_i  (enc_data),
+      .poison_i(enc_poison),
+      .check_o (enc_check)
+  );
+
+  pyl2_secded_dec u_dec (
+      .data_i    (dec_data_in),
+      .check_i   (dec_check_in),
+      .data_o    (dec_data),
+      .ce_o      (dec_ce),
+      .ue_o      (dec_ue),
+      .syndrome_o(dec_syndrome)
+  );
+
+  // Reference code from its definition: data columns are the weight-3 patterns
+  // in lexicographic order, then weight-5 runs {k..k+4 mod 8}; check bit i is 1 << i.
+  logic [7:0] code_column[72];
+
+  function automatic void build_code();
+    int n = 0;
+    for (int i = 0; i < 8; i++) begin
+      for (int j = i + 1; j < 8; j++) begin
+        for (int k = j + 1; k < 8; k++) code_column[n++] = 8'((1 << i) | (1 << j) | (1 << k));
+      end
+    end
+    for (int k = 0; k < 8; k++) begin
+      logic [7:0] column = '0;
+      for (int b = 0; b < 5; b++) column[(k+b)%8] = 1'b1;
+      code_column[n++] = column;
+    end
+    for (int i = 0; i < 8; i++) code_column[64+i] = 8'(1 << i);
+  endfunction
+
+  // Row by row: check bit i is the parity of the data bits whose column has bit i
+  function automatic logic [7:0] ref_check(input logic [63:0] data);
+    logic [7:0] check = '0;
+    for (int i = 0; i < 8; i++) begin
+      for (int j = 0; j < 64; j++) if (code_column[j][i]) check[i] ^= data[j];
+    end
+    return check;
+  endfunction
+
+  function automatic logic [63:0] random64();
+    return {$urandom, $urandom};
+  endfunction
+
+  task automatic drive_decoder(input logic [71:0] word);
+    dec_data_in  = word[63:0];
+    dec_check_in = word[71:64];
+    #1;
+  endtask
+
+  task automatic test_secded_clean();
+    start_test();
+    for (int n = 0; n < 3000; n++) begin
+      logic [63:0] data = (n == 0) ? '0 : (n == 1) ? '1 : random64();
+      enc_data   = data;
+      enc_poison = 1'b0;
+      #1;
+      expect_true(enc_check == ref_check(data), $sformatf(
+                  "check of %h: %h, reference %h", data, enc_check, ref_check(data)));
+      drive_decoder({enc_check, data});
+      expect_true(!dec_ce && !dec_ue && dec_data == data, $sformatf(
+                  "clean %h decoded ce %b ue %b", data, dec_ce, dec_ue));
+    end
+    end_test("secded_clean_words");
+  endtask
+
+  task automatic test_secded_single();
+    start_test();
+    for (int position = 0; position < 72; position++) begin
+      for (int n = 0; n < 40; n++) begin
+        logic [63:0] data = random64();
+        logic [71:0] word = {ref_check(data), data};
+        word[position] = !word[position];
+        drive_decoder(word);
+        expect_true(dec_ce && !dec_ue && dec_data == data, $sformatf(
+                    "bit %0d of %h: ce %b ue %b data %h", position, data, dec_ce, dec_ue, dec_data
+                    ));
+        expect_true(dec_syndrome == code_column[position], $sformatf(
+                    "bit %0d: syndrome %h, column %h", position, dec_syndrome, code_column[position]
+                    ));
+      end
+    end
+    end_test("secded_single_bit_exhaustive");
+  endtask
+
+  task automatic test_secded_double();
+    start_test();
+    for (int n = 0; n < 6000; n++) begin
+      logic [63:0] data = random64();
+      logic [71:0] word = {ref_check(data), data};
+      int first = $urandom % 72;
+      int second = (first + 1 + ($urandom % 71)) % 72;
+      word[first]  = !word[first];
+      word[second] = !word[second];
+      drive_decoder(word);
+      expect_true(dec_ue && !dec_ce, $sformatf(
+                  "bits %0d,%0d of %h: ce %b ue %b", first, second, data, dec_ce, dec_ue));
+    end
+    end_test("secded_double_bit_random");
+  endtask
+
+  task automatic test_secded_poison();
+    start_test();
+    for (int n = 0; n < 3000; n++) begin
+      logic [63:0] data = (n == 0) ? '0 : (n == 1) ? '1 : random64();
+      enc_data   = data;
+      enc_poison = 1'b1;
+      #1;
+      expect_true(enc_check == ~ref_check(data), $sformatf("poison check of %h: %h", data, enc_check
+                  ));
+      drive_decoder({enc_check, data});
+      expect_true(dec_ue && !dec_ce && dec_data == data, $sformatf(
+                  "poisoned %h decoded ce %b ue %b", data, dec_ce, dec_ue));
+    end
+    end_test("secded_poison_uncorrectable");
+  endtask
+
+  // ===========================================================================
+  // PLRU, at several way counts
+  // ===========================================================================
+  pyl2_plru_check #(.WAYS(2)) u_plru2 ();
+  pyl2_plru_check #(.WAYS(4)) u_plru4 ();
+  pyl2_plru_check #(.WAYS(8)) u_plru8 ();
+  pyl2_plru_check #(.WAYS(12)) u_plru12 ();
+  pyl2_plru_check #(.WAYS(16)) u_plru16 ();
+
+  task automatic add_counts(input int unsigned run_checks, input int unsigned run_errors);
+    checks += run_checks;
+    errors += run_errors;
+  endtask
+
+  task automatic test_plru();
+    int unsigned run_checks;
+    int unsigned run_errors;
+    start_test();
+    u_plru2.run(run_checks, run_errors);
+    add_counts(run_checks, run_errors);
+    u_plru4.run(run_checks, run_errors);
+    add_counts(run_checks, run_errors);
+    u_plru8.run(run_checks, run_errors);
+    add_counts(run_checks, run_errors);
+    u_plru12.run(run_checks, run_errors);
+    add_counts(run_checks, run_errors);
+    u_plru16.run(run_checks, run_errors);
+    add_counts(run_checks, run_errors);
+    end_test("plru_pick_touch");
+  endtask
+
+  // ===========================================================================
+  // Tag/directory arrays
+  // ===========================================================================
+  pyl2_tagdir_if tagdir_bus ();
+
+  pyl2_tagdir u_tagdir (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .tagdir(tagdir_bus)
+  );
+
+  tag_row_t tag_model[SETS];
+
+  function automatic tag_row_t random_row();
+    logic [ROW_BITS+31:0] bits;
+    for (int i = 0; i < ROW_BITS; i += 32) bits[i+:32] = $urandom;
+    return tag_row_t'(bits[ROW_BITS-1:0]);
+  endfunction
+
+  task automatic tag_idle();
+    tagdir_bus.rd_valid = 1'b0;
+    tagdir_bus.wr_valid = 1'b0;
+    tagdir_bus.rd_set   = '0;
+    tagdir_bus.wr_set   = '0;
+    tagdir_bus.wr_row   = '0;
+  endtask
+
+  // Reset, then expect init_done exactly SETS / sub-banks cycles later
+  task automatic tag_reset_and_init();
+    int waited = 0;
+    rst_n = 1'b0;
+    step();  // a request still driven in the first reset cycle is harmless
+    tag_idle();
+    repeat (3) step();
+    expect_true(!tagdir_bus.init_done, "init_done high in reset");
+    rst_n = 1'b1;
+    while (!tagdir_bus.init_done && waited < 4 * ROWS + 10) begin
+      step();
+      waited++;
+    end
+    expect_true(waited == ROWS, $sformatf("init_done after %0d cycles, expected %0d", waited, ROWS
+                ));
+    for (int s = 0; s < SETS; s++) tag_model[s] = '0;
+  endtask
+
+  // Reads every set back-to-back and compares with the model
+  task automatic tag_read_all();
+    for (int s = 0; s <= SETS; s++) begin
+      if (s < SETS) begin
+        tagdir_bus.rd_valid = 1'b1;
+        tagdir_bus.rd_set   = set_t'(s);
+      end else begin
+        tagdir_bus.rd_valid = 1'b0;
+      end
+      step();
+      if (s < SETS) begin
+        expect_true(tagdir_bus.rd_row == tag_model[s] && tagdir_bus.rd_parity_err == '0, $sformatf(
+                    "set %0d read %h parity_err %b, model %h",
+                    s,
+                    tagdir_bus.rd_row,
+                    tagdir_bus.rd_parity_err,
+                    tag_model[s]
+                    ));
+      end
+    end
+    tag_idle();
+  endtask
+
+  // Random reads and writes, never one sub-bank twice in a cycle
+  task automatic tag_random_traffic(input int cycles);
+    bit pending = 0;
+    int pending_set;
+    for (int n = 0; n < cycles; n++) begin
+      int rd_set = $urandom % SETS;
+      int wr_set = $urandom % SETS;
+      bit do_read = ($urandom % 10) < 6;
+      bit do_write = ($urandom % 10) < 5;
+      tag_row_t row = random_row();
+      tag_row_t expected;
+      if (do_read && do_write && (rd_set % SB_COUNT) == (wr_set % SB_COUNT)) do_write = 0;
+      tagdir_bus.rd_valid = do_read;
+      tagdir_bus.rd_set = set_t'(rd_set);
+      tagdir_bus.wr_valid = do_write;
+      tagdir_bus.wr_set = set_t'(wr_set);
+      tagdir_bus.wr_row = row;
+      expected = tag_model[rd_set];
+      if (do_write) tag_model[wr_set] = row;
+      step();
+      if (do_read) begin
+        expect_true(tagdir_bus.rd_row == expected && tagdir_bus.rd_parity_err == '0, $sformatf(
+                    "set %0d read %h perr %b, model %h",
+                    rd_set,
+                    tagdir_bus.rd_row,
+                    tagdir_bus.rd_parity_err,
+                    expected
+                    ));
+      end
+    end
+    tag_idle();
+    step();
+  endtask
+
+  task automatic test_tagdir_init();
+    start_test();
+    tag_idle();
+    tag_reset_and_init();
+    tag_read_all();
+    end_test("tagdir_init_all_invalid");
+  endtask
+
+  task automatic test_tagdir_traffic();
+    start_test();
+    tag_random_traffic(4000);
+    tag_read_all();
+    end_test("tagdir_random_read_write");
+  endtask
+
+  // Reset in the middle of traffic: every row is invalid again afterwards
+  task automatic test_tagdir_reset_under_traffic();
+    start_test();
+    tag_random_traffic(500);
+    tagdir_bus.wr_valid = 1'b1;
+    tagdir_bus.wr_set   = '0;
+    tagdir_bus.wr_row   = random_row();
+    tag_reset_and_init();
+    tag_idle();
+    tag_read_all();
+    end_test("tagdir_reset_under_traffic");
+  endtask
+
+  // Parity: flip one stored bit of one way, expect exactly that way flagged
+  logic tag_flip;
+  int   tag_flip_sb;
+  int   tag_flip_row;
+  int   tag_flip_bit;
+
+`ifndef PYL2_ASAP7_MACROS
+  for (genvar s = 0; s < SB_COUNT; s++) begin : g_tag_inject
+    always @(posedge clk) begin
+      if (tag_flip && tag_flip_sb == s) begin
+        u_tagdir.g_sb[s].u_ram.g_behavioral.mem[tag_flip_row][tag_flip_bit] <=
+            !u_tagdir.g_sb[s].u_ram.g_behavioral.mem[tag_flip_row][tag_flip_bit];
+      end
+    end
+  end
+`endif
+
+  task automatic tag_flip_stored_bit(input int set, input int position);
+    tag_flip = 1'b1;
+    tag_flip_sb = set % SB_COUNT;
+    tag_flip_row = set / SB_COUNT;
+    tag_flip_bit = position;
+    step();
+    tag_flip = 1'b0;
+  endtask
+
+  task automatic test_tagdir_parity();
+    start_test();
+    for (int n = 0; n < 200; n++) begin
+      int set = $urandom % SETS;
+      int way = $urandom % WAYS;
+      // an entry bit of the way, or the way's own parity bit (stored above the row)
+      bit hit_parity = ($urandom % 4) == 0;
+      int position = hit_parity ? ROW_BITS + way : PLRU_W + way * ENTRY_BITS + ($urandom % ENTRY_BITS);
+      tag_flip_stored_bit(set, position);
+      tagdir_bus.rd_valid = 1'b1;
+      tagdir_bus.rd_set   = set_t'(set);
+      step();
+      tagdir_bus.rd_valid = 1'b0;
+      expect_true(
+          tagdir_bus.rd_parity_err == (way_mask_t'(1) << way), $sformatf(
+          "set %0d way %0d bit %0d: parity_err %b", set, way, position, tagdir_bus.rd_parity_err));
+      // rewriting the row clears the error
+      tagdir_bus.wr_valid = 1'b1;
+      tagdir_bus.wr_set = set_t'(set);
+      tagdir_bus.wr_row = random_row();
+      tag_model[set] = tagdir_bus.wr_row;
+      step();
+      tagdir_bus.wr_valid = 1'b0;
+      tagdir_bus.rd_valid = 1'b1;
+      step();
+      tagdir_bus.rd_valid = 1'b0;
+      expect_true(tagdir_bus.rd_parity_err == '0 && tagdir_bus.rd_row == tag_model[set], $sformatf(
+                  "set %0d after rewrite: parity_err %b", set, tagdir_bus.rd_parity_err));
+    end
+    end_test("tagdir_parity_error_per_way");
+  endtask
+
+  // ===========================================================================
+  // Data arrays
+  // ===========================================================================
+  pyl2_data_if data_bus ();
+
+  pyl2_data u_data (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .data  (data_bus)
+  );
+
+  typedef enum int {
+    OP_READ,
+    OP_WRITE,
+    OP_RMW,
+    OP_AMO
+  } tb_op_e;
+
+  typedef struct {
+    beat_data_t data;
+    word_mask_t poison;  // uncorrectable: data of the word is not compared
+    word_mask_t single;  // one flipped stored bit, corrected on read
+  } word_state_t;
+
+  typedef struct {
+    int unsigned due;
+    int key;
+    beat_data_t data;
+    word_mask_t ue;
+    word_mask_t ce;
+  } expected_read_t;
+
+  word_state_t data_model[int];
+  expected_read_t expected_reads[$];
+  bit macro_busy[longint];  // {macro cycle, sub-bank}
+  int unsigned rmw_cycle[int];  // word key -> cycle of its last RMW request
+
+  function automatic int word_key(input int set, input int way, input int beat);
+    return (set * WAYS + way) * BEATS + beat;
+  endfunction
+
+  function automatic beat_data_t random_beat();
+    beat_data_t beat;
+    for (int i = 0; i < DATA_BITS; i += 32) beat[i+:32] = $urandom;
+    return beat;
+  endfunction
+
+  function automatic longint busy_key(input int unsigned macro_cycle, input int set);
+    return longint'(macro_cycle) * SB_COUNT + (set % SB_COUNT);
+  endfunction
+
+  // The pipe's rules: one macro access per sub-bank and cycle (an RMW also
+  // writes at t + RMW_LAT + 1), and no access to a word inside its RMW window
+  function automatic bit can_issue(input tb_op_e op, input int set, input int key);
+    if (macro_busy.exists(busy_key(cycle + 1, set))) return 0;
+    if ((op == OP_RMW || op == OP_AMO) && macro_busy.exists(busy_key(cycle + RMW_LAT + 1, set)))
+      return 0;
+    if (rmw_cycle.exists(key) && cycle - rmw_cycle[key] <= RMW_LAT) return 0;
+    return 1;
+  endfunction
+
+  task automatic data_idle();
+    data_bus.req_valid = 1'b0;
+    data_bus.req_op = data_bus.DATA_READ;
+    data_bus.req_set = '0;
+    data_bus.req_way = '0;
+    data_bus.req_beat = '0;
+    data_bus.req_wdata = '0;
+    data_bus.req_wstrb = '0;
+    data_bus.req_wpoison = '0;
+    data_bus.req_amo = 1'b0;
+    data_bus.req_amo_op = AMO_SWAP;
+    data_bus.req_amo_double = 1'b0;
+    data_bus.req_amo_offset = '0;
+    data_bus.req_amo_operand = '0;
+  endtask
+
+  // Reference AMO on one field, written per size with native types
+  function automatic beat_data_t ref_amo(input beat_data_t old, input amo_op_e op,
+                                         input bit is_double, input int lane,
+                                         input logic [63:0] operand);
+    beat_data_t result = old;
+    if (is_double) begin
+      longint unsigned a = old[lane*32+:64];
+      longint unsigned b = operand;
+      longint signed_a = a;
+      longint signed_b = b;
+      longint unsigned r;
+      case (op)
+        AMO_SWAP: r = b;
+        AMO_ADD:  r = a + b;
+        AMO_AND:  r = a & b;
+        AMO_OR:   r = a | b;
+        AMO_XOR:  r = a ^ b;
+        AMO_MIN:  r = (signed_a < signed_b) ? a : b;
+        AMO_MAX:  r = (signed_a > signed_b) ? a : b;
+        AMO_MINU: r = (a < b) ? a : b;
+        default:  r = (a > b) ? a : b;
+      endcase
+      result[lane*32+:64] = r;
+    end else begin
+      int unsigned a = old[lane*32+:32];
+      int unsigned b = operand[31:0];
+      int signed_a = a;
+      int signed_b = b;
+      int unsigned r;
+      case (op)
+        AMO_SWAP: r = b;
+        AMO_ADD:  r = a + b;
+        AMO_AND:  r = a & b;
+        AMO_OR:   r = a | b;
+        AMO_XOR:  r = a ^ b;
+        AMO_MIN:  r = (signed_a < signed_b) ? a : b;
+        AMO_MAX:  r = (signed_a > signed_b) ? a : b;
+        AMO_MINU: r = (a < b) ? a : b;
+        default:  r = (a > b) ? a : b;
+      endcase
+      result[lane*32+:32] = r;
+    end
+    return result;
+  endfunction
+
+  // Drives one request in the current cycle and applies it to the model
+  task automatic data_issue(input tb_op_e op, input int set, input int way, input int beat,
+                            input beat_data_t wdata, input beat_strb_t wstrb,
+                            input word_mask_t wpoison, input amo_op_e amo_op, input bit amo_double,
+                            input int amo_lane, input logic [63:0] operand);
+    int key = word_key(set, way, beat);
+    word_state_t state;
+    data_bus.req_valid = 1'b1;
+    data_bus.req_set = set_t'(set);
+    data_bus.req_way = way_t'(way);
+    data_bus.req_beat = beat_t'(beat);
+    data_bus.req_wdata = wdata;
+    data_bus.req_wstrb = wstrb;
+    data_bus.req_wpoison = wpoison;
+    data_bus.req_amo = (op == OP_AMO);
+    data_bus.req_amo_op = amo_op;
+    data_bus.req_amo_double = amo_double;
+    data_bus.req_amo_offset = OFFSET_BITS'(beat * STRB_BITS + amo_lane * 4);
+    data_bus.req_amo_operand = operand;
+    case (op)
+      OP_READ:  data_bus.req_op = data_bus.DATA_READ;
+      OP_WRITE: data_bus.req_op = data_bus.DATA_WRITE;
+      default:  data_bus.req_op = data_bus.DATA_RMW;
+    endcase
+    macro_busy[busy_key(cycle+1, set)] = 1;
+    if (op == OP_WRITE) begin
+      data_model[key] = '{data: wdata, poison: wpoison, single: '0};
+      return;
+    end
+    state = data_model[key];
+    expected_reads.push_back('{due: cycle + DATA_RD_LAT, key: key, data: state.data,
+                             ue: state.poison, ce: state.single});
+    if (op == OP_READ) return;
+    // RMW and AMO: the write lands later; corrected words are rewritten clean
+    macro_busy[busy_key(cycle+RMW_LAT+1, set)] = 1;
+    rmw_cycle[key] = cycle;
+    if (op == OP_RMW) begin
+      for (int i = 0; i < STRB_BITS; i++) begin
+        if (wstrb[i]) state.data[i*8+:8] = wdata[i*8+:8];
+      end
+      for (int w = 0; w < WORDS; w++) begin
+        if (&wstrb[w*8+:8]) state.poison[w] = 1'b0;
+      end
+    end else begin
+      state.data = ref_amo(state.data, amo_op, amo_double, amo_lane, operand);
+    end
+    state.single = '0;
+    data_model[key] = state;
+  endtask
+
+  // Advances a cycle and checks the read data due in it
+  task automatic data_step();
+    step();
+    data_idle();
+    if (expected_reads.size() > 0 && expected_reads[0].due == cycle) begin
+      expected_read_t exp_read = expected_reads.pop_front();
+      bit data_ok = 1;
+      for (int w = 0; w < WORDS; w++) begin
+        if (!exp_read.ue[w] && data_bus.rd_data[w*64+:64] != exp_read.data[w*64+:64]) data_ok = 0;
+      end
+      expect_true(data_bus.rd_valid, $sformatf("no read data for word %0d", exp_read.key));
+      expect_true(data_ok, $sformatf(
+                  "word %0d read %h, model %h (ue %b)",
+                  exp_read.key,
+                  data_bus.rd_data,
+                  exp_read.data,
+                  exp_read.ue
+                  ));
+      expect_true(data_bus.rd_ue == exp_read.ue && data_bus.rd_ce == exp_read.ce, $sformatf(
+                  "word %0d ce %b ue %b, model ce %b ue %b",
+                  exp_read.key,
+                  data_bus.rd_ce,
+                  data_bus.rd_ue,
+                  exp_read.ce,
+                  exp_read.ue
+                  ));
+    end else begin
+      expect_true(!data_bus.rd_valid, "read data without a request");
+    end
+  endtask
+
+  task automatic data_drain();
+    repeat (RMW_LAT + 4) data_step();
+  endtask
+
+  task automatic data_write(input int set, input int way, input int beat, input beat_data_t wdata,
+                            input word_mask_t wpoison);
+    while (!can_issue(OP_WRITE, set, word_key(set, way, beat))) data_step();
+    data_issue(OP_WRITE, set, way, beat, wdata, '0, wpoison, AMO_SWAP, 0, 0, '0);
+    data_step();
+  endtask
+
+  task automatic data_read(input int set, input int way, input int beat);
+    while (!can_issue(OP_READ, set, word_key(set, way, beat))) data_step();
+    data_issue(OP_READ, set, way, beat, '0, '0, '0, AMO_SWAP, 0, 0, '0);
+    data_step();
+  endtask
+
+  task automatic data_rmw(input int set, input int way, input int beat, input beat_data_t wdata,
+                          input beat_strb_t wstrb);
+    while (!can_issue(OP_RMW, set, word_key(set, way, beat))) data_step();
+    data_issue(OP_RMW, set, way, beat, wdata, wstrb, '0, AMO_SWAP, 0, 0, '0);
+    data_step();
+  endtask
+
+  task automatic data_amo(input int set, input int way, input int beat, input amo_op_e op,
+                          input bit is_double, input int lane, input logic [63:0] operand);
+    while (!can_issue(OP_AMO, set, word_key(set, way, beat))) data_step();
+    data_issue(OP_AMO, set, way, beat, '0, '0, '0, op, is_double, lane, operand);
+    data_step();
+  endtask
+
+  function automatic beat_strb_t random_strobes();
+    beat_strb_t strobes;
+    case ($urandom % 5)
+      0: strobes = '0;
+      1: strobes = '1;
+      2: begin  // whole 64-bit words
+        strobes = '0;
+        for (int w = 0; w < WORDS; w++) if ($urandom % 2) strobes[w*8+:8] = '1;
+      end
+      default: for (int i = 0; i < STRB_BITS; i++) strobes[i] = ($urandom % 2) == 1;
+    endcase
+    return strobes;
+  endfunction
+
+  function automatic logic [63:0] random_operand();
+    case ($urandom % 4)
+      0: return 64'(int'($urandom % 16) - 8);  // small, both signs
+      1: return {$urandom % 2 == 1, 63'($urandom)};
+      default: return random64();
+    endcase
+  endfunction
+
+  // Random mix over a small pool of lines, so words are reused and sub-banks collide
+  task automatic test_data_random();
+    int pool_set[16];
+    int pool_way[16];
+    start_test();
+    data_idle();
+    for (int i = 0; i < 16; i++) begin
+      pool_set[i] = (i < 4) ? i : $urandom % SETS;  // the first four cover every sub-bank
+      pool_way[i] = $urandom % WAYS;
+    end
+    for (int n = 0; n < 8000; n++) begin
+      int line = $urandom % 16;
+      int set = pool_set[line];
+      int way = pool_way[line];
+      int beat = $urandom % BEATS;
+      int key = word_key(set, way, beat);
+      int pick = $urandom % 100;
+      tb_op_e op;
+      if (!data_model.exists(key)) op = OP_WRITE;
+      else if (pick < 35) op = OP_READ;
+      else if (pick < 60) op = OP_WRITE;
+      else if (pick < 85) op = OP_RMW;
+      else op = OP_AMO;
+      if (($urandom % 10) < 8 && can_issue(op, set, key)) begin
+        word_mask_t poison = '0;
+        bit is_double = ($urandom % 2) == 1;
+        int lane = $urandom % (DATA_BITS / 32);
+        if (is_double) lane = lane & ~1;
+        for (int w = 0; w < WORDS; w++) poison[w] = ($urandom % 8) == 0;
+        data_issue(op, set, way, beat, random_beat(), random_strobes(), poison,
+                   amo_op_e'($urandom % 9), is_double, lane, random_operand());
+      end
+      data_step();
+    end
+    data_drain();
+    expect_true(expected_reads.size() == 0, "reads left without data");
+    end_test("data_random_read_write_rmw_amo");
+  endtask
+
+  // Full line write then read-back of every beat of every sub-bank
+  task automatic test_data_lines();
+    start_test();
+    for (int s = 0; s < 2 * SB_COUNT; s++) begin
+      int set = (s < SB_COUNT) ? s : $urandom % SETS;
+      int way = (s == 0) ? WAYS - 1 : $urandom % WAYS;
+      for (int b = 0; b < BEATS; b++) data_write(set, way, b, random_beat(), '0);
+      for (int b = 0; b < BEATS; b++) data_read(set, way, b);
+    end
+    data_drain();
+    end_test("data_line_write_read");
+  endtask
+
+  // Stored-bit flips through the behavioral array (word address {set>>2, way, beat})
+  logic data_flip;
+  int data_flip_sb;
+  int data_flip_addr;
+  logic [CODE_BITS-1:0] data_flip_mask;
+
+`ifndef PYL2_ASAP7_MACROS
+  for (genvar s = 0; s < SB_COUNT; s++) begin : g_data_inject
+    always @(posedge clk) begin
+      if (data_flip && data_flip_sb == s) begin
+        u_data.g_sb[s].u_ram.g_behavioral.mem[data_flip_addr] <=
+            u_data.g_sb[s].u_ram.g_behavioral.mem[data_flip_addr] ^ data_flip_mask;
+      end
+    end
+  end
+`endif
+
+  // Flips stored bits of one word: data bit positions, or check bit j at DATA_BITS + 8 w + j
+  task automatic data_flip_bits(input int set, input int way, input int beat,
+                                input logic [CODE_BITS-1:0] mask);
+    data_drain();
+    data_flip = 1'b1;
+    data_flip_sb = set % SB_COUNT;
+    data_flip_addr = ((set / SB_COUNT) * WAYS + way) * BEATS + beat;
+    data_flip_mask = mask;
+    data_step();
+    data_flip = 1'b0;
+  endtask
+
+  function automatic int word_bit(input int word, input int position);  // position 0..71
+    return (position < 64) ? word * 64 + position : DATA_BITS + word * 8 + position - 64;
+  endfunction
+
+  task automatic test_data_errors();
+    start_test();
+    for (int n = 0; n < 60; n++) begin
+      int set = $urandom % SETS;
+      int way = $urandom % WAYS;
+      int beat = $urandom % BEATS;
+      int key = word_key(set, way, beat);
+      int word = $urandom % WORDS;
+      int first = $urandom % 72;
+      int second = (first + 1 + ($urandom % 71)) % 72;
+      logic [CODE_BITS-1:0] mask = '0;
+      beat_strb_t strobes = '0;
+      beat_data_t wdata = random_beat();
+      data_write(set, way, beat, random_beat(), '0);
+      // one flipped bit: corrected and flagged until an RMW (scrub) rewrites it
+      mask[word_bit(word, first)] = 1'b1;
+      data_flip_bits(set, way, beat, mask);
+      data_model[key].single[word] = 1'b1;
+      data_read(set, way, beat);
+      if (n % 2 == 0) data_rmw(set, way, beat, '0, '0);
+      else data_amo(set, way, beat, AMO_ADD, 1'b1, word * 2, random_operand());
+      data_read(set, way, beat);
+      // two flipped bits: uncorrectable; a partial write keeps it so
+      mask[word_bit(word, second)] = 1'b1;
+      data_flip_bits(set, way, beat, mask);
+      data_model[key].poison[word] = 1'b1;
+      data_read(set, way, beat);
+      strobes[word*8+($urandom%8)] = 1'b1;
+      data_rmw(set, way, beat, wdata, strobes);
+      data_amo(set, way, beat, AMO_SWAP, 1'b1, word * 2, random_operand());
+      data_read(set, way, beat);
+      // all eight bytes written: clean again
+      strobes[word*8+:8] = '1;
+      data_rmw(set, way, beat, wdata, strobes);
+      data_read(set, way, beat);
+      expect_true(!data_model[key].poison[word], "model kept poison after a full-word write");
+    end
+    data_drain();
+    end_test("data_ecc_errors_and_poison_rules");
+  endtask
+
+  // Poison written with the data: reads as uncorrectable, partial RMW keeps it, full clears it
+  task automatic test_data_poison_write();
+    start_test();
+    for (int n = 0; n < 100; n++) begin
+      int set = $urandom % SETS;
+      int way = $urandom % WAYS;
+      int beat = $urandom % BEATS;
+      word_mask_t poison = word_mask_t'($urandom) | word_mask_t'(1);
+      beat_strb_t strobes = random_strobes();
+      data_write(set, way, beat, random_beat(), poison);
+      data_read(set, way, beat);
+      data_rmw(set, way, beat, random_beat(), strobes);
+      data_read(set, way, beat);
+      data_amo(set, way, beat, amo_op_e'($urandom % 9), 1'b0, $urandom % (DATA_BITS / 32),
+               random_operand());
+      data_read(set, way, beat);
+    end
+    data_drain();
+    end_test("data_poison_write_rmw_amo");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    build_code();
+    tag_flip = 1'b0;
+    data_flip = 1'b0;
+    enc_data = '0;
+    enc_poison = 1'b0;
+    dec_data_in = '0;
+    dec_check_in = '0;
+    tag_idle();
+    data_idle();
+    $display("arrays unit test: SETS=%0d WAYS=%0d DATA_BITS=%0d sub-banks=%0d, %s", SETS, WAYS,
+             DATA_BITS, SB_COUNT, INJECT ? "behavioral RAMs" : "macro tiles, no bit-flip tests");
+
+    test_secded_clean();
+    test_secded_single();
+    test_secded_double();
+    test_secded_poison();
+    test_plru();
+
+    test_tagdir_init();
+    test_tagdir_traffic();
+    test_tagdir_reset_under_traffic();
+    if (INJECT) test_tagdir_parity();
+
+    test_data_lines();
+    test_data_random();
+    test_data_poison_write();
+    if (INJECT) test_data_errors();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL watchdog: simulation did not finish");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
