@@ -84,8 +84,11 @@ module pyl2_fillq
     output way_t  [FILLQ-1:0] way_o,
 
     // one entry freed this cycle (wakes its line)
-    output logic  freed_o,
-    output line_t freed_line_o,
+    output logic     freed_o,
+    output line_t    freed_line_o,
+    output logic     freed_gack_held_o,  // its grant-ack entry was taken (may still be live)
+    output gack_id_t freed_gack_id_o,
+    output logic     freed_replay_o,     // its MSHR still holds the line
 
     output logic      err_valid_o,
     output err_kind_e err_kind_o,
@@ -226,6 +229,9 @@ module pyl2_fillq
   end
   assign freed_o = |freeable;
   assign freed_line_o = line_q[free_pick];
+  assign freed_gack_held_o = gack_held_q[free_pick];
+  assign freed_gack_id_o = gack_id_q[free_pick];
+  assign freed_replay_o = replay_q[free_pick];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -28,15 +28,21 @@ module pyl2_gack
     output logic        [GACK_ENTRIES-1:0] live_o,
     output gack_entry_t [GACK_ENTRIES-1:0] entry_o,
 
+    // a fill entry freed this cycle: its grant-ack entry is now the line's last holder
+    input logic     unchain_valid_i,
+    input gack_id_t unchain_id_i,
+
     // an entry freed by E this cycle (wakes its line and the retry waiters)
     output logic  freed_o,
     output line_t freed_line_o,
+    output logic  freed_chained_o, // taken by a fill entry that still lives
 
     // E for a free entry, an index past the table or from the wrong client
     output logic    err_valid_o,
     output client_t err_client_o
 );
   logic [GACK_ENTRIES-1:0] live_q;
+  logic [GACK_ENTRIES-1:0] chained_q;
   logic [GACK_ENTRIES-1:0] live_d;
   gack_entry_t [GACK_ENTRIES-1:0] entry_q;
   logic avail_q;
@@ -86,11 +92,14 @@ module pyl2_gack
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       live_q <= '0;
+      chained_q <= '0;
       avail_q <= 1'b0;
       free_id_q <= '0;
     end else begin
       live_q <= live_d;
-      avail_q <= any_free_next;
+      if (unchain_valid_i) chained_q[unchain_id_i] <= 1'b0;
+      if (take) chained_q[free_id_q] <= fill_grant_o;
+      avail_q   <= any_free_next;
       free_id_q <= pick_next;
     end
   end
@@ -106,6 +115,7 @@ module pyl2_gack
   assign entry_o = entry_q;
   assign freed_o = e_hit;
   assign freed_line_o = entry_q[e_entry_i].line;
+  assign freed_chained_o = chained_q[e_entry_i] && !(unchain_valid_i && (unchain_id_i == e_entry_i));
   assign err_valid_o = e_valid_i && !e_hit;
   assign err_client_o = e_client_i;
 

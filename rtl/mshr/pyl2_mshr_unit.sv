@@ -78,7 +78,6 @@ module pyl2_mshr_unit
   // wakeup
   logic [EVENTS-1:0] ev_valid;
   line_t [EVENTS-1:0] ev_line;
-  logic [EVENTS-1:0] ev_gack;
   logic [MSHRS-1:0] wake;
   logic [MSHRS-1:0] set_hit;
   logic gack_freed_any;
@@ -100,6 +99,9 @@ module pyl2_mshr_unit
   way_t [FILLQ-1:0] fill_way;
   logic fill_freed;
   line_t fill_freed_line;
+  logic fill_freed_gack_held;
+  gack_id_t fill_freed_gack_id;
+  logic fill_freed_replay;
   logic fill_err_valid;
   err_kind_e fill_err_kind;
   line_t fill_err_line;
@@ -111,6 +113,7 @@ module pyl2_mshr_unit
   gack_id_t gack_free_id;
   logic gack_freed;
   line_t gack_freed_line;
+  logic gack_freed_chained;
   logic gack_err_valid;
   client_t gack_err_client;
 
@@ -188,11 +191,14 @@ module pyl2_mshr_unit
       .ev_victim_line_o(ev_line[1])
   );
 
-  assign ev_valid[2] = fill_freed;
+  // A line's holders hand over MSHR -> fill entry -> grant-ack entry; only the last
+  // one to free wakes the waiters (a fill entry whose MSHR replays leaves it to the MSHR)
+  assign ev_valid[2] = fill_freed && !fill_freed_replay &&
+      !(fill_freed_gack_held && gack_live[fill_freed_gack_id] &&
+        !(gack_freed && (e_in.entry == fill_freed_gack_id)));
   assign ev_line[2] = fill_freed_line;
-  assign ev_valid[3] = gack_freed;
+  assign ev_valid[3] = gack_freed && !gack_freed_chained;
   assign ev_line[3] = gack_freed_line;
-  assign ev_gack = 4'b1000;
 
   pyl2_mshr_lock u_lock (
       .clk_i(clk_i),
@@ -233,7 +239,7 @@ module pyl2_mshr_unit
       .rst_ni(rst_ni),
       .ev_valid_i(ev_valid),
       .ev_line_i(ev_line),
-      .ev_gack_i(ev_gack),
+      .gack_freed_i(gack_freed),
       .mshr_line_i(mshr_line),
       .park_line_i(park_line),
       .park_set_i(park_set),
@@ -300,8 +306,11 @@ module pyl2_mshr_unit
       .e_entry_i(e_in.entry),
       .live_o(gack_live),
       .entry_o(gack_entry),
+      .unchain_valid_i(fill_freed && fill_freed_gack_held),
+      .unchain_id_i(fill_freed_gack_id),
       .freed_o(gack_freed),
       .freed_line_o(gack_freed_line),
+      .freed_chained_o(gack_freed_chained),
       .err_valid_o(gack_err_valid),
       .err_client_o(gack_err_client)
   );
@@ -367,6 +376,9 @@ module pyl2_mshr_unit
       .way_o(fill_way),
       .freed_o(fill_freed),
       .freed_line_o(fill_freed_line),
+      .freed_gack_held_o(fill_freed_gack_held),
+      .freed_gack_id_o(fill_freed_gack_id),
+      .freed_replay_o(fill_freed_replay),
       .err_valid_o(fill_err_valid),
       .err_kind_o(fill_err_kind),
       .err_line_o(fill_err_line),

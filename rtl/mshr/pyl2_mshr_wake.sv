@@ -13,7 +13,7 @@ module pyl2_mshr_wake
 
     input logic  [EVENTS-1:0] ev_valid_i,
     input line_t [EVENTS-1:0] ev_line_i,
-    input logic  [EVENTS-1:0] ev_gack_i,   // a grant-ack entry freed
+    input logic               gack_freed_i, // a grant-ack entry freed (retry waiters)
 
     input line_t [MSHRS-1:0] mshr_line_i,
     input logic [MSHRS-1:0] park_line_i,
@@ -27,15 +27,15 @@ module pyl2_mshr_wake
 );
   logic  [EVENTS-1:0] ev_valid_q;
   line_t [EVENTS-1:0] ev_line_q;
-  logic  [EVENTS-1:0] ev_gack_q;
+  logic               gack_freed_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ev_valid_q <= '0;
-      ev_gack_q  <= '0;
+      ev_valid_q   <= '0;
+      gack_freed_q <= 1'b0;
     end else begin
-      ev_valid_q <= ev_valid_i;
-      ev_gack_q  <= ev_valid_i & ev_gack_i;
+      ev_valid_q   <= ev_valid_i;
+      gack_freed_q <= gack_freed_i;
     end
   end
 
@@ -71,7 +71,7 @@ module pyl2_mshr_wake
       wake_o = wake_o | oldest_of(line_hit & park_line_i, older_i) | (set_hit & park_set_i);
       set_hit_o = set_hit_o | set_hit;
     end
-    gack_freed_o = (ev_gack_q != '0);
+    gack_freed_o = gack_freed_q;
     if (gack_freed_o) wake_o = wake_o | oldest_of(retry_i, older_i);
   end
 

@@ -1,0 +1,45 @@
+# pyl2_mshr_unit unit test: builds and runs a few configurations, then sums the results.
+ROOT := $(abspath ../../..)
+BUILD := $(ROOT)/build/mshr/unit
+SEED ?= 1
+
+# name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS
+CONFIG_default := 8 4 16 2048 16 256
+CONFIG_min     := 2 1 4 128 4 256
+CONFIG_odd     := 3 2 12 768 6 128
+CONFIG_max     := 16 8 16 8192 32 256
+CONFIGS := default min odd max
+
+SRCS := $(ROOT)/rtl/pkg/pyl2_pkg.sv $(ROOT)/rtl/if/pyl2_e_if.sv $(ROOT)/rtl/if/pyl2_b_if.sv \
+  $(ROOT)/rtl/if/pyl2_dslot_if.sv $(ROOT)/rtl/if/pyl2_mem_if.sv $(ROOT)/rtl/if/pyl2_pipe_mshr_if.sv \
+  $(ROOT)/rtl/common/pyl2_fifo.sv $(ROOT)/rtl/common/pyl2_rr_arb.sv $(ROOT)/rtl/common/pyl2_sram_1r1w.sv \
+  -F $(ROOT)/rtl/mshr/mshr.f \
+  $(ROOT)/rtl/sva/pyl2_handshake_sva.sv $(ROOT)/rtl/sva/pyl2_fifo_sva.sv \
+  -F $(ROOT)/rtl/mshr/mshr_sva.f tb_mshr.sv
+
+defines = $(shell set -- $(CONFIG_$(1)); \
+  echo +define+PYL2_CLIENTS=$$1 +define+PYL2_BANKS=$$2 +define+PYL2_WAYS=$$3 +define+PYL2_KIB=$$4 \
+  +define+PYL2_MSHRS=$$5 +define+PYL2_DATA_BITS=$$6)
+
+.PHONY: all clean
+.SECONDARY:
+all: $(addprefix run-,$(CONFIGS))
+	@cat $(addsuffix /result,$(addprefix $(BUILD)/,$(CONFIGS))) | \
+	  awk '{p += $$1; f += $$3} END {print p " passed, " f " failed"; exit (f > 0)}'
+
+$(BUILD)/%/Vtb_mshr: tb_mshr.sv $(ROOT)/rtl/mshr/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
+	@mkdir -p $(BUILD)/$*
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  --top-module tb_mshr --Mdir $(BUILD)/$* -o Vtb_mshr $(call defines,$*) $(SRCS) \
+	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
+
+run-%: $(BUILD)/%/Vtb_mshr
+	@echo "== mshr unit, $*: $(CONFIG_$*)"
+	@$(BUILD)/$*/Vtb_mshr +seed=$(SEED) > $(BUILD)/$*/run.log 2>&1; rc=$$?; \
+	  grep -E '^(PASS|FAIL|  |\[)' $(BUILD)/$*/run.log | head -40; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/$*/run.log | tail -1); \
+	  if [ $$rc -ne 0 ] || [ -z "$$line" ]; then grep -E 'Error|Aborting|Assertion' $(BUILD)/$*/run.log | head -5; line="0 passed, 1 failed"; fi; \
+	  echo "$$line" | tee $(BUILD)/$*/result
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,880 @@
+// pyl2_mshr_unit unit test: a scripted pipe, a memory model with two R lanes and
+// held B responses, and a client-side D/E model. Expected data comes from the
+// test's own line patterns; directed cases, then a stream of misses on both ports.
+
+module tb_mshr;
+  import pyl2_pkg::*;
+
+  localparam int unsigned MEM_LAT = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  pyl2_pipe_mshr_if pipe ();
+  pyl2_e_if e_in ();
+  pyl2_b_if b_out ();
+  pyl2_dslot_if #(.SLOTS(FILLQ)) fill_d ();
+  pyl2_mem_if mem ();
+  cfg_t cfg;
+  err_rpt_t err;
+  bank_t bank_id;
+
+  pyl2_mshr_unit dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .bank_id_i(bank_id),
+      .cfg_i(cfg),
+      .pipe(pipe),
+      .e_in(e_in),
+      .b_out(b_out),
+      .fill_d(fill_d),
+      .mem(mem),
+      .err_o(err)
+  );
+
+  int unsigned cycle = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned seed = 1;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, what);
+    end
+  endfunction
+
+  // line contents: memory and victim data are distinct patterns of the line address
+  function automatic beat_data_t mem_beat(input line_t line, input int beat);
+    beat_data_t value;
+    for (int w = 0; w < DATA_BITS / 32; w++)
+    value[w*32+:32] = 32'(line) * 32'd2654435761 + 32'(beat * 64 + w);
+    return value;
+  endfunction
+
+  function automatic beat_data_t victim_beat(input line_t line, input int beat);
+    return ~mem_beat(line, beat);
+  endfunction
+
+  function automatic beat_data_t release_beat(input line_t line, input int beat);
+    return mem_beat(line, beat) ^ {(DATA_BITS / 32) {32'h5A5A_0F0F}};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // memory model: reads return after MEM_LAT on the line's port; writes collected,
+  // B held while hold_b is set
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    line_t line;
+    logic [MEM_TAG_W-1:0] tag;
+    int unsigned due;
+    int unsigned port;
+  } mem_rd_t;
+
+  mem_rd_t rd_queue[$];
+  int unsigned reads_seen = 0;
+  line_t error_line;  // beat 1 of this line returns RRESP error
+  bit error_line_valid = 1'b0;
+  bit random_latency = 1'b0;
+
+  typedef struct {
+    line_t line;
+    logic [MEM_TAG_W-1:0] tag;
+    beat_data_t data[BEATS];
+    logic poison[BEATS];
+  } mem_wr_t;
+
+  mem_wr_t writes[$];
+  mem_wr_t w_current;
+  int w_beat = 0;
+  bit w_open = 1'b0;
+  logic [MEM_TAG_W-1:0] b_queue[$];
+  bit hold_b = 1'b0;
+
+  initial begin
+    mem.rd_ready = 1'b1;
+    mem.r_valid = '0;
+    mem.wr_ready = 1'b1;
+    mem.w_ready = 1'b1;
+    mem.b_valid = '0;
+    mem.b_tag = '0;
+    mem.b_error = '0;
+  end
+
+  // read requests
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && mem.rd_valid && mem.rd_ready) begin
+      mem_rd_t r;
+      r.line = mem.rd_line;
+      r.tag  = mem.rd_tag;
+      r.due  = cycle + MEM_LAT + (random_latency ? $urandom_range(0, 20) : 0);
+      r.port = mem_port_of(mem.rd_line);
+      rd_queue.push_back(r);
+      reads_seen++;
+    end
+  end
+
+  // R lanes: one burst at a time per port, oldest due first
+  int active_idx[MEM_PORTS];
+  mem_rd_t active_rd[MEM_PORTS];
+  int active_beat[MEM_PORTS];
+  bit active_valid[MEM_PORTS];
+  initial for (int p = 0; p < MEM_PORTS; p++) active_valid[p] = 1'b0;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < MEM_PORTS; p++) begin
+      if (!active_valid[p]) begin
+        for (int q = 0; q < rd_queue.size(); q++) begin
+          if (rd_queue[q].port == p && rd_queue[q].due <= cycle) begin
+            active_rd[p] = rd_queue[q];
+            active_beat[p] = 0;
+            active_valid[p] = 1'b1;
+            rd_queue.delete(q);
+            break;
+          end
+        end
+      end
+      mem.r_valid[p] = active_valid[p];
+      mem.r_tag[p] = active_rd[p].tag;
+      mem.r_data[p] = mem_beat(active_rd[p].line, active_beat[p]);
+      mem.r_poison[p] = 1'b0;
+      mem.r_error[p] = error_line_valid && (active_rd[p].line == error_line) && (active_beat[p] == 1);
+      mem.r_last[p] = (active_beat[p] == BEATS - 1);
+    end
+    #1;
+    for (int p = 0; p < MEM_PORTS; p++) begin
+      if (active_valid[p] && mem.r_ready[p]) begin
+        active_beat[p]++;
+        if (active_beat[p] == BEATS) active_valid[p] = 1'b0;
+      end
+    end
+  end
+
+  // AW, W and B
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && mem.wr_valid && mem.wr_ready) begin
+      check(!w_open, "AW while the previous write's W beats are open");
+      w_current.line = mem.wr_line;
+      w_current.tag = mem.wr_tag;
+      w_beat = 0;
+      w_open = 1'b1;
+    end else if (rst_n && mem.w_valid && mem.w_ready) begin
+      check(w_open, "W beat without an accepted AW");
+      w_current.data[w_beat]   = mem.w_data;
+      w_current.poison[w_beat] = mem.w_poison;
+      check(mem.w_last == (w_beat == BEATS - 1), "w_last on the line's last beat");
+      check(mem.w_strb == '1, "whole-line write strobes");
+      w_beat++;
+      if (w_beat == BEATS) begin
+        writes.push_back(w_current);
+        b_queue.push_back(w_current.tag);
+        w_open = 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    mem.b_valid = '0;
+    if (!hold_b && b_queue.size() > 0) begin
+      mem.b_valid[0] = 1'b1;
+      mem.b_tag[0]   = b_queue.pop_front();
+      mem.b_error[0] = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // client side: takes GrantData beats from the fill slots, sends E afterwards
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    d_hdr_t hdr;
+    beat_data_t data[BEATS];
+    logic corrupt[BEATS];
+  } grant_t;
+
+  grant_t grants[$];
+  int d_beat[FILLQ];
+  grant_t d_current[FILLQ];
+  bit hold_e = 1'b0;
+  int unsigned e_delay = 3;
+  typedef struct {
+    client_t client;
+    gack_id_t entry;
+    int unsigned due;
+  } e_msg_t;
+  e_msg_t e_queue[$];
+  int unsigned fabric_slot = 0;  // one slot's beats at a time, like one client port
+
+  initial begin
+    for (int f = 0; f < FILLQ; f++) d_beat[f] = 0;
+    fill_d.done = '0;
+    e_in.valid  = 1'b0;
+    e_in.client = '0;
+    e_in.entry  = '0;
+  end
+
+  always @(negedge clk) begin
+    fill_d.done = '0;
+    #1;
+    if (rst_n) begin
+      for (int n = 0; n < FILLQ; n++) begin
+        int f;
+        f = (fabric_slot + n) % FILLQ;
+        if (fill_d.valid[f] && fill_d.beat_valid[f][d_beat[f]]) begin
+          if (d_beat[f] == 0) d_current[f].hdr = fill_d.hdr[f];
+          check(fill_d.hdr[f] == d_current[f].hdr, "D header stable while the slot is valid");
+          d_current[f].data[d_beat[f]] = fill_d.data[f][d_beat[f]];
+          d_current[f].corrupt[d_beat[f]] = fill_d.corrupt[f][d_beat[f]];
+          d_beat[f]++;
+          if (d_beat[f] == BEATS) begin
+            e_msg_t e;
+            fill_d.done[f] = 1'b1;
+            d_beat[f] = 0;
+            grants.push_back(d_current[f]);
+            e.client = d_current[f].hdr.client;
+            e.entry = gack_id_t'(d_current[f].hdr.sink);
+            e.due = cycle + e_delay;
+            e_queue.push_back(e);
+            fabric_slot = (f + 1) % FILLQ;
+          end
+          break;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    e_in.valid = 1'b0;
+    if (!hold_e && e_queue.size() > 0 && e_queue[0].due <= cycle) begin
+      e_msg_t e;
+      e = e_queue.pop_front();
+      e_in.valid = 1'b1;
+      e_in.client = e.client;
+      e_in.entry = e.entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // pipe side: work passes (S0 take, fill reads and victim beats on the contract's
+  // timing); alloc, cam, outcome and acks from the test script
+  // ---------------------------------------------------------------------------
+  work_t works[$];
+  bit victim_dirty = 1'b1;
+  typedef struct {
+    work_t work;
+    int unsigned s0;
+  } pass_t;
+  pass_t passes[$];
+  beat_data_t fill_seen[FILLQ][BEATS];
+  word_mask_t fill_seen_poison[FILLQ][BEATS];
+  bit work_stall = 1'b0;
+
+  initial begin
+    pipe.work_ready = 1'b0;
+    pipe.alloc_valid = 1'b0;
+    pipe.alloc_req = '0;
+    pipe.cam_valid = 1'b0;
+    pipe.cam_line = '0;
+    pipe.cam_is_replay = 1'b0;
+    pipe.cam_mshr = '0;
+    pipe.out_valid = 1'b0;
+    pipe.outcome = '0;
+    pipe.gack_take = 1'b0;
+    pipe.gack_entry = '0;
+    pipe.ack_valid = 1'b0;
+    pipe.ack = '0;
+    pipe.fill_rd_id = '0;
+    pipe.fill_rd_beat = '0;
+    pipe.fill_wr_valid = 1'b0;
+    pipe.fill_wr_id = '0;
+    pipe.fill_wr_beat = '0;
+    pipe.fill_wr_data = '0;
+    pipe.fill_wr_corrupt = 1'b0;
+    pipe.done_valid = 1'b0;
+    pipe.done = '0;
+    pipe.wb_wr_valid = 1'b0;
+    pipe.wb_wr_id = '0;
+    pipe.wb_wr_beat = '0;
+    pipe.wb_wr_data = '0;
+    pipe.wb_wr_poison = '0;
+  end
+
+  always @(negedge clk) begin
+    pipe.work_ready  = rst_n && !work_stall;
+    pipe.done_valid  = 1'b0;
+    pipe.wb_wr_valid = 1'b0;
+    // passes in flight: FILL reads beat k at S2+k; VICTIM beats land at S2+k+DATA_RD_LAT
+    foreach (passes[n]) begin
+      int k;
+      k = int'(cycle) - int'(passes[n].s0) - 2;
+      if (passes[n].work.kind == WORK_FILL && k >= 0 && k < BEATS) begin
+        pipe.fill_rd_id   = passes[n].work.fill_id;
+        pipe.fill_rd_beat = beat_t'(k);
+      end
+      if (passes[n].work.kind == WORK_VICTIM && victim_dirty &&
+          k >= DATA_RD_LAT && k < DATA_RD_LAT + BEATS) begin
+        pipe.wb_wr_valid = 1'b1;
+        pipe.wb_wr_id = passes[n].work.wb_id;
+        pipe.wb_wr_beat = beat_t'(k - DATA_RD_LAT);
+        pipe.wb_wr_data = victim_beat(passes[n].work.line, k - DATA_RD_LAT);
+        pipe.wb_wr_poison = '0;
+      end
+      if (k == BEATS - 1) begin
+        pipe.done_valid = 1'b1;
+        pipe.done.kind = passes[n].work.kind;
+        pipe.done.mshr = passes[n].work.mshr;
+        pipe.done.fill_id = passes[n].work.fill_id;
+        pipe.done.wb_id = passes[n].work.wb_id;
+        pipe.done.wb_used = victim_dirty;
+      end
+    end
+    #1;
+    foreach (passes[n]) begin
+      int k;
+      k = int'(cycle) - int'(passes[n].s0) - 2;
+      if (passes[n].work.kind == WORK_FILL && k >= 0 && k < BEATS) begin
+        fill_seen[passes[n].work.fill_id][k] = pipe.fill_rd_data;
+        fill_seen_poison[passes[n].work.fill_id][k] = pipe.fill_rd_poison;
+      end
+    end
+    for (int n = passes.size() - 1; n >= 0; n--) begin
+      if (int'(cycle) - int'(passes[n].s0) - 2 >= int'(BEATS + DATA_RD_LAT)) passes.delete(n);
+    end
+    if (pipe.work_valid && pipe.work_ready) begin
+      pass_t p;
+      p.work = pipe.work;
+      p.s0   = cycle;
+      works.push_back(pipe.work);
+      if (pipe.work.kind != WORK_REPLAY) passes.push_back(p);
+    end
+  end
+
+  task automatic send_e(input client_t client, input gack_id_t entry);
+    e_msg_t e;
+    e.client = client;
+    e.entry = entry;
+    e.due = cycle;
+    e_queue.push_front(e);
+    tick();
+  endtask
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // S0: reserve an MSHR for a request
+  task automatic alloc(input req_t req, output mshr_id_t id);
+    while (!pipe.can_alloc) tick();
+    pipe.alloc_valid = 1'b1;
+    pipe.alloc_req = req;
+    id = pipe.alloc_id;
+    tick();
+    pipe.alloc_valid = 1'b0;
+  endtask
+
+  // S1 cam, result in the next cycle
+  task automatic cam(input line_t line, input bit is_replay, input mshr_id_t id,
+                     output cam_result_t result);
+    pipe.cam_valid = 1'b1;
+    pipe.cam_line = line;
+    pipe.cam_is_replay = is_replay;
+    pipe.cam_mshr = id;
+    tick();
+    pipe.cam_valid = 1'b0;
+    #1;
+    result = pipe.cam_result;
+  endtask
+
+  task automatic outcome(input outcome_t out, input bit take_gack = 1'b0,
+                         input client_t client = '0, output gack_id_t gack);
+    pipe.out_valid = 1'b1;
+    pipe.outcome = out;
+    gack = pipe.gack_id;
+    if (take_gack) begin
+      check(pipe.gack_avail, "grant-ack entry available for a hit");
+      pipe.gack_take  = 1'b1;
+      pipe.gack_entry = '{line: out.line, way: out.way, client: client};
+    end
+    tick();
+    pipe.out_valid = 1'b0;
+    pipe.gack_take = 1'b0;
+  endtask
+
+  task automatic probe_ack(input mshr_id_t id, input client_t client);
+    pipe.ack_valid = 1'b1;
+    pipe.ack = '0;
+    pipe.ack.kind = ACK_PROBE;
+    pipe.ack.mshr = id;
+    pipe.ack.client = client;
+    tick();
+    pipe.ack_valid = 1'b0;
+  endtask
+
+  function automatic req_t make_req(input req_kind_e kind, input client_t client,
+                                    input source_t source, input line_t line);
+    req_t r;
+    r = '0;
+    r.kind = kind;
+    r.client = client;
+    r.source = source;
+    r.line = line;
+    return r;
+  endfunction
+
+  function automatic outcome_t miss_out(input mshr_id_t id, input line_t line, input way_t way,
+                                        input mesi_e cap);
+    outcome_t o;
+    o = '0;
+    o.mshr = id;
+    o.kind = OUT_MISS;
+    o.line = line;
+    o.way = way;
+    o.probe_op = B_PROBE_I;
+    o.grant_cap = cap;
+    return o;
+  endfunction
+
+  // wait for a condition with a cycle limit
+  task automatic wait_for_work(input work_kind_e kind, input int limit, output work_t found,
+                               output bit ok);
+    ok = 1'b0;
+    for (int n = 0; n < limit && !ok; n++) begin
+      foreach (works[w]) begin
+        if (works[w].kind == kind) begin
+          found = works[w];
+          works.delete(w);
+          ok = 1'b1;
+          break;
+        end
+      end
+      if (!ok) tick();
+    end
+  endtask
+
+  task automatic wait_grants(input int count, input int limit, output bit ok);
+    ok = 1'b0;
+    for (int n = 0; n < limit; n++) begin
+      if (grants.size() >= count) begin
+        ok = 1'b1;
+        break;
+      end
+      tick();
+    end
+  endtask
+
+  task automatic check_grant(input grant_t g, input line_t line, input client_t client,
+                             input source_t source, input mesi_e cap, input string what,
+                             input bit from_victim = 1'b0);
+    bit data_ok;
+    data_ok = 1'b1;
+    for (int b = 0; b < BEATS; b++) begin
+      if (g.data[b] != (from_victim ? victim_beat(line, b) : mem_beat(line, b))) data_ok = 1'b0;
+    end
+    check(
+        g.hdr.opcode == D_GRANT_DATA && g.hdr.param == cap && g.hdr.client == client &&
+          g.hdr.source == source && !g.hdr.denied,
+        {what, ": GrantData header"});
+    check(data_ok, {what, ": GrantData beats"});
+  endtask
+
+  task automatic check_fill(input work_t w, input line_t line, input way_t way,
+                            input dir_entry_t dir, input string what, input int data_kind = 0);
+    bit data_ok;
+    tick(BEATS + 3);  // the pass reads its beats S2..S2+BEATS-1
+    data_ok = 1'b1;
+    for (int b = 0; b < BEATS; b++) begin
+      beat_data_t want;
+      want = (data_kind == 1) ?
+          victim_beat(line, b) : (data_kind == 2) ? release_beat(line, b) : mem_beat(line, b);
+      if (fill_seen[w.fill_id][b] != want) data_ok = 1'b0;
+    end
+    check(w.line == line && w.way == way, {what, ": FILL line and way"});
+    check(w.fill_dir == dir, {what, ": FILL directory entry"});
+    check(data_ok, {what, ": FILL beats"});
+    if (!data_ok)
+      $display(
+          "  fill %0d beat0 %h want %h", w.fill_id, fill_seen[w.fill_id][0], mem_beat(line, 0)
+      );
+  endtask
+
+  function automatic dir_entry_t fill_dir(input line_t line, input l2_state_e state,
+                                          input logic owned, input client_mask_t sharers);
+    dir_entry_t d;
+    d.tag = tag_of(line);
+    d.state = state;
+    d.owned = owned;
+    d.sharers = sharers;
+    return d;
+  endfunction
+
+  // everything returned: all MSHRs free (prefetch threshold MSHRS-1), a grant-ack entry free
+  task automatic wait_idle(input string what, input int limit = 400);
+    bit idle;
+    idle = 1'b0;
+    for (int n = 0; n < limit && !idle; n++) begin
+      tick();
+      idle = pipe.can_alloc_pf && pipe.gack_avail && !pipe.work_valid && rd_queue.size() == 0 &&
+             !mem.rd_valid && !fill_d.valid && !b_out.valid && e_queue.size() == 0;
+    end
+    check(idle, {what, ": unit drains to idle"});
+  endtask
+
+  // errors reported by the unit
+  err_rpt_t errors[$];
+  always @(negedge clk) if (rst_n && err.valid) errors.push_back(err);
+
+  task automatic expect_error(input err_kind_e kind, input string what);
+    bit found;
+    tick(4);
+    found = 1'b0;
+    foreach (errors[n]) if (errors[n].kind == kind) found = 1'b1;
+    check(found, {what, ": error reported"});
+    errors.delete();
+  endtask
+
+  // B probes
+  b_msg_t probes[$];
+  initial b_out.ready = 1'b1;
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && b_out.valid && b_out.ready) probes.push_back(b_out.msg);
+  end
+
+  // ---------------------------------------------------------------------------
+  // tests
+  // ---------------------------------------------------------------------------
+  function automatic line_t line_in_set(input int set, input int tag);
+    return line_of_tag(bank_id, tag_t'(tag), set_t'(set));
+  endfunction
+
+  task automatic test_miss();
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    line = line_in_set(3, 17);
+    alloc(make_req(REQ_ACQUIRE_S, 1, 5, line), id);
+    cam(line, 1'b0, id, cr);
+    check(!cr.line_locked && cr.set_locked_ways == '0 && !cr.wb_match, "miss: cam finds no holder");
+    outcome(miss_out(id, line, 2, MESI_E), 1'b0, '0, gack);
+    tick(3);
+    check(reads_seen == 1, "miss: AR sent at once");
+    // while the fill is live the line is locked and its way taken
+    cam(line, 1'b0, '0, cr);
+    check(cr.line_locked && cr.set_locked_ways[2], "miss: line locked, fill way locked");
+    wait_grants(1, 200, ok);
+    check(ok, "miss: GrantData delivered");
+    if (ok) check_grant(grants.pop_front(), line, 1, 5, MESI_E, "miss");
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, "miss: FILL issued");
+    if (ok) check_fill(w, line, 2, fill_dir(line, L2_CLEAN, 1'b1, 1 << 1), "miss");
+    wait_idle("miss");
+  endtask
+
+  task automatic test_park();
+    mshr_id_t first;
+    mshr_id_t second;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    line   = line_in_set(5, 9);
+    hold_e = 1'b1;
+    alloc(make_req(REQ_ACQUIRE_M, 0, 1, line), first);
+    cam(line, 1'b0, first, cr);
+    outcome(miss_out(first, line, 1, MESI_M), 1'b0, '0, gack);
+    alloc(make_req(REQ_ACQUIRE_S, client_t'(CLIENTS - 1), 7, line), second);
+    cam(line, 1'b0, second, cr);
+    check(cr.line_locked, "park: second op finds the line locked");
+    begin
+      outcome_t o;
+      o = '0;
+      o.mshr = second;
+      o.kind = OUT_PARK;
+      o.line = line;
+      outcome(o, 1'b0, '0, gack);
+    end
+    wait_grants(1, 200, ok);
+    if (ok) check_grant(grants.pop_front(), line, 0, 1, MESI_M, "park");
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, "park: FILL issued");
+    if (ok) check_fill(w, line, 1, fill_dir(line, L2_CLEAN, 1'b1, 1 << 0), "park");
+    // the E is held: the waiter must not replay yet
+    tick(20);
+    check(works.size() == 0, "park: no replay while the grant-ack entry lives");
+    hold_e = 1'b0;
+    wait_for_work(WORK_REPLAY, 100, w, ok);
+    check(ok && w.mshr == second && w.req.line == line && w.req.client == client_t'(CLIENTS - 1),
+          "park: waiter replays after the last holder frees");
+    if (ok) begin
+      cam(line, 1'b1, second, cr);
+      check(!cr.line_locked, "park: replay finds the line free");
+      begin
+        outcome_t o;
+        o = '0;
+        o.mshr = second;
+        o.kind = OUT_DONE;
+        o.line = line;
+        o.way = 1;
+        outcome(o, 1'b1, client_t'(CLIENTS - 1), gack);
+      end
+      // the hit's grant-ack entry locks the line until its E
+      cam(line, 1'b0, '0, cr);
+      check(cr.line_locked && cr.set_locked_ways[1], "park: hit's grant-ack entry locks the line");
+      send_e(client_t'(CLIENTS - 1), gack);
+      tick(2);
+      cam(line, 1'b0, '0, cr);
+      check(!cr.line_locked, "park: E frees the line");
+    end
+    wait_idle("park");
+  endtask
+
+  task automatic test_victim();
+    mshr_id_t id;
+    mshr_id_t id2;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    line_t victim;
+    outcome_t o;
+    line   = line_in_set(7, 40);
+    victim = line_in_set(7, 41);
+    hold_b = 1'b1;
+    alloc(make_req(REQ_ACQUIRE_M, 3 % CLIENTS, 2, line), id);
+    cam(line, 1'b0, id, cr);
+    o = miss_out(id, line, 3 % WAYS, MESI_M);
+    o.victim_valid = 1'b1;
+    o.victim_line = victim;
+    o.probe_mask = client_mask_t'((CLIENTS > 1) ? 2'b11 : 2'b01);
+    outcome(o, 1'b0, '0, gack);
+    tick(3);
+    check(
+        probes.size() == 1 && probes[0].opcode == B_PROBE_I && probes[0].line == victim &&
+          probes[0].targets == o.probe_mask,
+        "victim: ProbeI to the victim's sharers");
+    probes.delete();
+    cam(victim, 1'b0, '0, cr);
+    check(cr.line_locked && cr.probe_match && cr.probe_mshr == id,
+          "victim: ProbeAck matches the MSHR");
+    // the fill waits for the victim, GrantData does not
+    wait_grants(1, 200, ok);
+    check(ok, "victim: GrantData before the victim is done");
+    if (ok) check_grant(grants.pop_front(), line, 3 % CLIENTS, 2, MESI_M, "victim");
+    tick(10);
+    check(works.size() == 0, "victim: no FILL or VICTIM pass before the acks");
+    probe_ack(id, 0);
+    if (CLIENTS > 1) probe_ack(id, 1);
+    wait_for_work(WORK_VICTIM, 50, w, ok);
+    check(ok && w.mshr == id && w.line == victim && w.way == 3 % WAYS, "victim: VICTIM pass");
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, "victim: FILL after the victim pass");
+    if (ok)
+      check_fill(w, line, 3 % WAYS, fill_dir(line, L2_CLEAN, 1'b1, 1 << (3 % CLIENTS)), "victim");
+    tick(20);
+    check(writes.size() == 1 && writes[0].line == victim, "victim: writeback AW");
+    if (writes.size() == 1) begin
+      bit data_ok;
+      data_ok = 1'b1;
+      for (int b = 0; b < BEATS; b++)
+      if (writes[0].data[b] != victim_beat(victim, b)) data_ok = 1'b0;
+      check(data_ok, "victim: writeback W beats");
+    end
+    writes.delete();
+    // a miss on the victim line while its write waits for B takes the line from the buffer
+    tick(10);
+    alloc(make_req(REQ_ACQUIRE_S, 1, 4, victim), id2);
+    cam(victim, 1'b0, id2, cr);
+    check(!cr.line_locked && cr.wb_match, "forward: writeback entry matches");
+    o = miss_out(id2, victim, 4 % WAYS, MESI_E);
+    o.wb_hit = 1'b1;
+    o.wb_id = cr.wb_id;
+    outcome(o, 1'b0, '0, gack);
+    wait_grants(1, 200, ok);
+    check(ok, "forward: GrantData delivered");
+    if (ok) check_grant(grants.pop_front(), victim, 1, 4, MESI_E, "forward", 1'b1);
+    check(reads_seen == 3, "forward: no AR for a forwarded line");
+    wait_for_work(WORK_FILL, 100, w, ok);
+    if (ok) check_fill(w, victim, 4 % WAYS, fill_dir(victim, L2_CLEAN, 1'b1, 1 << 1), "forward", 1);
+    hold_b = 1'b0;
+    wait_idle("victim");
+    // a dirty victim of the same line again: no entry left behind
+    check(writes.size() == 0, "victim: one write only");
+  endtask
+
+  task automatic test_release_merge();
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    line_t victim;
+    outcome_t o;
+    line = line_in_set(9, 3);
+    victim = line_in_set(9, 4);
+    victim_dirty = 1'b0;
+    alloc(make_req(REQ_ACQUIRE_M, 0, 3, line), id);
+    cam(line, 1'b0, id, cr);
+    o = miss_out(id, line, 0, MESI_M);
+    o.victim_valid = 1'b1;
+    o.victim_line = victim;
+    o.probe_mask = client_mask_t'(1) << (CLIENTS - 1);
+    outcome(o, 1'b0, '0, gack);
+    wait_grants(1, 200, ok);
+    if (ok) check_grant(grants.pop_front(), line, 0, 3, MESI_M, "merge");
+    tick(6);
+    // the requester releases the line dirty before the fill is written
+    cam(line, 1'b0, '0, cr);
+    check(cr.fill_match, "merge: Release finds the live fill entry");
+    for (int b = 0; b < BEATS; b++) begin
+      pipe.fill_wr_valid = 1'b1;
+      pipe.fill_wr_id = cr.fill_id;
+      pipe.fill_wr_beat = beat_t'(b);
+      pipe.fill_wr_data = release_beat(line, b);
+      pipe.fill_wr_corrupt = 1'b0;
+      if (b == BEATS - 1) begin
+        pipe.ack_valid = 1'b1;
+        pipe.ack = '0;
+        pipe.ack.kind = ACK_RELEASE_FILL;
+        pipe.ack.fill_id = cr.fill_id;
+        pipe.ack.client = 0;
+        pipe.ack.dirty = 1'b1;
+      end
+      tick();
+    end
+    pipe.fill_wr_valid = 1'b0;
+    pipe.ack_valid = 1'b0;
+    // a probe ack from a client that was not probed is a protocol error
+    if (CLIENTS > 2) begin
+      probe_ack(id, 1);
+      expect_error(ERR_PROTOCOL, "merge: unexpected ProbeAck");
+    end
+    probe_ack(id, client_t'(CLIENTS - 1));
+    wait_for_work(WORK_VICTIM, 50, w, ok);
+    check(ok, "merge: clean VICTIM pass");
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, "merge: FILL issued");
+    if (ok) check_fill(w, line, 0, fill_dir(line, L2_DIRTY, 1'b0, '0), "merge", 2);
+    victim_dirty = 1'b1;
+    wait_idle("merge");
+  endtask
+
+  task automatic test_errors();
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    line = line_in_set(11, 5);
+    errors.delete();
+    // E for a free entry
+    send_e(0, '0);
+    expect_error(ERR_PROTOCOL, "E for a free entry");
+    // RRESP error on beat 1: sent corrupt, stored poisoned
+    error_line = line;
+    error_line_valid = 1'b1;
+    alloc(make_req(REQ_ACQUIRE_S, 0, 0, line), id);
+    cam(line, 1'b0, id, cr);
+    outcome(miss_out(id, line, 1, MESI_E), 1'b0, '0, gack);
+    wait_grants(1, 200, ok);
+    if (ok) begin
+      grant_t g;
+      g = grants.pop_front();
+      check(!g.corrupt[0] && g.corrupt[1], "RRESP error: only the errored beat is corrupt");
+    end
+    expect_error(ERR_MEM_READ, "RRESP error");
+    wait_for_work(WORK_FILL, 100, w, ok);
+    if (ok) begin
+      tick(BEATS + 3);
+      check(fill_seen_poison[w.fill_id][0] == '0 && fill_seen_poison[w.fill_id][1] == '1,
+            "RRESP error: the beat is stored poisoned");
+    end
+    error_line_valid = 1'b0;
+    wait_idle("errors");
+  endtask
+
+  // many misses at once on both ports: the fill queue backs memory off, every grant is right
+  task automatic test_stream(input int count);
+    line_t lines[$];
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    bit ok;
+    int fills = 0;
+    random_latency = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      line_t line;
+      line = line_in_set(16 + n % 8, 100 + n);
+      lines.push_back(line);
+      alloc(make_req(REQ_ACQUIRE_S, client_t'(n % CLIENTS), source_t'(n), line), id);
+      cam(line, 1'b0, id, cr);
+      check(!cr.line_locked, "stream: distinct lines are not locked");
+      outcome(miss_out(id, line, way_t'(n % WAYS), MESI_E), 1'b0, '0, gack);
+    end
+    wait_grants(count, 2000, ok);
+    check(ok, "stream: every miss granted");
+    begin
+      int matched = 0;
+      foreach (grants[g]) begin
+        foreach (lines[l]) begin
+          bit same;
+          same = 1'b1;
+          for (int b = 0; b < BEATS; b++)
+          if (grants[g].data[b] != mem_beat(lines[l], b)) same = 1'b0;
+          if (same && grants[g].hdr.source == source_t'(l) && grants[g].hdr.client == client_t'(l % CLIENTS))
+            matched++;
+        end
+      end
+      check(matched == count, "stream: each grant carries its own line");
+    end
+    grants.delete();
+    for (int n = 0; n < 4000 && fills < count; n++) begin
+      work_t w;
+      wait_for_work(WORK_FILL, 1, w, ok);
+      if (ok) fills++;
+    end
+    check(fills == count, "stream: every fill written");
+    random_latency = 1'b0;
+    wait_idle("stream", 1000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg = '0;
+    cfg.pf_threshold = 6'(MSHRS - 1);
+    bank_id = bank_t'(BANKS - 1);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    tick(2);
+    check(pipe.can_alloc && pipe.gack_avail && !pipe.work_valid, "reset: unit idle");
+    test_miss();
+    test_park();
+    test_victim();
+    test_release_merge();
+    test_errors();
+    test_stream(3 * MSHRS);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("[%0d] FAIL timeout", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
