@@ -38,9 +38,10 @@
 // The CE log takes ERR_DATA_CE; the UE log takes every other kind. IRQ_STATUS bit 2
 // is set by ERR_PROTOCOL, bit 1 by the other uncorrectable kinds. Of several errors
 // in one cycle the log keeps the lowest source (bank 0 first, then fabric, memory,
-// DMA) and the count adds them all. Unmapped or unaligned offsets and writes to RO
-// registers get PSLVERR and change nothing; reads of them return 0. Writes honour
-// PSTRB; a write that clears or starts something does so whatever its strobes.
+// DMA) and the count adds them all. Unmapped or unaligned offsets, writes to RO
+// registers and a CMO_CMD write while busy get PSLVERR, read data 0 and change
+// nothing. Writes honour PSTRB; a write that clears or starts something does so
+// whatever its strobes (a W1C bit needs the strobe of its own byte).
 // Errors and events are registered on entry, so they show one cycle after they occur.
 
 module pyl2_csr
@@ -84,6 +85,7 @@ module pyl2_csr
   localparam int unsigned IRQ_PROTOCOL = 2;
   localparam int unsigned IRQ_CMO_DONE = 3;
   localparam int unsigned IRQ_CMO_ERROR = 4;
+  localparam int unsigned CMO_BUSY_BIT = 0;
   localparam int unsigned CMO_DONE_BIT = 1;
   localparam int unsigned CMO_ERROR_BIT = 2;
   localparam logic [5:0] PF_THRESHOLD_RESET = 6'd4;
@@ -337,7 +339,10 @@ module pyl2_csr
         CSR_SCRUB_INTERVAL: read_value = 32'(scrub_interval_q);
         CSR_IRQ_STATUS: read_value = 32'(irq_status_q);
         CSR_IRQ_ENABLE: read_value = 32'(irq_enable_q);
-        CSR_CMO_CMD: read_value = 32'(cmo_cmd_q);
+        CSR_CMO_CMD: begin
+          read_value = 32'(cmo_cmd_q);
+          writable   = !cmo_status_q[CMO_BUSY_BIT];  // one command at a time
+        end
         CSR_CMO_ADDR_LO: read_value = cmo_address[31:0];
         CSR_CMO_ADDR_HI: read_value = cmo_address[63:32];
         CSR_CMO_SETWAY: read_value = cmo_setway_q;
@@ -380,14 +385,17 @@ module pyl2_csr
 
   logic [31:0] prdata_q;
   logic pslverr_q;
+  logic access_error;
+
+  assign access_error = !mapped || (pwrite_i && !writable);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
     end else if (setup_phase) begin
-      prdata_q  <= read_value;
-      pslverr_q <= !mapped || (pwrite_i && !writable);
+      prdata_q  <= access_error ? '0 : read_value;
+      pslverr_q <= access_error;
     end else begin
       pslverr_q <= 1'b0;
     end

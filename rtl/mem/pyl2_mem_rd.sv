@@ -38,7 +38,6 @@ module pyl2_mem_rd
     output err_rpt_t err_o  // R beat with no outstanding burst
 );
   localparam int unsigned IDS = 1 << MEM_ID_BITS;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
 
   typedef logic [MEM_ID_BITS-1:0] mem_id_t;
 
@@ -50,7 +49,7 @@ module pyl2_mem_rd
   typedef struct packed {
     mem_id_t id;
     beat_data_t data;
-    logic [1:0] resp;
+    logic error;  // RRESP 1x: SLVERR, DECERR; EXOKAY counts as good
     logic last;
     logic poison;
   } r_t;
@@ -139,7 +138,7 @@ module pyl2_mem_rd
   logic head_known;
   owner_t head_owner;
 
-  assign r_in = '{id: rid_i, data: rdata_i, resp: rresp_i, last: rlast_i, poison: ruser_i};
+  assign r_in = '{id: rid_i, data: rdata_i, error: rresp_i[1], last: rlast_i, poison: ruser_i};
 
   pyl2_mem_slice #(
       .T(r_t)
@@ -167,7 +166,7 @@ module pyl2_mem_rd
   assign r_tag_o = head_owner.tag;
   assign r_data_o = r_head.data;
   assign r_poison_o = r_head.poison;
-  assign r_error_o = (r_head.resp != RESP_OKAY);
+  assign r_error_o = r_head.error;
   assign r_last_o = r_head.last;
 
   assign id_free = r_pop && head_known && r_head.last;
@@ -184,5 +183,8 @@ module pyl2_mem_rd
       end
     end
   end
+
+  logic unused_rresp;
+  assign unused_rresp = rresp_i[0];
 
 endmodule

@@ -47,7 +47,6 @@ module pyl2_mem_wr
     output err_rpt_t err_o  // B with no outstanding burst
 );
   localparam int unsigned IDS = 1 << MEM_ID_BITS;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
 
   typedef logic [MEM_ID_BITS-1:0] mem_id_t;
 
@@ -225,7 +224,7 @@ module pyl2_mem_wr
   // ---------------------------------------------------------------------------
   logic b_valid_q;
   mem_id_t b_id_q;
-  logic [1:0] b_resp_q;
+  logic b_error_q;  // BRESP 1x: SLVERR, DECERR; EXOKAY counts as good
   logic b_known;
   owner_t b_owner;
 
@@ -233,12 +232,12 @@ module pyl2_mem_wr
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_id_q <= '0;
-      b_resp_q <= RESP_OKAY;
+      b_error_q <= 1'b0;
     end else begin
       b_valid_q <= bvalid_i;
       if (bvalid_i) begin
-        b_id_q   <= bid_i;
-        b_resp_q <= bresp_i;
+        b_id_q <= bid_i;
+        b_error_q <= bresp_i[1];
       end
     end
   end
@@ -252,7 +251,7 @@ module pyl2_mem_wr
   end
 
   assign b_tag_o = b_owner.tag;
-  assign b_error_o = (b_resp_q != RESP_OKAY);
+  assign b_error_o = b_error_q;
   assign id_free = b_valid_q && b_known;
   assign id_free_id = b_id_q;
 
@@ -268,7 +267,7 @@ module pyl2_mem_wr
     end
   end
 
-  logic unused_order_count;
-  assign unused_order_count = ^{order_count, w_last_i};
+  logic unused_inputs;
+  assign unused_inputs = ^{order_count, w_last_i, bresp_i[0]};
 
 endmodule

@@ -170,6 +170,199 @@ module pyl2_top
            KIB, WAYS, BANKS, SETS);
   end
 
-  // Body: fabric, banks, memory ports, CSR (filled in by the unit owners)
+  // ---------------------------------------------------------------------------
+  // Per-bank channels between the fabric, the banks and the memory ports
+  // ---------------------------------------------------------------------------
+  pyl2_acand_if acand_bus[BANKS] ();
+  pyl2_c_if c_bus[BANKS] ();
+  pyl2_e_if e_bus[BANKS] ();
+  pyl2_b_if b_bus[BANKS] ();
+  pyl2_dslot_if #(.SLOTS(DSLOTS)) d_bus[BANKS] ();
+  pyl2_mem_if mem_bus[BANKS] ();
+
+  localparam int unsigned MEM_ERR_SRCS = 2 * MEM_PORTS;
+
+  cfg_t cfg;
+  logic [BANKS-1:0] bank_ready;
+  evt_t [BANKS-1:0] bank_evt;
+  err_rpt_t [BANKS-1:0][BANK_ERR_SRCS-1:0] bank_err;
+  err_rpt_t fabric_err;
+  err_rpt_t [MEM_ERR_SRCS-1:0] mem_err;
+  err_rpt_t dma_err;
+
+  pyl2_fabric u_fabric (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .client_a_valid_i(client_a_valid_i),
+      .client_a_ready_o(client_a_ready_o),
+      .client_a_opcode_i(client_a_opcode_i),
+      .client_a_param_i(client_a_param_i),
+      .client_a_size_i(client_a_size_i),
+      .client_a_source_i(client_a_source_i),
+      .client_a_address_i(client_a_address_i),
+      .client_a_data_i(client_a_data_i),
+      .client_b_valid_o(client_b_valid_o),
+      .client_b_ready_i(client_b_ready_i),
+      .client_b_opcode_o(client_b_opcode_o),
+      .client_b_address_o(client_b_address_o),
+      .client_c_valid_i(client_c_valid_i),
+      .client_c_ready_o(client_c_ready_o),
+      .client_c_opcode_i(client_c_opcode_i),
+      .client_c_param_i(client_c_param_i),
+      .client_c_address_i(client_c_address_i),
+      .client_c_data_i(client_c_data_i),
+      .client_c_corrupt_i(client_c_corrupt_i),
+      .client_d_valid_o(client_d_valid_o),
+      .client_d_ready_i(client_d_ready_i),
+      .client_d_opcode_o(client_d_opcode_o),
+      .client_d_param_o(client_d_param_o),
+      .client_d_source_o(client_d_source_o),
+      .client_d_sink_o(client_d_sink_o),
+      .client_d_denied_o(client_d_denied_o),
+      .client_d_corrupt_o(client_d_corrupt_o),
+      .client_d_data_o(client_d_data_o),
+      .client_e_valid_i(client_e_valid_i),
+      .client_e_ready_o(client_e_ready_o),
+      .client_e_sink_i(client_e_sink_i),
+      .acand(acand_bus),
+      .c_out(c_bus),
+      .e_out(e_bus),
+      .b_in(b_bus),
+      .d_in(d_bus),
+      .bank_ready_i(bank_ready),
+      .err_o(fabric_err)
+  );
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    pyl2_bank u_bank (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .bank_id_i(bank_t'(b)),
+        .cfg_i(cfg),
+        .acand(acand_bus[b]),
+        .c_in(c_bus[b]),
+        .e_in(e_bus[b]),
+        .b_out(b_bus[b]),
+        .d_out(d_bus[b]),
+        .mem(mem_bus[b]),
+        .evt_o(bank_evt[b]),
+        .err_o(bank_err[b]),
+        .ready_o(bank_ready[b])
+    );
+  end
+
+  pyl2_mem #(
+      .ERR_SRCS(MEM_ERR_SRCS)
+  ) u_mem (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bank_mem(mem_bus),
+      .mem_awid_o(mem_awid_o),
+      .mem_awaddr_o(mem_awaddr_o),
+      .mem_awlen_o(mem_awlen_o),
+      .mem_awsize_o(mem_awsize_o),
+      .mem_awburst_o(mem_awburst_o),
+      .mem_awlock_o(mem_awlock_o),
+      .mem_awcache_o(mem_awcache_o),
+      .mem_awprot_o(mem_awprot_o),
+      .mem_awvalid_o(mem_awvalid_o),
+      .mem_awready_i(mem_awready_i),
+      .mem_wdata_o(mem_wdata_o),
+      .mem_wstrb_o(mem_wstrb_o),
+      .mem_wlast_o(mem_wlast_o),
+      .mem_wuser_o(mem_wuser_o),
+      .mem_wvalid_o(mem_wvalid_o),
+      .mem_wready_i(mem_wready_i),
+      .mem_bid_i(mem_bid_i),
+      .mem_bresp_i(mem_bresp_i),
+      .mem_bvalid_i(mem_bvalid_i),
+      .mem_bready_o(mem_bready_o),
+      .mem_arid_o(mem_arid_o),
+      .mem_araddr_o(mem_araddr_o),
+      .mem_arlen_o(mem_arlen_o),
+      .mem_arsize_o(mem_arsize_o),
+      .mem_arburst_o(mem_arburst_o),
+      .mem_arlock_o(mem_arlock_o),
+      .mem_arcache_o(mem_arcache_o),
+      .mem_arprot_o(mem_arprot_o),
+      .mem_arvalid_o(mem_arvalid_o),
+      .mem_arready_i(mem_arready_i),
+      .mem_rid_i(mem_rid_i),
+      .mem_rdata_i(mem_rdata_i),
+      .mem_rresp_i(mem_rresp_i),
+      .mem_rlast_i(mem_rlast_i),
+      .mem_ruser_i(mem_ruser_i),
+      .mem_rvalid_i(mem_rvalid_i),
+      .mem_rready_o(mem_rready_o),
+      .err_o(mem_err)
+  );
+
+  pyl2_csr #(
+      .FABRIC_ERR_SRCS(1),
+      .MEM_ERR_SRCS(MEM_ERR_SRCS)
+  ) u_csr (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .psel_i(apb_psel_i),
+      .penable_i(apb_penable_i),
+      .pwrite_i(apb_pwrite_i),
+      .paddr_i(apb_paddr_i),
+      .pwdata_i(apb_pwdata_i),
+      .pstrb_i(apb_pstrb_i),
+      .pprot_i(apb_pprot_i),
+      .prdata_o(apb_prdata_o),
+      .pready_o(apb_pready_o),
+      .pslverr_o(apb_pslverr_o),
+      .bank_evt_i(bank_evt),
+      .bank_err_i(bank_err),
+      .fabric_err_i(fabric_err),
+      .mem_err_i(mem_err),
+      .dma_err_i(dma_err),
+      .cfg_o(cfg),
+      .irq_o(irq_o)
+  );
+
+  // I/O port placeholder until the DMA adapter is built: it reports no errors
+  assign dma_err = '0;
+
+  pyl2_dma_stub u_dma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .dma_awid_i(dma_awid_i),
+      .dma_awaddr_i(dma_awaddr_i),
+      .dma_awlen_i(dma_awlen_i),
+      .dma_awsize_i(dma_awsize_i),
+      .dma_awburst_i(dma_awburst_i),
+      .dma_awlock_i(dma_awlock_i),
+      .dma_awcache_i(dma_awcache_i),
+      .dma_awprot_i(dma_awprot_i),
+      .dma_awvalid_i(dma_awvalid_i),
+      .dma_awready_o(dma_awready_o),
+      .dma_wdata_i(dma_wdata_i),
+      .dma_wstrb_i(dma_wstrb_i),
+      .dma_wlast_i(dma_wlast_i),
+      .dma_wvalid_i(dma_wvalid_i),
+      .dma_wready_o(dma_wready_o),
+      .dma_bid_o(dma_bid_o),
+      .dma_bresp_o(dma_bresp_o),
+      .dma_bvalid_o(dma_bvalid_o),
+      .dma_bready_i(dma_bready_i),
+      .dma_arid_i(dma_arid_i),
+      .dma_araddr_i(dma_araddr_i),
+      .dma_arlen_i(dma_arlen_i),
+      .dma_arsize_i(dma_arsize_i),
+      .dma_arburst_i(dma_arburst_i),
+      .dma_arlock_i(dma_arlock_i),
+      .dma_arcache_i(dma_arcache_i),
+      .dma_arprot_i(dma_arprot_i),
+      .dma_arvalid_i(dma_arvalid_i),
+      .dma_arready_o(dma_arready_o),
+      .dma_rid_o(dma_rid_o),
+      .dma_rdata_o(dma_rdata_o),
+      .dma_rresp_o(dma_rresp_o),
+      .dma_rlast_o(dma_rlast_o),
+      .dma_rvalid_o(dma_rvalid_o),
+      .dma_rready_i(dma_rready_i)
+  );
 
 endmodule

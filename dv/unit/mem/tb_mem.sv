@@ -475,6 +475,11 @@ module tb_mem;
   int r_beats[MEM_PORTS];
   int rready_low_cycles[MEM_PORTS];
 
+  // RRESP/BRESP 1x (SLVERR, DECERR) is an error; OKAY and EXOKAY are good
+  function automatic logic [1:0] pick_resp(input bit error);
+    return {error, 1'($urandom_range(9) == 0)};
+  endfunction
+
   function automatic int latency();
     return $urandom_range(mem_max_latency, mem_min_latency);
   endfunction
@@ -593,7 +598,7 @@ module tb_mem;
           mem_rvalid_i[p] <= 1'b1;
           mem_rid_i[p] <= burst.id;
           mem_rdata_i[p] <= axi_beat(burst.line, burst.beat);
-          mem_rresp_i[p] <= error ? 2'b10 : 2'b00;
+          mem_rresp_i[p] <= pick_resp(error);
           mem_rlast_i[p] <= (burst.beat == BEATS - 1);
           mem_ruser_i[p] <= poison;
         end
@@ -618,7 +623,7 @@ module tb_mem;
         int sel = due[$urandom_range(due.size()-1)];
         mem_bvalid_i[p] <= 1'b1;
         mem_bid_i[p] <= b_pending[p][sel].id;
-        mem_bresp_i[p] <= b_pending[p][sel].error ? 2'b10 : 2'b00;
+        mem_bresp_i[p] <= pick_resp(b_pending[p][sel].error);
         wr_id_busy[p][b_pending[p][sel].id] = 1'b0;
         b_pending[p].delete(sel);
       end
