@@ -20,4 +20,5 @@ common/pyl2_sram_1r1w.sv
 -F fabric/fabric.f
 -F mem/mem.f
 -F csr/csr.f
+top/pyl2_dma_stub.sv
 top/pyl2_top.sv

@@ -33,7 +33,7 @@ module pyl2_rr_arb #(
     end
   end
 
-  assign at_or_below_winner = ({1'b0, grant_o} << 1) - 1'b1;
+  assign at_or_below_winner = ({1'b0, grant_o} << 1) - 1'b1;  // bit N is the shift's carry
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
