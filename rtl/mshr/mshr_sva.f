@@ -1,1 +1,2 @@
 // mshr unit bound checkers
+pyl2_mshr_sva.sv

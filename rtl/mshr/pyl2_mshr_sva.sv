@@ -1,0 +1,254 @@
+// Bound checker for pyl2_mshr_unit: one MSHR per line, outcomes, grant-ack
+// lifetime, no probe against an unacknowledged grant, fill-queue flow control
+// and the valid/ready rules of B, work and the memory requests.
+
+module pyl2_mshr_sva
+  import pyl2_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // MSHR file
+    input line_t    [MSHRS-1:0] mshr_line,
+    input line_t    [MSHRS-1:0] mshr_vline,
+    input logic     [MSHRS-1:0] mshr_holds,
+    input logic     [MSHRS-1:0] mshr_vheld,
+    input logic                 can_alloc,
+    input mshr_id_t             alloc_id,
+    input logic                 alloc_valid,
+    input logic                 out_valid,
+    input outcome_t             outcome,
+
+    // work port
+    input logic  work_valid,
+    input logic  work_ready,
+    input work_t work,
+
+    // grant-ack table
+    input logic        [GACK_ENTRIES-1:0] gack_live,
+    input gack_entry_t [GACK_ENTRIES-1:0] gack_entry,
+    input logic                           gack_avail,
+    input logic                           gack_take,
+    input logic                           e_valid,
+    input gack_id_t                       e_entry,
+
+    // B
+    input logic   b_valid,
+    input logic   b_ready,
+    input b_msg_t b_msg,
+
+    // fill queue and memory
+    input logic [FILLQ-1:0] fill_live,
+    input logic [MEM_PORTS-1:0] r_valid,
+    input logic [MEM_PORTS-1:0] r_ready,
+    input logic rd_valid,
+    input logic rd_ready,
+    input line_t rd_line,
+    input logic [MEM_TAG_W-1:0] rd_tag,
+    input logic wr_valid,
+    input logic wr_ready,
+    input line_t wr_line,
+    input logic [MEM_TAG_W-1:0] wr_tag,
+    input logic w_valid,
+    input logic w_ready,
+    input beat_data_t w_data,
+    input logic w_last
+);
+  // ---------------------------------------------------------------------------
+  // one MSHR per line: no two holders of one line, request or victim
+  // ---------------------------------------------------------------------------
+  logic two_holders;
+  always_comb begin
+    two_holders = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      for (int j = 0; j < MSHRS; j++) begin
+        if (i != j) begin
+          if (mshr_holds[i] && mshr_holds[j] && (mshr_line[i] == mshr_line[j])) two_holders = 1'b1;
+          if (mshr_vheld[i] && mshr_holds[j] && (mshr_vline[i] == mshr_line[j])) two_holders = 1'b1;
+        end
+      end
+    end
+  end
+
+  one_mshr_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !two_holders);
+
+  // ---------------------------------------------------------------------------
+  // every reservation and every replay gets exactly one outcome
+  // ---------------------------------------------------------------------------
+  logic [MSHRS-1:0] awaiting_q;
+  logic replay_taken;
+  assign replay_taken = work_valid && work_ready && (work.kind == WORK_REPLAY);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      awaiting_q <= '0;
+    end else begin
+      if (out_valid) awaiting_q[outcome.mshr] <= 1'b0;
+      if (alloc_valid) awaiting_q[alloc_id] <= 1'b1;
+      if (replay_taken) awaiting_q[work.mshr] <= 1'b1;
+    end
+  end
+
+  outcome_for_an_op_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> awaiting_q[outcome.mshr]);
+  alloc_only_when_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> can_alloc);
+  alloc_not_an_mshr_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> !awaiting_q[alloc_id]);
+  replay_not_already_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replay_taken |-> !awaiting_q[work.mshr]);
+
+  // ---------------------------------------------------------------------------
+  // grant-ack entries: taken only when offered, freed only by their E
+  // ---------------------------------------------------------------------------
+  gack_take_only_when_available :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gack_take |-> gack_avail);
+
+  for (genvar g = 0; g < GACK_ENTRIES; g++) begin : g_gack
+    gack_freed_only_by_e :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     gack_live[g] && !(e_valid && (32'(e_entry) == g)) |=> gack_live[g]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // no probe of line L to client X while X has an unacknowledged grant of L
+  // ---------------------------------------------------------------------------
+  logic probe_meets_grant;
+  always_comb begin
+    probe_meets_grant = 1'b0;
+    for (int g = 0; g < GACK_ENTRIES; g++) begin
+      if (gack_live[g] && (gack_entry[g].line == b_msg.line) &&
+          b_msg.targets[gack_entry[g].client]) begin
+        probe_meets_grant = 1'b1;
+      end
+    end
+  end
+
+  no_probe_against_open_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid |-> !probe_meets_grant);
+  probe_has_targets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid |-> (b_msg.targets != '0));
+
+  // ---------------------------------------------------------------------------
+  // fill queue: memory is held off only while no entry is free for a first beat
+  // ---------------------------------------------------------------------------
+  logic [$clog2(FILLQ+1)-1:0] fill_free_count;
+  always_comb begin
+    fill_free_count = '0;
+    for (int f = 0; f < FILLQ; f++)
+    fill_free_count = fill_free_count + (fill_live[f] ? 1'b0 : 1'b1);
+  end
+
+  r_lane0_held_only_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid[0] && !r_ready[0] |-> (fill_free_count == '0));
+  for (genvar p = 1; p < MEM_PORTS; p++) begin : g_lane
+    r_lane_held_only_when_short :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     r_valid[p] && !r_ready[p] |-> (fill_free_count <= 1));
+  end
+
+  // ---------------------------------------------------------------------------
+  // valid/ready rules
+  // ---------------------------------------------------------------------------
+  pyl2_handshake_sva #(
+      .WIDTH($bits(b_msg_t))
+  ) u_b_handshake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid  (b_valid),
+      .ready  (b_ready),
+      .payload(b_msg)
+  );
+
+  pyl2_handshake_sva #(
+      .WIDTH($bits(work_t))
+  ) u_work_handshake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid  (work_valid),
+      .ready  (work_ready),
+      .payload(work)
+  );
+
+  pyl2_handshake_sva #(
+      .WIDTH(LINE_W + MEM_TAG_W)
+  ) u_rd_handshake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid  (rd_valid),
+      .ready  (rd_ready),
+      .payload({rd_line, rd_tag})
+  );
+
+  pyl2_handshake_sva #(
+      .WIDTH(LINE_W + MEM_TAG_W)
+  ) u_wr_handshake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid  (wr_valid),
+      .ready  (wr_ready),
+      .payload({wr_line, wr_tag})
+  );
+
+  pyl2_handshake_sva #(
+      .WIDTH(DATA_BITS + 1)
+  ) u_w_handshake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid  (w_valid),
+      .ready  (w_ready),
+      .payload({w_data, w_last})
+  );
+
+  // reads carry {0, MSHR}, writebacks {0, entry}
+  read_tag_is_an_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_valid |-> !rd_tag[MEM_TAG_W-1] && (32'(rd_tag) < MSHRS));
+  write_tag_is_an_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_valid |-> !wr_tag[MEM_TAG_W-1] && (32'(wr_tag) < WB_ENTRIES));
+
+endmodule
+
+bind pyl2_mshr_unit pyl2_mshr_sva u_mshr_sva (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .mshr_line(mshr_line),
+    .mshr_vline(mshr_vline),
+    .mshr_holds(mshr_holds),
+    .mshr_vheld(mshr_vheld),
+    .can_alloc(pipe.can_alloc),
+    .alloc_id(pipe.alloc_id),
+    .alloc_valid(pipe.alloc_valid),
+    .out_valid(pipe.out_valid),
+    .outcome(pipe.outcome),
+    .work_valid(pipe.work_valid),
+    .work_ready(pipe.work_ready),
+    .work(pipe.work),
+    .gack_live(gack_live),
+    .gack_entry(gack_entry),
+    .gack_avail(pipe.gack_avail),
+    .gack_take(pipe.gack_take),
+    .e_valid(e_in.valid),
+    .e_entry(e_in.entry),
+    .b_valid(b_out.valid),
+    .b_ready(b_out.ready),
+    .b_msg(b_out.msg),
+    .fill_live(fill_live),
+    .r_valid(mem.r_valid),
+    .r_ready(mem.r_ready),
+    .rd_valid(mem.rd_valid),
+    .rd_ready(mem.rd_ready),
+    .rd_line(mem.rd_line),
+    .rd_tag(mem.rd_tag),
+    .wr_valid(mem.wr_valid),
+    .wr_ready(mem.wr_ready),
+    .wr_line(mem.wr_line),
+    .wr_tag(mem.wr_tag),
+    .w_valid(mem.w_valid),
+    .w_ready(mem.w_ready),
+    .w_data(mem.w_data),
+    .w_last(mem.w_last)
+);
