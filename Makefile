@@ -61,7 +61,7 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(BUILD)/$*
 	@echo "elab $*: $(CONFIG_$*)"
-	yosys -q -l $(BUILD)/$*/elab.log -p "read_slang $(addprefix -D,$(call defines,$*)) -F $(RTL_F) \
+	yosys -q -l $(BUILD)/$*/elab.log -p "read_slang --unroll-limit=1000000 $(addprefix -D,$(call defines,$*)) -F $(RTL_F) \
 	  --top pyl2_top; hierarchy -check -top pyl2_top; proc; flatten; opt_clean; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
 

@@ -1,0 +1,29 @@
+# OpenROAD-flow-scripts configuration for pyl2_top on ASAP7; the build (PYL2_* defines)
+# comes from the Makefile's synth and pnr targets through PYL2_DEFINES.
+export PLATFORM = asap7
+export DESIGN_NAME = pyl2_top
+export DESIGN_NICKNAME = pyl2_$(PYL2_BUILD)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_FILES = $(PYL2_ROOT)/syn/pyl2_synth_files.sv
+export VERILOG_DEFINES = -D PYL2_ASAP7_MACROS $(foreach d,$(PYL2_DEFINES),-D $(d))
+export SYNTH_SLANG_ARGS = --unroll-limit=1000000 -F $(PYL2_ROOT)/rtl/pyl2.f
+export SDC_FILE = $(PYL2_ROOT)/syn/constraint.sdc
+
+MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+# Slow and fast corners, both timed
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export SKIP_LAST_GASP = 1
