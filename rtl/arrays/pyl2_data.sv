@@ -29,12 +29,6 @@ module pyl2_data
     $error("pyl2_data: pipeline is built for DATA_RD_LAT = 3 and RMW_LAT = 4");
   end
 
-  // Operation codes of pyl2_data_if (its enum literals are not reachable through
-  // the interface port in every tool)
-  typedef data.data_op_e data_op_t;
-  localparam data_op_t OP_WRITE = data_op_t'(2'd1);
-  localparam data_op_t OP_RMW = data_op_t'(2'd2);
-
   typedef logic [SB_BITS-1:0] sb_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [WADDR_W-1:0] waddr_t;
@@ -63,7 +57,7 @@ module pyl2_data
   // Request register (stage A: macro access in t+1)
   // ---------------------------------------------------------------------------
   logic a_valid_q;
-  data_op_t a_op_q;
+  data_op_e a_op_q;
   sb_t a_sb_q;
   row_t a_row_q;
   way_t a_way_q;
@@ -145,7 +139,7 @@ module pyl2_data
     assign access_here = a_valid_q && (a_sb_q == sb_t'(s));
     assign rmw_write_here = w_valid_q && (w_sb_q == sb_t'(s));
     assign ram_req = access_here || rmw_write_here;
-    assign ram_write = rmw_write_here || (access_here && a_op_q == OP_WRITE);
+    assign ram_write = rmw_write_here || (access_here && a_op_q == DATA_WRITE);
     assign ram_addr = rmw_write_here ? w_addr_q : a_addr;
     assign ram_wdata = rmw_write_here ? w_code_q : a_code;
 
@@ -173,8 +167,8 @@ module pyl2_data
   logic a_read;
   logic a_rmw;
 
-  assign a_read = a_valid_q && (a_op_q != OP_WRITE);
-  assign a_rmw  = a_valid_q && (a_op_q == OP_RMW);
+  assign a_read = a_valid_q && (a_op_q != DATA_WRITE);
+  assign a_rmw  = a_valid_q && (a_op_q == DATA_RMW);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -24,8 +24,6 @@ module pyl2_data_sva
     input logic                rmw_write_valid,      // stage W macro write
     input logic  [SB_BITS-1:0] rmw_write_sb
 );
-  localparam logic [1:0] OP_WRITE = 2'd1;
-  localparam logic [1:0] OP_RMW = 2'd2;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -33,8 +31,8 @@ module pyl2_data_sva
 
   logic is_read;
   logic is_rmw;
-  assign is_read = req_valid && (req_op != OP_WRITE);
-  assign is_rmw  = req_valid && (req_op == OP_RMW);
+  assign is_read = req_valid && (req_op != DATA_WRITE);
+  assign is_rmw  = req_valid && (req_op == DATA_RMW);
 
   // Words of the last RMW_LAT requests that were RMWs, to find accesses inside
   // an RMW's read-to-write window
@@ -70,7 +68,7 @@ module pyl2_data_sva
   assert property (req_valid |-> !hazard);
 
   legal_op :
-  assert property (req_valid |-> req_op <= OP_RMW);
+  assert property (req_valid |-> req_op <= DATA_RMW);
 
   amo_naturally_aligned :
   assert property (is_rmw && req_amo |->

@@ -14,7 +14,8 @@ CONFIG_macros  := 4 1 8 256 8 128 PYL2_ASAP7_MACROS
 CONFIGS ?= default odd min macros
 
 SOURCES := $(RTL)/pkg/pyl2_pkg.sv $(RTL)/if/pyl2_tagdir_if.sv $(RTL)/if/pyl2_data_if.sv \
-  $(RTL)/common/pyl2_sram_1p.sv -F $(RTL)/arrays/arrays.f -F $(RTL)/arrays/arrays_sva.f \
+  $(RTL)/common/pyl2_sram_1p.sv $(RTL)/common/pyl2_sram_1r1w.sv -F $(RTL)/arrays/arrays.f \
+  -F $(RTL)/arrays/arrays_sva.f \
   pyl2_plru_check.sv pyl2_arrays_tb.sv
 MACRO_MODELS := $(wildcard fakeram/*.sv)
 TB_DEPS := $(wildcard $(RTL)/arrays/*.sv $(RTL)/common/*.sv $(RTL)/pkg/*.sv $(RTL)/if/*.sv *.sv) \
@@ -47,3 +48,23 @@ $(BUILD)/%/Vpyl2_arrays_tb: $(TB_DEPS)
 
 clean:
 	rm -rf $(BUILD)
+
+# Standalone lint of the unit for the seven fixed builds, behavioral and macro-tiled
+LINT_BUILDS := "8 4 16 2048 16 256" "2 1 4 128 4 256" "16 8 16 8192 32 256" "4 1 8 256 8 128" \
+  "3 2 12 768 6 128" "1 8 4 128 32 256" "16 1 16 128 8 128"
+LINT_FILES := $(RTL)/pkg/pyl2_pkg.sv $(RTL)/if/pyl2_tagdir_if.sv $(RTL)/if/pyl2_data_if.sv \
+  $(RTL)/common/pyl2_sram_1p.sv $(RTL)/common/pyl2_sram_1r1w.sv -F $(RTL)/arrays/arrays.f \
+  $(abspath pyl2_arrays_lint_top.sv)
+.PHONY: lint
+lint:
+	@set -e; for b in $(LINT_BUILDS); do set -- $$b; echo "lint arrays: $$b"; \
+	  vdef="+define+PYL2_CLIENTS=$$1+PYL2_BANKS=$$2+PYL2_WAYS=$$3+PYL2_KIB=$$4+PYL2_MSHRS=$$5+PYL2_DATA_BITS=$$6"; \
+	  sdef="-DPYL2_CLIENTS=$$1 -DPYL2_BANKS=$$2 -DPYL2_WAYS=$$3 -DPYL2_KIB=$$4 -DPYL2_MSHRS=$$5 -DPYL2_DATA_BITS=$$6"; \
+	  verilator --lint-only -Wall $(RTL)/lint/verilator.vlt $$vdef $(LINT_FILES) \
+	    -F $(RTL)/arrays/arrays_sva.f --top-module pyl2_arrays_lint_top; \
+	  verilator --lint-only -Wall $(RTL)/lint/verilator.vlt $$vdef +define+PYL2_ASAP7_MACROS \
+	    $(abspath $(MACRO_MODELS)) $(LINT_FILES) --top-module pyl2_arrays_lint_top; \
+	  slang -q $$sdef $(LINT_FILES) -F $(RTL)/arrays/arrays_sva.f --top pyl2_arrays_lint_top; \
+	  slang -q $$sdef -DPYL2_ASAP7_MACROS $(abspath $(MACRO_MODELS)) $(LINT_FILES) \
+	    --top pyl2_arrays_lint_top; \
+	done

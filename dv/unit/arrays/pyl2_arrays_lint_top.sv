@@ -1,5 +1,5 @@
-// Flat-port shell around the arrays unit, so each module lints standalone with
-// its interfaces driven from ports.
+// Flat-port shell around the arrays unit and the RAM wrappers, so each module
+// lints standalone with its interfaces driven from ports.
 
 module pyl2_arrays_lint_top
   import pyl2_pkg::*;
@@ -17,7 +17,7 @@ module pyl2_arrays_lint_top
     output logic      tag_init_done_o,
 
     input  logic                         data_req_valid_i,
-    input  logic       [            1:0] data_req_op_i,
+    input  data_op_e                     data_req_op_i,
     input  set_t                         data_req_set_i,
     input  way_t                         data_req_way_i,
     input  beat_t                        data_req_beat_i,
@@ -40,7 +40,15 @@ module pyl2_arrays_lint_top
     output logic                   plru_any_o,
     output way_t                   plru_victim_o,
     output way_mask_t              plru_victim_onehot_o,
-    output logic      [PLRU_W-1:0] plru_touched_o
+    output logic      [PLRU_W-1:0] plru_touched_o,
+
+    // register file at the writeback buffer's size (MSHRS lines, a poison bit per word)
+    input logic rf_read_i,
+    input logic [$clog2(MSHRS*BEATS)-1:0] rf_read_addr_i,
+    output logic [DATA_BITS+WORDS-1:0] rf_rdata_o,
+    input logic rf_write_i,
+    input logic [$clog2(MSHRS*BEATS)-1:0] rf_write_addr_i,
+    input logic [DATA_BITS+WORDS-1:0] rf_wdata_i
 );
   pyl2_tagdir_if tagdir_bus ();
   pyl2_data_if data_bus ();
@@ -54,26 +62,23 @@ module pyl2_arrays_lint_top
   assign tag_rd_parity_err_o = tagdir_bus.rd_parity_err;
   assign tag_init_done_o = tagdir_bus.init_done;
 
-  pyl2_arrays_lint_data_port u_data_port (
-      .req_valid_i      (data_req_valid_i),
-      .req_op_i         (data_req_op_i),
-      .req_set_i        (data_req_set_i),
-      .req_way_i        (data_req_way_i),
-      .req_beat_i       (data_req_beat_i),
-      .req_wdata_i      (data_req_wdata_i),
-      .req_wstrb_i      (data_req_wstrb_i),
-      .req_wpoison_i    (data_req_wpoison_i),
-      .req_amo_i        (data_req_amo_i),
-      .req_amo_op_i     (data_req_amo_op_i),
-      .req_amo_double_i (data_req_amo_double_i),
-      .req_amo_offset_i (data_req_amo_offset_i),
-      .req_amo_operand_i(data_req_amo_operand_i),
-      .rd_valid_o       (data_rd_valid_o),
-      .rd_data_o        (data_rd_data_o),
-      .rd_ce_o          (data_rd_ce_o),
-      .rd_ue_o          (data_rd_ue_o),
-      .data             (data_bus)
-  );
+  assign data_bus.req_valid = data_req_valid_i;
+  assign data_bus.req_op = data_req_op_i;
+  assign data_bus.req_set = data_req_set_i;
+  assign data_bus.req_way = data_req_way_i;
+  assign data_bus.req_beat = data_req_beat_i;
+  assign data_bus.req_wdata = data_req_wdata_i;
+  assign data_bus.req_wstrb = data_req_wstrb_i;
+  assign data_bus.req_wpoison = data_req_wpoison_i;
+  assign data_bus.req_amo = data_req_amo_i;
+  assign data_bus.req_amo_op = data_req_amo_op_i;
+  assign data_bus.req_amo_double = data_req_amo_double_i;
+  assign data_bus.req_amo_offset = data_req_amo_offset_i;
+  assign data_bus.req_amo_operand = data_req_amo_operand_i;
+  assign data_rd_valid_o = data_bus.rd_valid;
+  assign data_rd_data_o = data_bus.rd_data;
+  assign data_rd_ce_o = data_bus.rd_ce;
+  assign data_rd_ue_o = data_bus.rd_ue;
 
   pyl2_tagdir u_tagdir (
       .clk_i (clk_i),
@@ -99,6 +104,19 @@ module pyl2_arrays_lint_top
       .plru_i(plru_i),
       .way_i (plru_touch_way_i),
       .plru_o(plru_touched_o)
+  );
+
+  pyl2_sram_1r1w #(
+      .WIDTH(DATA_BITS + WORDS),
+      .DEPTH(MSHRS * BEATS)
+  ) u_regfile (
+      .clk_i       (clk_i),
+      .read_i      (rf_read_i),
+      .read_addr_i (rf_read_addr_i),
+      .rdata_o     (rf_rdata_o),
+      .write_i     (rf_write_i),
+      .write_addr_i(rf_write_addr_i),
+      .wdata_i     (rf_wdata_i)
   );
 
 endmodule

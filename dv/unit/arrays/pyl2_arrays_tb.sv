@@ -472,7 +472,7 @@ module pyl2_arrays_tb;
 
   task automatic data_idle();
     data_bus.req_valid = 1'b0;
-    data_bus.req_op = data_bus.DATA_READ;
+    data_bus.req_op = DATA_READ;
     data_bus.req_set = '0;
     data_bus.req_way = '0;
     data_bus.req_beat = '0;
@@ -551,9 +551,9 @@ module pyl2_arrays_tb;
     data_bus.req_amo_offset = OFFSET_BITS'(beat * STRB_BITS + amo_lane * 4);
     data_bus.req_amo_operand = operand;
     case (op)
-      OP_READ:  data_bus.req_op = data_bus.DATA_READ;
-      OP_WRITE: data_bus.req_op = data_bus.DATA_WRITE;
-      default:  data_bus.req_op = data_bus.DATA_RMW;
+      OP_READ:  data_bus.req_op = DATA_READ;
+      OP_WRITE: data_bus.req_op = DATA_WRITE;
+      default:  data_bus.req_op = DATA_RMW;
     endcase
     macro_busy[busy_key(cycle+1, set)] = 1;
     if (op == OP_WRITE) begin
@@ -813,12 +813,78 @@ module pyl2_arrays_tb;
   endtask
 
   // ===========================================================================
+  // Register-file wrapper (the macro build tiles it two wide and two deep)
+  // ===========================================================================
+  localparam int unsigned RF_WIDTH = 100;
+  localparam int unsigned RF_DEPTH = 256;
+
+  logic rf_read;
+  logic rf_write;
+  logic [$clog2(RF_DEPTH)-1:0] rf_read_addr;
+  logic [$clog2(RF_DEPTH)-1:0] rf_write_addr;
+  logic [RF_WIDTH-1:0] rf_wdata;
+  logic [RF_WIDTH-1:0] rf_rdata;
+  logic [RF_WIDTH-1:0] rf_model[RF_DEPTH];
+
+  pyl2_sram_1r1w #(
+      .WIDTH(RF_WIDTH),
+      .DEPTH(RF_DEPTH)
+  ) u_regfile (
+      .clk_i       (clk),
+      .read_i      (rf_read),
+      .read_addr_i (rf_read_addr),
+      .rdata_o     (rf_rdata),
+      .write_i     (rf_write),
+      .write_addr_i(rf_write_addr),
+      .wdata_i     (rf_wdata)
+  );
+
+  function automatic logic [RF_WIDTH-1:0] random_rf_word();
+    logic [RF_WIDTH+31:0] bits;
+    for (int i = 0; i < RF_WIDTH; i += 32) bits[i+:32] = $urandom;
+    return bits[RF_WIDTH-1:0];
+  endfunction
+
+  // Random reads and writes; a read of the word written in the same cycle sees the old word
+  task automatic test_regfile();
+    start_test();
+    for (int a = 0; a < RF_DEPTH; a++) begin
+      rf_write = 1'b1;
+      rf_write_addr = a[$clog2(RF_DEPTH)-1:0];
+      rf_wdata = random_rf_word();
+      rf_model[a] = rf_wdata;
+      step();
+    end
+    for (int n = 0; n < 4000; n++) begin
+      logic [RF_WIDTH-1:0] expected;
+      bit do_read = ($urandom % 10) < 7;
+      rf_read = do_read;
+      rf_read_addr = $clog2(RF_DEPTH)'($urandom);
+      rf_write = ($urandom % 2) == 1;
+      rf_write_addr = (n % 8 == 0) ? rf_read_addr : $clog2(RF_DEPTH)'($urandom);
+      rf_wdata = random_rf_word();
+      expected = rf_model[rf_read_addr];
+      if (rf_write) rf_model[rf_write_addr] = rf_wdata;
+      step();
+      if (do_read) begin
+        expect_true(rf_rdata == expected, $sformatf("regfile read %h, model %h", rf_rdata, expected
+                    ));
+      end
+    end
+    rf_read  = 1'b0;
+    rf_write = 1'b0;
+    end_test("regfile_1r1w_read_write");
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
     build_code();
     tag_flip = 1'b0;
     data_flip = 1'b0;
+    rf_read = 1'b0;
+    rf_write = 1'b0;
     enc_data = '0;
     enc_poison = 1'b0;
     dec_data_in = '0;
@@ -843,6 +909,7 @@ module pyl2_arrays_tb;
     test_data_random();
     test_data_poison_write();
     if (INJECT) test_data_errors();
+    test_regfile();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
