@@ -1,1 +1,2 @@
 // pipe unit bound checkers
+pyl2_pipe_sva.sv

@@ -169,10 +169,9 @@ module pyl2_pipe_decide
   assign c_is_probe_ack = (op_i.c_hdr.opcode == C_PROBE_ACK) ||
       (op_i.c_hdr.opcode == C_PROBE_ACK_DATA);
   assign c_sender_holds = |(hit_entry.sharers & sender_bit);
-  // The ack does not say which probe it answers: an owner (param E or M) keeps its
-  // bit and loses owned, which is right after ProbeS and, after ProbeI, leaves a
-  // stale bit that the next probe (answered with param I) clears.
-  assign c_keeps_bit = (op_i.c_hdr.param == MESI_E) || (op_i.c_hdr.param == MESI_M);
+  // After ProbeS an owner stays a sharer; one that had dropped the line (param I)
+  // holds nothing either way
+  assign c_keeps_bit = (cam_i.probe_op == B_PROBE_S) && (op_i.c_hdr.param != MESI_I);
 
   // ---------------------------------------------------------------------------
   // Decision

@@ -49,12 +49,6 @@ module pyl2_pipe_dpath
 
     output err_rpt_t err_o
 );
-  // Operation codes of pyl2_data_if (its enum literals are not reachable through
-  // the interface port in every tool)
-  typedef data.data_op_e data_op_t;
-  localparam data_op_t OP_READ = data_op_t'(2'd0);
-  localparam data_op_t OP_WRITE = data_op_t'(2'd1);
-  localparam data_op_t OP_RMW = data_op_t'(2'd2);
 
   localparam int unsigned BEAT_BYTES_W = $clog2(DATA_BITS / 8);
 
@@ -104,9 +98,9 @@ module pyl2_pipe_dpath
   assign data.req_valid = cur_valid && (cur.op != BURST_MERGE);
   always_comb begin
     case (cur.op)
-      BURST_WRITE: data.req_op = OP_WRITE;
-      BURST_RMW: data.req_op = OP_RMW;
-      default: data.req_op = OP_READ;
+      BURST_WRITE: data.req_op = DATA_WRITE;
+      BURST_RMW: data.req_op = DATA_RMW;
+      default: data.req_op = DATA_READ;
     endcase
   end
   assign data.req_set = cur.set;

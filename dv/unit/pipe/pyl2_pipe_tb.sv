@@ -1,0 +1,843 @@
+// Unit test of the bank pipeline with the real tag and data arrays and a scripted
+// MSHR side: hit, miss, fill, probe, replay, release, victim and error cases,
+// checked against expectations worked out from the bank contract.
+
+module pyl2_pipe_tb;
+  import pyl2_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned checks;
+  int unsigned errors;
+
+  task automatic expect_true(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 10) $display("  mismatch at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic start_test();
+    checks = 0;
+    errors = 0;
+  endtask
+
+  // A test with no checks counts as failed: it could not have failed otherwise
+  task automatic end_test(input string name);
+    if (errors == 0 && checks > 0) begin
+      passed++;
+      $display("PASS %s (%0d checks)", name, checks);
+    end else begin
+      failed++;
+      $display("FAIL %s: %0d of %0d checks failed", name, errors, checks);
+    end
+  endtask
+
+  task automatic step(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // ===========================================================================
+  // DUT: pipe with real arrays; the MSHR side is this testbench
+  // ===========================================================================
+  localparam bank_t BANK_ID = bank_t'(BANKS - 1);
+
+  pyl2_acand_if acand ();
+  pyl2_c_if c_in ();
+  pyl2_dslot_if #(.SLOTS(DPOOL)) d_out ();
+  pyl2_tagdir_if tagdir_bus ();
+  pyl2_data_if data_bus ();
+  pyl2_pipe_mshr_if mshr ();
+
+  cfg_t cfg;
+  evt_t evt;
+  err_rpt_t err;
+
+  pyl2_pipe u_pipe (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .bank_id_i(BANK_ID),
+      .cfg_i(cfg),
+      .acand(acand),
+      .c_in(c_in),
+      .d_out(d_out),
+      .tagdir(tagdir_bus),
+      .data(data_bus),
+      .mshr(mshr),
+      .evt_o(evt),
+      .err_o(err)
+  );
+
+  pyl2_tagdir u_tagdir (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .tagdir(tagdir_bus)
+  );
+
+  pyl2_data u_data (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .data  (data_bus)
+  );
+
+  // ===========================================================================
+  // Scripted MSHR side
+  // ===========================================================================
+  logic [MSHRS-1:0] mshr_busy;
+  logic gack_avail;
+  gack_id_t gack_next;
+
+  always_comb begin
+    mshr.can_alloc = !(&mshr_busy);
+    mshr.alloc_id  = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) if (!mshr_busy[i]) mshr.alloc_id = mshr_id_t'(i);
+  end
+  assign mshr.can_alloc_pf = 1'b0;
+  assign mshr.gack_avail = gack_avail;
+  assign mshr.gack_id = gack_next;
+
+  gack_entry_t gacks[$];
+
+  // Lock-holder tables the cam answers from
+  typedef struct {
+    bit valid;
+    line_t line;
+    mshr_id_t mshr;
+    b_opcode_e op;
+  } holder_t;
+  holder_t locks[8];
+  holder_t probers[8];
+  holder_t fills[8];  // mshr field holds the fill id
+  way_mask_t set_ways_locked[int];
+
+  function automatic cam_result_t cam_answer(input line_t line, input logic is_replay,
+                                             input mshr_id_t own);
+    cam_result_t res = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (locks[i].valid && locks[i].line == line && !(is_replay && locks[i].mshr == own)) begin
+        res.line_locked = 1'b1;
+      end
+      if (probers[i].valid && probers[i].line == line) begin
+        res.probe_match = 1'b1;
+        res.probe_mshr  = probers[i].mshr;
+        res.probe_op    = probers[i].op;
+      end
+      if (fills[i].valid && fills[i].line == line) begin
+        res.fill_match = 1'b1;
+        res.fill_id = fill_id_t'(fills[i].mshr);
+      end
+    end
+    // A grant-ack entry holds its line until E (tests clear them as E would)
+    foreach (gacks[i]) if (gacks[i].line == line) res.line_locked = 1'b1;
+    if (set_ways_locked.exists(int'(set_of(line)))) begin
+      res.set_locked_ways = set_ways_locked[int'(set_of(line))];
+    end
+    return res;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (mshr.cam_valid) begin
+      mshr.cam_result <= cam_answer(mshr.cam_line, mshr.cam_is_replay, mshr.cam_mshr);
+    end else begin
+      mshr.cam_result <= '0;
+    end
+  end
+
+  // Records of what the pipe reported
+  outcome_t outcomes[$];
+  int unsigned outcome_cycle[$];
+  ack_t acks[$];
+  work_done_t dones[$];
+  req_t allocs[$];
+  int unsigned alloc_cycle[$];
+  err_rpt_t errs[$];
+  int unsigned evt_hits;
+  int unsigned evt_misses;
+  int unsigned evt_probes;
+  int unsigned evt_writebacks;
+
+  // Writeback and fill-merge captures: [entry][beat]
+  beat_data_t wb_data[WB_ENTRIES][BEATS];
+  bit wb_seen[WB_ENTRIES][BEATS];
+  beat_data_t merge_data[FILLQ][BEATS];
+  bit merge_seen[FILLQ][BEATS];
+
+  // Fill-queue lines the FILL pass reads
+  beat_data_t fill_data[FILLQ][BEATS];
+  assign mshr.fill_rd_data   = fill_data[mshr.fill_rd_id][mshr.fill_rd_beat];
+  assign mshr.fill_rd_poison = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_busy <= '0;
+      gack_next <= '0;
+    end else begin
+      if (mshr.alloc_valid) begin
+        mshr_busy[mshr.alloc_id] <= 1'b1;
+        allocs.push_back(mshr.alloc_req);
+        alloc_cycle.push_back(cycle);
+      end
+      if (mshr.out_valid) begin
+        outcomes.push_back(mshr.outcome);
+        outcome_cycle.push_back(cycle);
+        if (mshr.outcome.kind == OUT_DONE) mshr_busy[mshr.outcome.mshr] <= 1'b0;
+      end
+      if (mshr.gack_take) begin
+        gacks.push_back(mshr.gack_entry);
+        gack_next <= gack_next + 1'b1;
+      end
+      if (mshr.ack_valid) acks.push_back(mshr.ack);
+      if (mshr.done_valid) dones.push_back(mshr.done);
+      if (mshr.wb_wr_valid) begin
+        wb_data[mshr.wb_wr_id][mshr.wb_wr_beat] <= mshr.wb_wr_data;
+        wb_seen[mshr.wb_wr_id][mshr.wb_wr_beat] <= 1'b1;
+      end
+      if (mshr.fill_wr_valid) begin
+        merge_data[mshr.fill_wr_id][mshr.fill_wr_beat] <= mshr.fill_wr_data;
+        merge_seen[mshr.fill_wr_id][mshr.fill_wr_beat] <= 1'b1;
+      end
+      if (err.valid) errs.push_back(err);
+      if (evt.hit) evt_hits++;
+      if (evt.miss) evt_misses++;
+      if (evt.probe) evt_probes++;
+      if (evt.writeback) evt_writebacks++;
+    end
+  end
+
+  // MSHR work, held until taken
+  task automatic send_work(input work_t work);
+    mshr.work_valid = 1'b1;
+    mshr.work = work;
+    forever begin
+      @(negedge clk);
+      if (mshr.work_ready) break;
+    end
+    step();
+    mshr.work_valid = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Fabric side: A candidates, C beats, D slots
+  // ===========================================================================
+  initial begin
+    acand.valid = '0;
+    acand.req = '0;
+    c_in.valid = 1'b0;
+    c_in.hdr = '0;
+    c_in.data = '0;
+    c_in.corrupt = 1'b0;
+    c_in.last = 1'b0;
+    mshr.work_valid = 1'b0;
+    mshr.work = '0;
+    gack_avail = 1'b1;
+    cfg = '0;
+  end
+
+  // Offer one request on candidate slot `which`, wait for S0 to take it
+  int unsigned take_cycle;
+  task automatic send_a(input int which, input req_t req);
+    acand.valid[which] = 1'b1;
+    acand.req[which]   = req;
+    forever begin
+      @(negedge clk);
+      if (acand.take[which]) break;
+    end
+    take_cycle = cycle;
+    step();
+    acand.valid[which] = 1'b0;
+  endtask
+
+  task automatic send_c(input c_hdr_t hdr, input beat_data_t beats[BEATS], input bit corrupt);
+    int n = ((hdr.opcode == C_PROBE_ACK_DATA) || (hdr.opcode == C_RELEASE_DATA)) ? BEATS : 1;
+    for (int k = 0; k < n; k++) begin
+      c_in.valid = 1'b1;
+      c_in.hdr = hdr;
+      c_in.data = beats[k];
+      c_in.corrupt = corrupt;
+      c_in.last = (k == n - 1);
+      forever begin
+        @(negedge clk);
+        if (c_in.ready) break;
+      end
+      step();
+    end
+    c_in.valid = 1'b0;
+  endtask
+
+  // D slot monitor: a slot is done in the cycle its last beat is seen
+  typedef struct {
+    d_hdr_t hdr;
+    beat_data_t data[BEATS];
+    logic [BEATS-1:0] corrupt;
+    int unsigned first_cycle;
+  } d_msg_t;
+  d_msg_t d_msgs[$];
+  int unsigned d_first[DPOOL];
+  bit d_started[DPOOL];
+  bit hold_d;  // leave slots undrained
+
+  always_ff @(posedge clk) begin
+    int n;
+    for (int i = 0; i < DPOOL; i++) begin
+      d_out.done[i] <= 1'b0;
+      if (!rst_n) begin
+        d_started[i] <= 1'b0;
+      end else if (d_out.valid[i] && !d_out.done[i] && !hold_d) begin
+        n = d_beats(d_out.hdr[i].opcode);
+        if (!d_started[i]) begin
+          d_started[i] <= 1'b1;
+          d_first[i]   <= cycle;
+        end
+        if (d_out.beat_valid[i][n-1]) begin
+          d_msg_t msg;
+          msg.hdr = d_out.hdr[i];
+          for (int k = 0; k < BEATS; k++) msg.data[k] = d_out.data[i][k];
+          msg.corrupt = d_out.corrupt[i];
+          msg.first_cycle = d_started[i] ? d_first[i] : cycle;
+          d_msgs.push_back(msg);
+          d_out.done[i] <= 1'b1;
+          d_started[i]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic line_t make_line(input int tag, input int set);
+    return line_of_tag(BANK_ID, tag_t'(tag), set_t'(set));
+  endfunction
+
+  function automatic req_t acquire(input req_kind_e kind, input int client, input line_t line,
+                                   input bit from_s = 1'b0);
+    req_t req = '0;
+    req.kind   = kind;
+    req.client = client_t'(client);
+    req.source = source_t'(client + 1);
+    req.line   = line;
+    req.from_s = from_s;
+    return req;
+  endfunction
+
+  function automatic beat_data_t pattern(input line_t line, input int beat, input int version);
+    beat_data_t value;
+    for (int i = 0; i < DATA_BITS / 32; i++)
+    value[32*i+:32] = 32'(line) * 7 + 32'(i) + 32'(beat << 8) + 32'(version << 16);
+    return value;
+  endfunction
+
+  task automatic wait_outcome(output outcome_t out);
+    int unsigned limit = 0;
+    while (outcomes.size() == 0 && limit < 50) begin
+      step();
+      limit++;
+    end
+    expect_true(outcomes.size() > 0, "no outcome reported");
+    out = (outcomes.size() > 0) ? outcomes.pop_front() : '0;
+    if (outcome_cycle.size() > 0) void'(outcome_cycle.pop_front());
+  endtask
+
+  task automatic wait_d(output d_msg_t msg);
+    int unsigned limit = 0;
+    while (d_msgs.size() == 0 && limit < 50) begin
+      step();
+      limit++;
+    end
+    expect_true(d_msgs.size() > 0, "no D message");
+    if (d_msgs.size() > 0) msg = d_msgs.pop_front();
+  endtask
+
+  task automatic wait_quiet(input int n = 12);
+    step(n);
+  endtask
+
+  // Miss then FILL pass: the line ends in the array with `dir`
+  task automatic install(input int client, input line_t line, input dir_entry_t dir,
+                         input int version, output way_t way);
+    outcome_t out;
+    work_t work;
+    send_a(0, acquire(REQ_ACQUIRE_S, client, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_MISS, $sformatf("install: outcome %s", out.kind.name()));
+    way = out.way;
+    for (int k = 0; k < BEATS; k++) fill_data[0][k] = pattern(line, k, version);
+    work = '0;
+    work.kind = WORK_FILL;
+    work.mshr = out.mshr;
+    work.line = line;
+    work.way = out.way;
+    work.fill_id = '0;
+    work.fill_dir = dir;
+    mshr_busy[out.mshr] = 1'b0;
+    send_work(work);
+    wait_quiet();
+    while (dones.size() > 0) void'(dones.pop_front());
+  endtask
+
+  function automatic dir_entry_t dir_of(input line_t line, input l2_state_e state, input bit owned,
+                                        input client_mask_t sharers);
+    dir_entry_t dir;
+    dir.tag = tag_of(line);
+    dir.state = state;
+    dir.owned = owned;
+    dir.sharers = sharers;
+    return dir;
+  endfunction
+
+  function automatic client_mask_t bit_of(input int client);
+    return client_mask_t'(1) << client;
+  endfunction
+
+  function automatic int other_client(input int client);
+    return (CLIENTS > 1) ? (client + 1) % CLIENTS : client;
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic test_miss_fill_hit();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    line_t line = make_line(5, 3);
+    start_test();
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_MISS, $sformatf("cold acquire: %s", out.kind.name()));
+    expect_true(out.line == line && out.grant_cap == MESI_E && !out.victim_valid,
+                "miss outcome fields");
+    expect_true(out.way == '0, $sformatf("empty set picks way 0, got %0d", out.way));
+    way = out.way;
+    begin
+      work_t work = '0;
+      for (int k = 0; k < BEATS; k++) fill_data[1][k] = pattern(line, k, 1);
+      work.kind = WORK_FILL;
+      work.mshr = out.mshr;
+      work.line = line;
+      work.way = way;
+      work.fill_id = fill_id_t'(1);
+      work.fill_dir = dir_of(line, L2_CLEAN, 1'b1, bit_of(0));
+      mshr_busy[out.mshr] = 1'b0;
+      send_work(work);
+    end
+    wait_quiet();
+    expect_true(dones.size() == 1, "one FILL done");
+    if (dones.size() > 0) begin
+      work_done_t done = dones.pop_front();
+      expect_true(done.kind == WORK_FILL && done.fill_id == fill_id_t'(1), "FILL done fields");
+    end
+    // Same client again (it dropped the line silently): E, data from the fill
+    send_a(1, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, $sformatf("hit: %s", out.kind.name()));
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_GRANT_DATA && msg.hdr.param == MESI_E && !msg.hdr.denied,
+                "hit grant header");
+    expect_true(msg.hdr.client == client_t'(0) && msg.hdr.source == source_t'(1), "hit routing");
+    expect_true(msg.hdr.sink == (sink_t'(0) | (sink_t'(BANK_ID) << GACK_ID_W)), $sformatf(
+                "sink %0h", msg.hdr.sink));
+    for (int k = 0; k < BEATS; k++) begin
+      expect_true(msg.data[k] == pattern(line, k, 1), $sformatf("hit data beat %0d", k));
+    end
+    expect_true(msg.corrupt == '0, "no corrupt beats");
+    // S0 is the take cycle; the first beat is visible to the fabric 6 cycles later
+    expect_true(msg.first_cycle - take_cycle == 6, $sformatf(
+                "first beat %0d cycles after S0, budget 6", msg.first_cycle - take_cycle));
+    expect_true(gacks.size() == 1 && gacks[0].line == line && gacks[0].way == way,
+                "grant-ack entry taken");
+    gacks.delete();
+    expect_true(evt_hits == 1 && evt_misses == 1, "hit and miss events");
+    end_test("miss_fill_hit");
+  endtask
+
+  task automatic test_probe_replay();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    line_t line = make_line(9, 6);
+    int owner = 0;
+    int reader = other_client(0);
+    beat_data_t beats[BEATS];
+    start_test();
+    install(owner, line, dir_of(line, L2_CLEAN, 1'b1, bit_of(owner)), 2, way);
+    if (CLIENTS > 1) begin
+      // Reader meets an owner: ProbeS to the owner, row unchanged
+      send_a(1, acquire(REQ_ACQUIRE_S, reader, line));
+      wait_outcome(out);
+      expect_true(out.kind == OUT_PROBE && out.probe_op == B_PROBE_S && out.probe_mask == bit_of(
+                  owner), $sformatf("owner probe: %s mask %b", out.kind.name(), out.probe_mask));
+      probers[0] = '{valid: 1'b1, line: line, mshr: out.mshr, op: out.probe_op};
+      locks[0]   = '{valid: 1'b1, line: line, mshr: out.mshr, op: B_PROBE_I};
+      // Owner answers with dirty data
+      for (int k = 0; k < BEATS; k++) beats[k] = pattern(line, k, 3);
+      send_c('{opcode: C_PROBE_ACK_DATA, param: MESI_M, client: client_t'(owner), line: line},
+             beats, 1'b0);
+      wait_quiet();
+      expect_true(acks.size() == 1, "probe ack reported");
+      if (acks.size() > 0) begin
+        ack_t ack = acks.pop_front();
+        expect_true(
+            ack.kind == ACK_PROBE && ack.mshr == out.mshr && ack.dirty &&
+                    ack.client == client_t'(owner),
+            "probe ack fields");
+      end
+      probers[0].valid = 1'b0;
+      // Replay: now a clean hit, Shared, with the probe data
+      begin
+        work_t work = '0;
+        work.kind = WORK_REPLAY;
+        work.mshr = out.mshr;
+        work.req  = acquire(REQ_ACQUIRE_S, reader, line);
+        send_work(work);
+      end
+      wait_outcome(out);
+      locks[0].valid = 1'b0;
+      expect_true(out.kind == OUT_DONE, $sformatf("replay: %s", out.kind.name()));
+      wait_d(msg);
+      expect_true(msg.hdr.opcode == D_GRANT_DATA && msg.hdr.param == MESI_S, "replay grant S");
+      for (int k = 0; k < BEATS; k++) begin
+        expect_true(msg.data[k] == pattern(line, k, 3), $sformatf("probe data beat %0d", k));
+      end
+      gacks.delete();  // the reader's E
+      // Upgrade by the reader, still a sharer: ProbeI to the owner (kept its bit)
+      send_a(0, acquire(REQ_ACQUIRE_M, reader, line, 1'b1));
+      wait_outcome(out);
+      expect_true(out.kind == OUT_PROBE && out.probe_op == B_PROBE_I && out.probe_mask == bit_of(
+                  owner), "upgrade probes the other sharer");
+      probers[0] = '{valid: 1'b1, line: line, mshr: out.mshr, op: out.probe_op};
+      send_c('{opcode: C_PROBE_ACK, param: MESI_S, client: client_t'(owner), line: line}, beats,
+             1'b0);
+      wait_quiet();
+      probers[0].valid = 1'b0;
+      expect_true(acks.size() == 1 && acks[0].kind == ACK_PROBE && !acks[0].dirty, $sformatf(
+                  "dataless probe ack: %0d acks", acks.size()));
+      acks.delete();
+      begin
+        work_t work = '0;
+        work.kind = WORK_REPLAY;
+        work.mshr = out.mshr;
+        work.req  = acquire(REQ_ACQUIRE_M, reader, line, 1'b1);
+        send_work(work);
+      end
+      wait_outcome(out);
+      expect_true(out.kind == OUT_DONE, $sformatf(
+                  "upgrade replay: %s mask %b", out.kind.name(), out.probe_mask));
+      wait_d(msg);
+      expect_true(msg.hdr.opcode == D_GRANT && msg.hdr.param == MESI_M, $sformatf(
+                  "rule 5: dataless Grant, got %s", msg.hdr.opcode.name()));
+    end else begin
+      expect_true(1'b1, "single client: no probe case");
+    end
+    gacks.delete();
+    end_test("probe_replay");
+  endtask
+
+  task automatic test_release();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    line_t line = make_line(12, 9);
+    beat_data_t beats[BEATS];
+    start_test();
+    install(0, line, dir_of(line, L2_CLEAN, 1'b1, bit_of(0)), 4, way);
+    for (int k = 0; k < BEATS; k++) beats[k] = pattern(line, k, 5);
+    send_c('{opcode: C_RELEASE_DATA, param: MESI_M, client: client_t'(0), line: line}, beats,
+           1'b0);
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_RELEASE_ACK && msg.hdr.client == client_t'(0), "ReleaseAck");
+    expect_true(acks.size() == 0, "unlocked release reports nothing");
+    // Line now Dirty with no sharers: a new reader gets E and the released data
+    send_a(0, acquire(REQ_ACQUIRE_S, other_client(0), line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, "hit after release");
+    wait_d(msg);
+    expect_true(msg.hdr.param == MESI_E, "no other holder: E");
+    for (int k = 0; k < BEATS; k++) begin
+      expect_true(msg.data[k] == pattern(line, k, 5), $sformatf("released data beat %0d", k));
+    end
+    // Release of a line not held: ReleaseAck and a protocol error
+    errs.delete();
+    send_c('{opcode: C_RELEASE, param: MESI_S, client: client_t'(0), line: make_line(77, 9)},
+           beats, 1'b0);
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_RELEASE_ACK, "ReleaseAck for a line not held");
+    wait_quiet();
+    expect_true(errs.size() == 1 && errs[0].kind == ERR_PROTOCOL, "protocol error logged");
+    // Release into a live fill entry
+    fills[0] = '{valid: 1'b1, line: make_line(78, 9), mshr: mshr_id_t'(2), op: B_PROBE_I};
+    for (int k = 0; k < BEATS; k++) beats[k] = pattern(make_line(78, 9), k, 6);
+    send_c(
+        '{opcode: C_RELEASE_DATA, param: MESI_M, client: client_t'(0), line: make_line(78, 9)},
+        beats, 1'b0);
+    wait_d(msg);
+    wait_quiet();
+    fills[0].valid = 1'b0;
+    expect_true(
+        acks.size() == 1 && acks[0].kind == ACK_RELEASE_FILL &&
+                acks[0].fill_id == fill_id_t'(2) && acks[0].dirty,
+        "merge reported");
+    for (int k = 0; k < BEATS; k++) begin
+      expect_true(merge_seen[2][k] && merge_data[2][k] == beats[k], $sformatf("merge beat %0d", k));
+    end
+    acks.delete();
+    gacks.delete();
+    errs.delete();
+    end_test("release");
+  endtask
+
+  task automatic test_victim();
+    outcome_t out;
+    work_t work;
+    way_t way;
+    int set = 11;
+    line_t newline = make_line(200, set);
+    start_test();
+    // Fill every way of the set, Dirty, way w shared by client 0
+    for (int w = 0; w < WAYS; w++) begin
+      line_t line = make_line(100 + w, set);
+      install(0, line, dir_of(line, L2_DIRTY, 1'b0, bit_of(0)), 7, way);
+      expect_true(way == way_t'(w), $sformatf("invalid-first fill order: way %0d", way));
+    end
+    evt_writebacks = 0;
+    send_a(0, acquire(REQ_ACQUIRE_M, 0, newline));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_MISS && out.victim_valid && out.grant_cap == MESI_M,
+                "full set: miss with a victim");
+    expect_true(out.probe_mask == bit_of(0) && out.probe_op == B_PROBE_I, "victim probes");
+    expect_true(out.victim_line == make_line(100 + int'(out.way), set), $sformatf(
+                "victim line of way %0d", out.way));
+    // Victim pass: Dirty line to writeback entry 3
+    work = '0;
+    work.kind = WORK_VICTIM;
+    work.mshr = out.mshr;
+    work.line = out.victim_line;
+    work.way = out.way;
+    work.wb_id = wb_id_t'(3);
+    send_work(work);
+    wait_quiet();
+    expect_true(
+        dones.size() == 1 && dones[0].kind == WORK_VICTIM && dones[0].wb_used &&
+                dones[0].wb_id == wb_id_t'(3),
+        "victim done with writeback");
+    for (int k = 0; k < BEATS; k++) begin
+      expect_true(wb_seen[3][k] && wb_data[3][k] == pattern(out.victim_line, k, 7), $sformatf(
+                  "writeback beat %0d", k));
+    end
+    expect_true(evt_writebacks == 1, "writeback event");
+    dones.delete();
+    // All ways locked: the next miss waits on the set
+    set_ways_locked[set] = '1;
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, make_line(201, set)));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK_SET, $sformatf("all ways locked: %s", out.kind.name()));
+    set_ways_locked.delete();
+    mshr_busy = '0;
+    end_test("victim");
+  endtask
+
+  task automatic test_lock_and_errors();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    line_t line = make_line(40, 13);
+    req_t bad;
+    start_test();
+    install(0, line, dir_of(line, L2_CLEAN, 1'b0, '0), 8, way);
+    // Locked by an MSHR: park
+    locks[1] = '{valid: 1'b1, line: line, mshr: mshr_id_t'(MSHRS - 1), op: B_PROBE_I};
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK, $sformatf("locked line: %s", out.kind.name()));
+    locks[1].valid = 1'b0;
+    mshr_busy = '0;
+    // No grant-ack entry: retry
+    gack_avail = 1'b0;
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_RETRY, $sformatf("no grant-ack entry: %s", out.kind.name()));
+    gack_avail = 1'b1;
+    mshr_busy  = '0;
+    // Two acquires of one line back to back: the second sees the first's grant-ack lock
+    fork
+      send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+      begin
+        step();
+        send_a(1, acquire(REQ_ACQUIRE_S, other_client(0), line));
+      end
+    join
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, "first of two hits");
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK, $sformatf("second hit behind the first: %s", out.kind.name()
+                ));
+    wait_d(msg);
+    mshr_busy = '0;
+    gacks.delete();
+    // Malformed request: denied AtomicAck, protocol error
+    errs.delete();
+    bad = acquire(REQ_BAD, 0, line);
+    bad.bad_opcode = A_ATOMIC;
+    send_a(0, bad);
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, "bad request done");
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_ATOMIC_ACK && msg.hdr.denied, "denied AtomicAck");
+    wait_quiet();
+    expect_true(errs.size() == 1 && errs[0].kind == ERR_PROTOCOL, "bad request logged");
+    // ProbeAck nobody waits for: dropped and logged
+    errs.delete();
+    begin
+      beat_data_t beats[BEATS];
+      for (int k = 0; k < BEATS; k++) beats[k] = '0;
+      send_c('{opcode: C_PROBE_ACK, param: MESI_I, client: client_t'(0), line: line}, beats,
+             1'b0);
+    end
+    wait_quiet();
+    expect_true(acks.size() == 0 && errs.size() == 1 && errs[0].kind == ERR_PROTOCOL,
+                "unmatched ProbeAck");
+    errs.delete();
+    end_test("lock_and_errors");
+  endtask
+
+  task automatic test_atomic();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    line_t line = make_line(50, 14);
+    req_t amo;
+    logic [63:0] old_word;
+    start_test();
+    install(0, line, dir_of(line, L2_CLEAN, 1'b0, '0), 9, way);
+    amo = acquire(REQ_ATOMIC, 0, line);
+    amo.amo_op = AMO_ADD;
+    amo.amo_double = 1'b1;
+    amo.offset = 6'd8;  // second 64-bit word of beat 0
+    amo.operand = 64'd5;
+    send_a(0, amo);
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, $sformatf("atomic on an unshared line: %s", out.kind.name()));
+    wait_d(msg);
+    old_word = pattern(line, 0, 9) >> 64;
+    expect_true(msg.hdr.opcode == D_ATOMIC_ACK && !msg.hdr.denied, "AtomicAck");
+    expect_true(msg.data[0][63:0] == old_word, $sformatf(
+                "old value %h, expected %h", msg.data[0][63:0], old_word));
+    wait_quiet();
+    // The line is now Dirty with the sum: a reader gets E and the new word
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    wait_d(msg);
+    expect_true(msg.data[0][127:64] == old_word + 64'd5, "AMO result stored");
+    gacks.delete();
+    // Shared line: recall all copies, the requester's too
+    send_a(0, amo);
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PROBE && out.probe_op == B_PROBE_I && out.probe_mask == bit_of(0),
+                "atomic recalls the sharers");
+    mshr_busy = '0;
+    end_test("atomic");
+  endtask
+
+  // Random hits from every candidate slot over installed lines: data and
+  // throughput (one line per BEATS cycles at most, from the one data port)
+  task automatic test_hit_stream();
+    localparam int LINES = 16;
+    line_t lines[LINES];
+    way_t way;
+    int unsigned sent = 0;
+    int unsigned got = 0;
+    int unsigned start_cycle;
+    bit done_sending = 0;
+    start_test();
+    for (int i = 0; i < LINES; i++) begin
+      lines[i] = make_line(300 + i, 20 + i);
+      install(0, lines[i], dir_of(lines[i], L2_CLEAN, 1'b0, '1), 10 + i, way);
+    end
+    outcomes.delete();
+    d_msgs.delete();
+    start_cycle = cycle;
+    for (int c = 0; c < ACAND; c++) begin
+      automatic int slot = c;
+      fork
+        for (int n = 0; n < 12; n++) begin
+          int pick = (slot * 5 + n * 3) % LINES;
+          send_a(slot, acquire(REQ_ACQUIRE_S, slot % CLIENTS, lines[pick]));
+          sent++;
+        end
+      join_none
+    end
+    while (got < ACAND * 12 && cycle - start_cycle < 4000) begin
+      step();
+      gacks.delete();  // E follows each grant at once
+      while (outcomes.size() > 0) begin
+        outcome_t out = outcomes.pop_front();
+        void'(outcome_cycle.pop_front());
+        // A same-line hit right behind a grant parks (grant-ack lock); count it
+        if (out.kind != OUT_DONE) begin
+          expect_true(out.kind == OUT_PARK, $sformatf("stream outcome %s", out.kind.name()));
+          mshr_busy[out.mshr] = 1'b0;
+          got++;
+        end
+      end
+      while (d_msgs.size() > 0) begin
+        d_msg_t msg = d_msgs.pop_front();
+        int idx = -1;
+        for (int i = 0; i < LINES; i++) begin
+          if (msg.data[0] == pattern(lines[i], 0, 10 + i)) idx = i;
+        end
+        expect_true(idx >= 0, "hit data matches an installed line");
+        if (idx >= 0) begin
+          for (int k = 1; k < BEATS; k++) begin
+            expect_true(msg.data[k] == pattern(lines[idx], k, 10 + idx), "hit data beat");
+          end
+        end
+        got++;
+      end
+    end
+    wait fork;
+    expect_true(got == ACAND * 12, $sformatf("answered %0d of %0d", got, ACAND * 12));
+    $display("  hit stream: %0d requests in %0d cycles", got, cycle - start_cycle);
+    gacks.delete();
+    end_test("hit_stream");
+  endtask
+
+  initial begin
+    for (int i = 0; i < 8; i++) begin
+      locks[i].valid   = 0;
+      probers[i].valid = 0;
+      fills[i].valid   = 0;
+    end
+    hold_d = 1'b0;
+    rst_n  = 1'b0;
+    step(4);
+    rst_n = 1'b1;
+    while (!tagdir_bus.init_done) step();
+    step(2);
+    test_miss_fill_hit();
+    test_probe_replay();
+    test_release();
+    test_victim();
+    test_lock_and_errors();
+    test_atomic();
+    test_hit_stream();
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
+

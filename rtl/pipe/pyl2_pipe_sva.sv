@@ -1,0 +1,195 @@
+// Bound checker for pyl2_pipe: handshakes, no double booking of tag sub-banks,
+// data cycles or D slots, one outcome per MSHR-holding op, contiguous C messages.
+
+module pyl2_pipe_sva
+  import pyl2_pkg::*;
+  import pyl2_pipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // C channel
+    input logic       c_valid,
+    input logic       c_ready,
+    input c_hdr_t     c_hdr,
+    input beat_data_t c_data,
+    input logic       c_corrupt,
+    input logic       c_last,
+
+    // A candidates and MSHR work
+    input logic     [ACAND-1:0] a_valid,
+    input logic     [ACAND-1:0] a_take,
+    input logic                 work_valid,
+    input logic                 work_ready,
+    input work_t                work,
+    input logic                 alloc_valid,
+    input mshr_id_t             alloc_id,
+    input logic                 out_valid,
+    input outcome_t             outcome,
+
+    // Tag arrays
+    input logic tag_rd_valid,
+    input set_t tag_rd_set,
+    input logic tag_wr_valid,
+    input set_t tag_wr_set,
+
+    // S0 booking
+    input logic [BOOK_LEN-1:0] port_busy,
+    input logic [BOOK_LEN-1:0] port_book,
+    input logic [SUBBANKS-1:0][BOOK_LEN-1:0] subbank_busy,
+    input logic [SUBBANKS-1:0][BOOK_LEN-1:0] subbank_mine,
+    input logic burst_start,
+    input logic burst_running,
+
+    // D pool
+    input logic                  dslot_book,
+    input logic                  dslot_avail,
+    input dpool_id_t             dslot_book_id,
+    input logic      [DPOOL-1:0] dslot_booked,
+    input logic                  dslot_open,
+    input logic                  dslot_release,
+    input dpool_id_t             dslot_s2_id,
+    input logic                  s2_has_dslot
+);
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  pyl2_handshake_sva #(
+      .WIDTH($bits(c_hdr_t) + DATA_BITS + 2)
+  ) u_c_handshake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid  (c_valid),
+      .ready  (c_ready),
+      .payload({c_hdr, c_data, c_corrupt, c_last})
+  );
+
+  pyl2_handshake_sva #(
+      .WIDTH($bits(work_t))
+  ) u_work_handshake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid  (work_valid),
+      .ready  (work_ready),
+      .payload(work)
+  );
+
+  a_take_onehot_valid :
+  assert property ($onehot0(a_take) && ((a_take & ~a_valid) == '0));
+  work_ready_only_when_valid :
+  assert property (work_ready |-> work_valid);
+
+  // ---------------------------------------------------------------------------
+  // C message beats: a data message is BEATS beats with one header, else one beat
+  // ---------------------------------------------------------------------------
+  logic   c_in_msg;
+  beat_t  c_beat;
+  c_hdr_t c_msg_hdr;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_in_msg <= 1'b0;
+      c_beat   <= '0;
+    end else if (c_valid && c_ready) begin
+      c_in_msg <= !c_last;
+      c_beat   <= c_last ? '0 : c_beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_valid && c_ready && !c_in_msg) c_msg_hdr <= c_hdr;
+  end
+
+  function automatic logic c_has_data(input c_hdr_t hdr);
+    return (hdr.opcode == C_PROBE_ACK_DATA) || (hdr.opcode == C_RELEASE_DATA);
+  endfunction
+
+  c_same_header_in_message :
+  assert property (c_valid && c_in_msg |-> c_hdr == c_msg_hdr);
+  c_last_on_last_beat :
+  assert property (c_valid |-> c_last == (!c_has_data(c_hdr) || (c_beat == beat_t'(BEATS - 1))));
+
+  // ---------------------------------------------------------------------------
+  // Resources
+  // ---------------------------------------------------------------------------
+  tag_read_never_meets_write :
+  assert property (tag_rd_valid && tag_wr_valid |-> subbank_of(
+      tag_rd_set
+  ) != subbank_of(
+      tag_wr_set
+  ));
+
+  data_port_single_booking :
+  assert property ((port_busy & port_book) == '0);
+
+  for (genvar s = 0; s < SUBBANKS; s++) begin : g_subbank
+    data_subbank_single_booking :
+    assert property ((subbank_busy[s] & subbank_mine[s]) == '0);
+  end
+
+  one_data_burst_at_a_time :
+  assert property (!(burst_start && burst_running));
+
+  dslot_booked_only_when_free :
+  assert property (dslot_book |-> dslot_avail && !dslot_booked[dslot_book_id]);
+  dslot_used_or_released_once :
+  assert property (s2_has_dslot |-> (dslot_open != dslot_release) && dslot_booked[dslot_s2_id]);
+  dslot_no_open_without_booking :
+  assert property (dslot_open |-> s2_has_dslot);
+
+  // ---------------------------------------------------------------------------
+  // One outcome per MSHR-holding op, two cycles after S0
+  // ---------------------------------------------------------------------------
+  logic replay_taken;
+  assign replay_taken = work_valid && work_ready && (work.kind == WORK_REPLAY);
+
+  outcome_for_every_allocation :
+  assert property (alloc_valid |-> ##2 out_valid && (outcome.mshr == $past(alloc_id, 2)));
+  outcome_for_every_replay :
+  assert property (replay_taken |-> ##2 out_valid && (outcome.mshr == $past(work.mshr, 2)));
+  no_outcome_without_op :
+  assert property (out_valid |-> $past(alloc_valid, 2) || $past(replay_taken, 2));
+
+endmodule
+
+bind pyl2_pipe pyl2_pipe_sva u_pipe_sva (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .c_valid(c_in.valid),
+    .c_ready(c_in.ready),
+    .c_hdr(c_in.hdr),
+    .c_data(c_in.data),
+    .c_corrupt(c_in.corrupt),
+    .c_last(c_in.last),
+    .a_valid(acand.valid),
+    .a_take(acand.take),
+    .work_valid(mshr.work_valid),
+    .work_ready(mshr.work_ready),
+    .work(mshr.work),
+    .alloc_valid(mshr.alloc_valid),
+    .alloc_id(mshr.alloc_id),
+    .out_valid(mshr.out_valid),
+    .outcome(mshr.outcome),
+    .tag_rd_valid(tagdir.rd_valid),
+    .tag_rd_set(tagdir.rd_set),
+    .tag_wr_valid(tagdir.wr_valid),
+    .tag_wr_set(tagdir.wr_set),
+    .port_busy(u_s0.port_busy),
+    .port_book(u_s0.port_book),
+    .subbank_busy(u_s0.subbank_busy),
+    .subbank_mine(u_s0.subbank_mine),
+    .burst_start(burst_go.valid),
+    .burst_running(dpath_busy),
+    .dslot_book(dslot_book),
+    .dslot_avail(dslot_avail),
+    .dslot_book_id(dslot_book_id),
+    .dslot_booked(dslot_booked),
+    .dslot_open(dslot_open),
+    .dslot_release(dslot_release),
+    .dslot_s2_id(op_s2.dslot),
+    .s2_has_dslot(op_s2.valid && op_s2.has_dslot)
+);
