@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+# Top-level test runner for `make test`: verilates tb_top once per build, runs the build's
+# tests from dv/tests/cases/testlist.txt in parallel, runs each unit folder's Makefile,
+# and ends with 'N passed, N failed'. Tests listed in doc/known_issues.rst do not fail the run.
+
+import argparse
+import concurrent.futures as cf
+import os
+import re
+import subprocess
+import sys
+import zlib
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TB = os.path.join(ROOT, "dv", "tb")
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+TB_FILES = ["tb_pkg.sv", "tb_l1.sv", "tb_axi_mem.sv", "tb_dma.sv", "tb_apb.sv", "tb_dir_mon.sv", "tb_top.sv"]
+KEYS = ["CLIENTS", "BANKS", "WAYS", "KIB", "MSHRS", "DATA_BITS"]
+TEST_TIMEOUT = 900  # seconds of wall time per test run
+
+
+def parse_builds(specs):
+    builds = []
+    for spec in specs:
+        name, _, values = spec.partition(":")
+        vals = values.split()
+        if len(vals) != len(KEYS):
+            sys.exit(f"bad --build '{spec}': need name:{' '.join(KEYS)}")
+        builds.append((name, dict(zip(KEYS, (int(v) for v in vals)))))
+    return builds
+
+
+def read_testlist():
+    tests = []
+    with open(os.path.join(CASES, "testlist.txt")) as f:
+        for line in f:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            cols = [c.strip() for c in line.split("|")]
+            cols += [""] * (8 - len(cols))
+            tests.append(dict(name=cols[0], builds=cols[1].split(","), clients=int(cols[2]), seeds=int(cols[3]),
+                              len_default=int(cols[4]), len_corner=int(cols[5]), budget=int(cols[6]),
+                              args=cols[7].split()))
+    return tests
+
+
+def read_known():
+    known = set()
+    path = os.path.join(ROOT, "doc", "known_issues.rst")
+    if os.path.exists(path):
+        with open(path) as f:
+            known.update(re.findall(r"``test:([\w.-]+@[\w-]+)``", f.read()))
+    return known
+
+
+def applies(test, build_name, cfg):
+    if cfg["CLIENTS"] < test["clients"]:
+        return False
+    if "all" in test["builds"]:
+        return True
+    if "corners" in test["builds"] and build_name != "default":
+        return True
+    return build_name in test["builds"]
+
+
+def verilate(build_root, name, cfg, jobs):
+    out = os.path.join(build_root, name, "tb")
+    os.makedirs(out, exist_ok=True)
+    cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
+           "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
+           "-o", "tb_top", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-F", os.path.join(ROOT, "rtl", "pyl2.f"), "-F", os.path.join(ROOT, "rtl", "pyl2_sva.f"),
+           "+incdir+" + TB, "+incdir+" + CASES]
+    cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
+    cmd += [os.path.join(TB, f) for f in TB_FILES]
+    with open(os.path.join(out, "build.log"), "w") as log:
+        rc = subprocess.call(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=out)
+    binary = os.path.join(out, "obj", "tb_top")
+    return rc == 0 and os.path.exists(binary), binary, os.path.join(out, "build.log")
+
+
+def run_one(binary, build_name, test, seed, length, logdir):
+    tag = f"{test['name']}.s{seed}"
+    cmd = [binary, f"+test={test['name']}", f"+seed={seed}", f"+len={length}", f"+max_cycles={test['budget']}",
+           f"+verilator+seed+{seed}"] + test["args"]
+    log_path = os.path.join(logdir, tag + ".log")
+    try:
+        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=TEST_TIMEOUT,
+                              cwd=logdir, text=True, errors="replace")
+        output = proc.stdout
+    except subprocess.TimeoutExpired as exc:
+        output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        output += f"\nwall-clock timeout after {TEST_TIMEOUT} s\n"
+    with open(log_path, "w") as f:
+        f.write(output)
+    verdict, detail = None, "no result line (crash or timeout); see " + log_path
+    figures = []
+    for line in output.splitlines():
+        m = re.match(r"TEST (\S+) (PASS|FAIL)\s*(.*)", line)
+        if m and m.group(1) == test["name"]:
+            verdict, detail = m.group(2), m.group(3)
+        if line.startswith("FIGURE "):
+            figures.append(line)
+    return build_name, tag, verdict or "FAIL", detail, figures
+
+
+def run_unit(folder):
+    name = os.path.basename(folder.rstrip("/"))
+    proc = subprocess.run(["make", "-C", folder], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          errors="replace")
+    counts = None
+    for line in proc.stdout.splitlines():
+        m = re.match(r"^\s*(\d+) passed, (\d+) failed\s*$", line)
+        if m:
+            counts = (int(m.group(1)), int(m.group(2)))
+    return name, counts, proc.returncode, proc.stdout
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build-root", required=True)
+    ap.add_argument("--jobs", type=int, default=2)
+    ap.add_argument("--build", action="append", default=[])
+    ap.add_argument("--only", default="", help="comma-separated test names")
+    args = ap.parse_args()
+    builds = parse_builds(args.build)
+    tests = read_testlist()
+    if args.only:
+        tests = [t for t in tests if t["name"] in args.only.split(",")]
+    known = read_known()
+    jobs = max(1, args.jobs)
+    passed = failed = known_failed = 0
+
+    # compile builds a few at a time
+    compiled = {}
+    with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as pool:
+        futs = {pool.submit(verilate, args.build_root, name, cfg, jobs): name for name, cfg in builds}
+        for fut in cf.as_completed(futs):
+            compiled[futs[fut]] = fut.result()
+
+    runs = []
+    for name, cfg in builds:
+        ok, binary, log = compiled[name]
+        if not ok:
+            print(f"FAIL build {name}: verilation failed, see {log}", flush=True)
+            failed += 1
+            continue
+        logdir = os.path.join(args.build_root, name, "tb", "logs")
+        os.makedirs(logdir, exist_ok=True)
+        for t in tests:
+            if not applies(t, name, cfg):
+                continue
+            length = t["len_default"] if name == "default" else t["len_corner"]
+            for k in range(t["seeds"]):
+                seed = 1 + (zlib.crc32(t["name"].encode()) + 7919 * k) % 100000
+                runs.append((binary, name, t, seed, length, logdir))
+
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futs = [pool.submit(run_one, *r) for r in runs]
+        for fut in cf.as_completed(futs):
+            build_name, tag, verdict, detail, figures = fut.result()
+            test_name = tag.split(".s")[0]
+            for fig in figures:
+                print(f"{fig} ({build_name})", flush=True)
+            listed = f"{test_name}@{build_name}" in known or f"{test_name}@all" in known
+            if verdict == "PASS":
+                passed += 1
+                note = " (listed as known failing)" if listed else ""
+                print(f"PASS {build_name}/{tag} {detail}{note}", flush=True)
+            elif listed:
+                known_failed += 1
+                print(f"KNOWN {build_name}/{tag} {detail}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL {build_name}/{tag} {detail}", flush=True)
+
+    for folder in sorted(os.listdir(os.path.join(ROOT, "dv", "unit"))) if os.path.isdir(
+            os.path.join(ROOT, "dv", "unit")) else []:
+        path = os.path.join(ROOT, "dv", "unit", folder)
+        if not os.path.exists(os.path.join(path, "Makefile")):
+            continue
+        name, counts, rc, out = run_unit(path)
+        if counts is None:
+            failed += 1
+            tail = out.strip().splitlines()[-1:] or ["no output"]
+            print(f"FAIL unit/{name}: no 'N passed, N failed' line (make exit {rc}): {tail[0]}", flush=True)
+        else:
+            passed += counts[0]
+            failed += counts[1]
+            verdict = "PASS" if counts[1] == 0 else "FAIL"
+            print(f"{verdict} unit/{name}: {counts[0]} passed, {counts[1]} failed", flush=True)
+
+    print(f"known failing: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

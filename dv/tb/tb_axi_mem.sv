@@ -1,0 +1,289 @@
+// AXI4 memory slave on one memory port, over the shared sparse memory: random latency and
+// backpressure or a fixed 64-cycle round trip, out-of-order responses across IDs,
+// interleaved R beats, persistent RRESP error / RUSER poison beats, BRESP errors, and
+// checks of the master's rules (interface specification, memory ports).
+
+module tb_axi_mem
+  import tb_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [MEM_ID_BITS-1:0] awid,
+    input  logic [      ABITS-1:0] awaddr,
+    input  logic [            7:0] awlen,
+    input  logic [            2:0] awsize,
+    input  logic [            1:0] awburst,
+    input  logic                   awlock,
+    input  logic [            3:0] awcache,
+    input  logic [            2:0] awprot,
+    input  logic                   awvalid,
+    output logic                   awready,
+    input  logic [      DBITS-1:0] wdata,
+    input  logic [    DBITS/8-1:0] wstrb,
+    input  logic                   wlast,
+    input  logic                   wuser,
+    input  logic                   wvalid,
+    output logic                   wready,
+    output logic [MEM_ID_BITS-1:0] bid,
+    output logic [            1:0] bresp,
+    output logic                   bvalid,
+    input  logic                   bready,
+    input  logic [MEM_ID_BITS-1:0] arid,
+    input  logic [      ABITS-1:0] araddr,
+    input  logic [            7:0] arlen,
+    input  logic [            2:0] arsize,
+    input  logic [            1:0] arburst,
+    input  logic                   arlock,
+    input  logic [            3:0] arcache,
+    input  logic [            2:0] arprot,
+    input  logic                   arvalid,
+    output logic                   arready,
+    output logic [MEM_ID_BITS-1:0] rid,
+    output logic [      DBITS-1:0] rdata,
+    output logic [            1:0] rresp,
+    output logic                   rlast,
+    output logic                   ruser,
+    output logic                   rvalid,
+    input  logic                   rready
+);
+
+  localparam int SIZE_CODE = $clog2(BEAT_BYTES);
+
+  typedef struct packed {
+    logic [MEM_ID_BITS-1:0] id;
+    u64 line;
+    int beat;
+    longint due;
+    longint seq;
+  } rd_t;
+
+  typedef struct packed {
+    logic [MEM_ID_BITS-1:0] id;
+    u64 line;
+  } aw_t;
+
+  typedef struct packed {
+    line_data_t data;
+    logic [63:0] mask;
+    logic [7:0] poison;
+  } wburst_t;
+
+  typedef struct packed {
+    logic [MEM_ID_BITS-1:0] id;
+    u64 line;
+    longint due;
+    logic [1:0] resp;
+  } b_t;
+
+  rd_t rq[$];
+  aw_t awq[$];
+  wburst_t wq[$];
+  b_t bq[$];
+  wburst_t wcur;
+  int wbeat;
+  int pick_b_sent;  // index in bq of the response on B
+  int r_cur;  // index in rq of the burst whose beat is on R, -1 if none
+  longint seq;
+
+  // previous-cycle state for handshake stability checks
+  logic ar_hold, aw_hold, w_hold;
+  logic [MEM_ID_BITS+ABITS+8+3+2+1+4+3-1:0] ar_prev, aw_prev;
+  logic [DBITS+DBITS/8+2-1:0] w_prev;
+
+  function automatic int latency();
+    if (mem_fixed) return MEM_FIXED_LATENCY;
+    return $urandom_range(mem_lat_max, mem_lat_min);
+  endfunction
+
+  function automatic logic stall();
+    return !mem_fixed && $urandom_range(99) < mem_stall_pct;
+  endfunction
+
+  function automatic void check_burst(input string ch, input logic [ABITS-1:0] addr, input logic [7:0] len,
+                                      input logic [2:0] size, input logic [1:0] burst, input logic lock,
+                                      input logic [3:0] cache, input logic [2:0] prot);
+    u64 line = u64'(addr) >> 6;
+    if (len != 8'(NBEATS - 1) || size != 3'(SIZE_CODE) || burst != 2'b01 || addr[5:0] != 0)
+      tb_error($sformatf("mem port %0d %s: burst addr %h len %0d size %0d burst %0d is not one line INCR", PORT, ch,
+                         addr, len, size, burst));
+    if (lock != 1'b0 || cache != 4'b0011 || prot != 3'b000)
+      tb_error($sformatf("mem port %0d %s: lock %0d cache %b prot %b", PORT, ch, lock, cache, prot));
+    if (port_of(line) != PORT)
+      tb_error($sformatf("mem port %0d %s: line %h belongs to port %0d", PORT, ch, line, port_of(line)));
+    if (mem_outstanding.exists(line))
+      tb_error($sformatf("mem port %0d %s: line %h already has a burst outstanding", PORT, ch, line));
+    mem_outstanding[line] = mem_outstanding.exists(line) ? mem_outstanding[line] + 1 : 1;
+  endfunction
+
+  function automatic void line_done(input u64 line);
+    if (!mem_outstanding.exists(line)) return;
+    if (mem_outstanding[line] <= 1) mem_outstanding.delete(line);
+    else mem_outstanding[line] = mem_outstanding[line] - 1;
+  endfunction
+
+  // Oldest burst per ID goes first; among IDs the order is random (or oldest in fixed mode)
+  function automatic int pick_read();
+    int cands[$];
+    foreach (rq[i]) begin
+      logic older_same_id = 1'b0;
+      if (rq[i].due > cycle) continue;
+      for (int j = 0; j < i; j++) if (rq[j].id == rq[i].id) older_same_id = 1'b1;
+      if (!older_same_id) cands.push_back(i);
+    end
+    if (cands.size() == 0) return -1;
+    if (mem_fixed) return cands[0];
+    return cands[$urandom_range(cands.size() - 1)];
+  endfunction
+
+  function automatic int pick_b();
+    foreach (bq[i]) begin
+      logic older_same_id = 1'b0;
+      if (bq[i].due > cycle) continue;
+      for (int j = 0; j < i; j++) if (bq[j].id == bq[i].id) older_same_id = 1'b1;
+      if (!older_same_id) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void write_line(input aw_t aw, input wburst_t w);
+    line_data_t d = mem_read(aw.line);
+    logic [7:0] pois = mem_poison_of(aw.line);
+    logic [7:0] rerr = mem_rerr_of(aw.line);
+    b_t b;
+    ref_mem_write(aw.line, w.data, w.poison, w.mask);
+    for (int i = 0; i < 64; i++) if (w.mask[i]) d[8*i+:8] = w.data[8*i+:8];
+    for (int bt = 0; bt < NBEATS; bt++) begin
+      if (w.mask[BEAT_BYTES*bt+:BEAT_BYTES] == '1) begin
+        pois[bt] = w.poison[bt];
+        rerr[bt] = 1'b0;
+      end else if (w.poison[bt]) pois[bt] = 1'b1;
+    end
+    mem_data[aw.line] = d;
+    mem_poison[aw.line] = pois;
+    mem_rerr[aw.line] = rerr;
+    b.id = aw.id;
+    b.line = aw.line;
+    b.due = cycle + (mem_fixed ? 8 : longint'($urandom_range(mem_lat_max / 2, 1)));
+    b.resp = ($urandom_range(99) < mem_bresp_err_pct) ? RESP_SLVERR : RESP_OKAY;
+    bq.push_back(b);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq.delete();
+      awq.delete();
+      wq.delete();
+      bq.delete();
+      mem_outstanding.delete();
+      wbeat = 0;
+      wcur = '0;
+      r_cur = -1;
+      seq = 0;
+      ar_hold = 1'b0;
+      aw_hold = 1'b0;
+      w_hold = 1'b0;
+      arready <= 1'b0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      rvalid <= 1'b0;
+      bvalid <= 1'b0;
+    end else begin
+      // stability of the master's payload while it waits for ready
+      if (ar_hold && (!arvalid || {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot} != ar_prev))
+        tb_error($sformatf("mem port %0d AR changed or dropped before ready", PORT));
+      if (aw_hold && (!awvalid || {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot} != aw_prev))
+        tb_error($sformatf("mem port %0d AW changed or dropped before ready", PORT));
+      if (w_hold && (!wvalid || {wdata, wstrb, wlast, wuser} != w_prev))
+        tb_error($sformatf("mem port %0d W changed or dropped before ready", PORT));
+      ar_hold = arvalid && !arready;
+      aw_hold = awvalid && !awready;
+      w_hold = wvalid && !wready;
+      ar_prev = {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot};
+      aw_prev = {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot};
+      w_prev = {wdata, wstrb, wlast, wuser};
+      if (bvalid && !bready) tb_error($sformatf("mem port %0d BREADY low", PORT));
+
+      if (arvalid && arready) begin
+        rd_t r;
+        check_burst("AR", araddr, arlen, arsize, arburst, arlock, arcache, arprot);
+        r.id = arid;
+        r.line = u64'(araddr) >> 6;
+        r.beat = 0;
+        r.due = cycle + longint'(latency()) - 1;
+        r.seq = seq++;
+        rq.push_back(r);
+        touch(r.line);
+      end
+      if (awvalid && awready) begin
+        aw_t a;
+        check_burst("AW", awaddr, awlen, awsize, awburst, awlock, awcache, awprot);
+        a.id = awid;
+        a.line = u64'(awaddr) >> 6;
+        awq.push_back(a);
+        touch(a.line);
+      end
+      if (wvalid && wready) begin
+        wcur.data[DBITS*wbeat+:DBITS] = wdata;
+        for (int i = 0; i < BEAT_BYTES; i++) wcur.mask[BEAT_BYTES*wbeat+i] = wstrb[i];
+        wcur.poison[wbeat] = wuser;
+        if (wlast != (wbeat == NBEATS - 1))
+          tb_error($sformatf("mem port %0d WLAST %0d on beat %0d", PORT, wlast, wbeat));
+        if (wlast || wbeat == NBEATS - 1) begin
+          wq.push_back(wcur);
+          wcur = '0;
+          wbeat = 0;
+        end else wbeat++;
+      end
+      while (awq.size() != 0 && wq.size() != 0) write_line(awq.pop_front(), wq.pop_front());
+
+      if (rvalid && rready) begin
+        automatic rd_t r = rq[r_cur];
+        if (measure) mem_r_beats[PORT]++;
+        touch(r.line);
+        r.beat++;
+        if (r.beat == NBEATS) begin
+          rq.delete(r_cur);
+          line_done(r.line);
+        end else rq[r_cur] = r;
+        r_cur = -1;
+      end
+      if (bvalid && bready) begin
+        automatic int k = pick_b_sent;
+        line_done(bq[k].line);
+        touch(bq[k].line);
+        bq.delete(k);
+      end
+
+      // next R beat (held while the master stalls)
+      if (!(rvalid && !rready)) begin
+        automatic int k = stall() ? -1 : pick_read();
+        if (k >= 0) begin
+          automatic rd_t r = rq[k];
+          r_cur = k;
+          rvalid <= 1'b1;
+          rid <= r.id;
+          rdata <= mem_read(r.line)[DBITS*r.beat+:DBITS];
+          rresp <= mem_rerr_of(r.line)[r.beat] ? RESP_SLVERR : RESP_OKAY;
+          ruser <= mem_poison_of(r.line)[r.beat];
+          rlast <= r.beat == NBEATS - 1;
+        end else rvalid <= 1'b0;
+      end
+      if (!(bvalid && !bready)) begin
+        automatic int k = stall() ? -1 : pick_b();
+        if (k >= 0) begin
+          pick_b_sent = k;
+          bvalid <= 1'b1;
+          bid <= bq[k].id;
+          bresp <= bq[k].resp;
+        end else bvalid <= 1'b0;
+      end
+      arready <= !stall();
+      awready <= !stall();
+      wready <= !stall();
+    end
+  end
+
+endmodule

@@ -1,0 +1,287 @@
+// DMA master on the AXI4 slave port (128 bits): INCR, WRAP and FIXED bursts, narrow and
+// unaligned transfers, random strobes, several IDs. Reads are checked against the golden
+// memory's recent versions; writes enter the golden order as remote writes.
+
+module tb_dma
+  import tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    output logic [DMA_ID_BITS-1:0] awid,
+    output logic [      ABITS-1:0] awaddr,
+    output logic [            7:0] awlen,
+    output logic [            2:0] awsize,
+    output logic [            1:0] awburst,
+    output logic                   awlock,
+    output logic [            3:0] awcache,
+    output logic [            2:0] awprot,
+    output logic                   awvalid,
+    input  logic                   awready,
+    output logic [          127:0] wdata,
+    output logic [           15:0] wstrb,
+    output logic                   wlast,
+    output logic                   wvalid,
+    input  logic                   wready,
+    input  logic [DMA_ID_BITS-1:0] bid,
+    input  logic [            1:0] bresp,
+    input  logic                   bvalid,
+    output logic                   bready,
+    output logic [DMA_ID_BITS-1:0] arid,
+    output logic [      ABITS-1:0] araddr,
+    output logic [            7:0] arlen,
+    output logic [            2:0] arsize,
+    output logic [            1:0] arburst,
+    output logic                   arlock,
+    output logic [            3:0] arcache,
+    output logic [            2:0] arprot,
+    output logic                   arvalid,
+    input  logic                   arready,
+    input  logic [DMA_ID_BITS-1:0] rid,
+    input  logic [          127:0] rdata,
+    input  logic [            1:0] rresp,
+    input  logic                   rlast,
+    input  logic                   rvalid,
+    output logic                   rready
+);
+
+  typedef struct packed {
+    dma_cmd_t cmd;
+    int beat;
+    int slverr_beats;
+    longint issued;
+  } track_t;
+
+  track_t rd_out[$];  // reads in flight, in issue order
+  track_t wr_out[$];  // writes whose AW went out, in order
+  track_t w_pending[$];  // writes whose W beats are still to send
+  int rop_ids[int][$];  // opid -> remote write records (one per line)
+  int w_beat;
+
+  // byte address of beat i of a burst (AXI4 burst rules)
+  function automatic u64 beat_addr(input dma_cmd_t c, input int i);
+    u64 nbytes = u64'(1) << c.size;
+    u64 aligned = c.addr & ~(nbytes - 1);
+    case (c.burst)
+      2'b00: return c.addr;
+      2'b10: begin
+        u64 wrap = nbytes * (u64'(c.len) + 1);
+        u64 lower = c.addr & ~(wrap - 1);
+        return lower + ((c.addr - lower + u64'(i) * nbytes) % wrap);
+      end
+      default: return (i == 0) ? c.addr : aligned + u64'(i) * nbytes;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] lanes_of(input dma_cmd_t c, input int i);
+    u64 a = beat_addr(c, i);
+    u64 nbytes = u64'(1) << c.size;
+    int lo = int'(a % 16);
+    int hi = int'(((a & ~(nbytes - 1)) % 16) + nbytes - 1);
+    logic [15:0] m = '0;
+    for (int k = lo; k <= hi; k++) m[k] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic logic [127:0] beat_data(input dma_cmd_t c, input int i);
+    logic [127:0] d;
+    for (int w = 0; w < 4; w++) d[32*w+:32] = 32'(c.data_seed * 32'h9E3779B1 + i * 32'h85EBCA6B + w * 32'hC2B2AE35);
+    return d;
+  endfunction
+
+  function automatic logic [15:0] beat_strb(input dma_cmd_t c, input int i);
+    logic [15:0] m = lanes_of(c, i);
+    if (c.random_strobes) m &= 16'(c.data_seed * 32'h2545F491 + i * 32'h6C8E9CF5);
+    return m;
+  endfunction
+
+  // A write burst enters each line's order as a remote write, placed when observed or at B
+  function automatic void add_write(input dma_cmd_t c);
+    rop_t per_line[u64];
+    rop_ids[c.opid] = {};
+    for (int i = 0; i <= int'(c.len); i++) begin
+      u64 a = beat_addr(c, i);
+      logic [15:0] strb = beat_strb(c, i);
+      logic [127:0] d = beat_data(c, i);
+      for (int k = 0; k < 16; k++) begin
+        u64 byte_addr;
+        u64 line;
+        int off;
+        if (!strb[k]) continue;
+        byte_addr = (a & ~u64'(15)) + u64'(k);
+        line = byte_addr >> 6;
+        off = int'(byte_addr & 63);
+        if (!per_line.exists(line)) begin
+          per_line[line] = '0;
+          per_line[line].is_dma = 1'b1;
+          per_line[line].client = -1;
+        end
+        per_line[line].wmask[off] = 1'b1;
+        per_line[line].wdata[8*off+:8] = d[8*k+:8];
+      end
+    end
+    foreach (per_line[line]) begin
+      rop_ids[c.opid].push_back(rop_add(line, per_line[line]));
+      rop_ids[c.opid].push_back(int'(line));
+      rop_ids[c.opid].push_back(int'(line >> 32));
+    end
+  endfunction
+
+  function automatic void write_done(input dma_cmd_t c, input logic [1:0] resp);
+    for (int k = 0; k + 2 < rop_ids[c.opid].size(); k += 3) begin
+      int id = rop_ids[c.opid][k];
+      u64 line = {u64'(unsigned'(rop_ids[c.opid][k+2])), 32'(unsigned'(rop_ids[c.opid][k+1]))};
+      int j = rop_find(line, id);
+      if (j < 0) continue;
+      if (resp == RESP_OKAY) begin
+        if (!rops[line][j].applied) gold_put(line, rop_apply(gold_get(line), rops[line][j]));
+      end else if (rops[line][j].applied) tb_error($sformatf("DMA write to line %h answered SLVERR but was seen", line));
+      rop_remove(line, j);
+    end
+    rop_ids.delete(c.opid);
+  endfunction
+
+  function automatic void read_beat(inout track_t t, input logic [127:0] d, input logic [1:0] resp);
+    u64 a = beat_addr(t.cmd, t.beat);
+    logic [15:0] lanes = lanes_of(t.cmd, t.beat);
+    u64 line = (a & ~u64'(15)) >> 6;
+    if (resp != RESP_OKAY) begin
+      t.slverr_beats++;
+      return;
+    end
+    if (dma_expect_slverr) return;
+    begin
+      line_data_t obs = '0;
+      logic [63:0] mask = '0;
+      string why;
+      int base = int'((a & ~u64'(15)) & 63);
+      for (int k = 0; k < 16; k++) if (lanes[k]) begin
+        mask[base+k] = 1'b1;
+        obs[8*(base+k)+:8] = d[8*k+:8];
+      end
+      why = ref_observe(line, obs, '0, mask);
+      if (why != "") begin
+        logic seen = 1'b0;
+        foreach (hist[line][h]) if (compare_line(hist[line][h], obs, '0, mask) == "") seen = 1'b1;
+        if (!seen) tb_error($sformatf("DMA read id %0d addr %h beat %0d: %s", t.cmd.id, a, t.beat, why));
+      end
+    end
+  endfunction
+
+  function automatic void finish(input track_t t, input logic [1:0] resp);
+    op_result_t r;
+    if (t.cmd.opid == 0) return;
+    r = results[t.cmd.opid];
+    r.done = 1'b1;
+    r.value = {32'(t.slverr_beats), 30'd0, resp};
+    r.done_cycle = cycle;
+    results[t.cmd.opid] = r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_out.delete();
+      wr_out.delete();
+      w_pending.delete();
+      w_beat = 0;
+      arvalid <= 1'b0;
+      awvalid <= 1'b0;
+      wvalid <= 1'b0;
+      rready <= 1'b0;
+      bready <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        automatic track_t t = '0;
+        t.cmd = dma_q.pop_front();
+        t.issued = cycle;
+        rd_out.push_back(t);
+      end
+      if (awvalid && awready) begin
+        automatic track_t t = '0;
+        t.cmd = dma_q.pop_front();
+        t.issued = cycle;
+        if (!dma_expect_slverr) add_write(t.cmd);
+        wr_out.push_back(t);
+        w_pending.push_back(t);
+      end
+      if (wvalid && wready) begin
+        if (w_beat == int'(w_pending[0].cmd.len)) begin
+          void'(w_pending.pop_front());
+          w_beat = 0;
+        end else w_beat++;
+      end
+      if (rvalid && rready) begin
+        automatic int k = -1;
+        foreach (rd_out[i]) if (k < 0 && rd_out[i].cmd.id == rid) k = i;
+        if (k < 0) tb_error($sformatf("DMA R with id %0d and no read outstanding", rid));
+        else begin
+          automatic track_t t = rd_out[k];
+          read_beat(t, rdata, rresp);
+          if (dma_expect_slverr && rresp != RESP_SLVERR)
+            tb_error($sformatf("DMA read id %0d beat %0d RRESP %0d, expected SLVERR", rid, t.beat, rresp));
+          if (rlast != (t.beat == int'(t.cmd.len)))
+            tb_error($sformatf("DMA read id %0d RLAST %0d on beat %0d of %0d", rid, rlast, t.beat, t.cmd.len + 1));
+          t.beat++;
+          if (rlast || t.beat > int'(t.cmd.len)) begin
+            finish(t, rresp);
+            rd_out.delete(k);
+          end else rd_out[k] = t;
+        end
+      end
+      if (bvalid && bready) begin
+        automatic int k = -1;
+        foreach (wr_out[i]) if (k < 0 && wr_out[i].cmd.id == bid) k = i;
+        if (k < 0) tb_error($sformatf("DMA B with id %0d and no write outstanding", bid));
+        else begin
+          if (dma_expect_slverr && bresp != RESP_SLVERR)
+            tb_error($sformatf("DMA write id %0d BRESP %0d, expected SLVERR", bid, bresp));
+          if (!dma_expect_slverr) write_done(wr_out[k].cmd, bresp);
+          finish(wr_out[k], bresp);
+          wr_out.delete(k);
+        end
+      end
+
+      // issue the queue head on AR or AW; W beats follow their AW
+      if (!(arvalid && !arready) && !(awvalid && !awready)) begin
+        arvalid <= 1'b0;
+        awvalid <= 1'b0;
+        if (dma_q.size() != 0 && !(arvalid && arready) && !(awvalid && awready)) begin
+          dma_cmd_t c = dma_q[0];
+          if (c.write) begin
+            awvalid <= 1'b1;
+            awid <= c.id;
+            awaddr <= ABITS'(c.addr);
+            awlen <= c.len;
+            awsize <= c.size;
+            awburst <= c.burst;
+            awlock <= 1'b0;
+            awcache <= 4'b0011;
+            awprot <= 3'b000;
+          end else begin
+            arvalid <= 1'b1;
+            arid <= c.id;
+            araddr <= ABITS'(c.addr);
+            arlen <= c.len;
+            arsize <= c.size;
+            arburst <= c.burst;
+            arlock <= 1'b0;
+            arcache <= 4'b0011;
+            arprot <= 3'b000;
+          end
+        end
+      end
+      if (!(wvalid && !wready)) begin
+        if (w_pending.size() != 0) begin
+          wvalid <= 1'b1;
+          wdata <= beat_data(w_pending[0].cmd, w_beat);
+          wstrb <= beat_strb(w_pending[0].cmd, w_beat);
+          wlast <= w_beat == int'(w_pending[0].cmd.len);
+        end else wvalid <= 1'b0;
+      end
+      rready <= $urandom_range(9) != 0;
+      bready <= $urandom_range(9) != 0;
+      dma_idle = dma_q.size() == 0 && rd_out.size() == 0 && wr_out.size() == 0 && !arvalid && !awvalid;
+    end
+  end
+
+endmodule

@@ -1,0 +1,722 @@
+// Testbench package: build constants, channel encodings and address hashes written from
+// the interface specification, the shared sparse memory, the golden memory with its
+// per-line coherence order, and the queues through which tests drive the client models.
+
+package tb_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build (widths taken from the shared package; everything else derived here)
+  // ---------------------------------------------------------------------------
+  localparam int NCL = pyl2_pkg::CLIENTS;
+  localparam int NBANKS = pyl2_pkg::BANKS;
+  localparam int NWAYS = pyl2_pkg::WAYS;
+  localparam int NKIB = pyl2_pkg::KIB;
+  localparam int NMSHRS = pyl2_pkg::MSHRS;
+  localparam int DBITS = pyl2_pkg::DATA_BITS;
+  localparam int ABITS = pyl2_pkg::ADDR_BITS;
+  localparam int SBITS = pyl2_pkg::SOURCE_BITS;
+  localparam int NSRC = 1 << SBITS;
+  localparam int NBEATS = 512 / DBITS;
+  localparam int BEAT_BYTES = DBITS / 8;
+  localparam int WORDS_PER_BEAT = DBITS / 64;
+  localparam int NSETS = (NKIB * 1024) / (64 * NWAYS * NBANKS);
+  localparam int BANK_BITS = (NBANKS > 1) ? $clog2(NBANKS) : 0;
+  localparam int SET_BITS = $clog2(NSETS);
+  localparam int LINE_BITS = ABITS - 6;
+  localparam int IDX_BITS = LINE_BITS - BANK_BITS;
+  localparam int TAG_BITS = IDX_BITS - SET_BITS;
+  localparam int GACK_BITS = (NMSHRS > 1) ? $clog2(NMSHRS) : 1;
+  localparam int SINK_BITS = BANK_BITS + GACK_BITS;
+  localparam int MEM_ID_BITS = 6;
+  localparam int DMA_ID_BITS = 4;
+
+  typedef longint unsigned u64;
+  typedef logic [511:0] line_data_t;
+
+  // Channel encodings (interface specification, client ports)
+  localparam logic [2:0] A_ACQUIRE_S = 3'd0;
+  localparam logic [2:0] A_ACQUIRE_M = 3'd1;
+  localparam logic [2:0] A_ATOMIC = 3'd2;
+  localparam logic [1:0] B_PROBE_S = 2'd0;
+  localparam logic [1:0] B_PROBE_I = 2'd1;
+  localparam logic [1:0] C_PROBE_ACK = 2'd0;
+  localparam logic [1:0] C_PROBE_ACK_DATA = 2'd1;
+  localparam logic [1:0] C_RELEASE = 2'd2;
+  localparam logic [1:0] C_RELEASE_DATA = 2'd3;
+  localparam logic [1:0] D_GRANT_DATA = 2'd0;
+  localparam logic [1:0] D_GRANT = 2'd1;
+  localparam logic [1:0] D_RELEASE_ACK = 2'd2;
+  localparam logic [1:0] D_ATOMIC_ACK = 2'd3;
+  localparam logic [1:0] ST_I = 2'd0;
+  localparam logic [1:0] ST_S = 2'd1;
+  localparam logic [1:0] ST_E = 2'd2;
+  localparam logic [1:0] ST_M = 2'd3;
+  localparam int AMO_SWAP = 0, AMO_ADD = 1, AMO_AND = 2, AMO_OR = 3, AMO_XOR = 4;
+  localparam int AMO_MIN = 5, AMO_MAX = 6, AMO_MINU = 7, AMO_MAXU = 8;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
+  function automatic string st_name(input logic [1:0] st);
+    case (st)
+      ST_I: return "I";
+      ST_S: return "S";
+      ST_E: return "E";
+      default: return "M";
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run state, error reporting
+  // ---------------------------------------------------------------------------
+  longint cycle;
+  int errors;
+  string first_error;
+  string test_name;
+  int seed;
+  logic debug;
+
+  function automatic void tb_error(input string msg);
+    errors++;
+    if (errors == 1) first_error = $sformatf("cycle %0d: %s", cycle, msg);
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void tb_note(input string msg);
+    $display("NOTE  cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Address split (interface specification, address split and hashes)
+  // ---------------------------------------------------------------------------
+  function automatic u64 line_mask();
+    return (u64'(1) << LINE_BITS) - 1;
+  endfunction
+
+  function automatic u64 idx_of(input u64 line);
+    return (line & line_mask()) >> BANK_BITS;
+  endfunction
+
+  function automatic int fold_of(input u64 idx);
+    int fold = 0;
+    if (BANK_BITS == 0) return 0;
+    for (int i = 0; i < IDX_BITS; i++) fold ^= int'((idx >> i) & 1) << (i % BANK_BITS);
+    return fold;
+  endfunction
+
+  function automatic int bank_of(input u64 line);
+    if (BANK_BITS == 0) return 0;
+    return int'(line & u64'(NBANKS - 1)) ^ fold_of(idx_of(line));
+  endfunction
+
+  function automatic int set_of(input u64 line);
+    return int'(idx_of(line) & u64'(NSETS - 1));
+  endfunction
+
+  function automatic u64 tag_of(input u64 line);
+    return idx_of(line) >> SET_BITS;
+  endfunction
+
+  function automatic int port_of(input u64 line);
+    u64 idx = idx_of(line);
+    int parity = 0;
+    for (int i = 0; i < IDX_BITS; i++) parity ^= int'((idx >> i) & 1);
+    return parity;
+  endfunction
+
+  // Line address of {tag, set} in a bank: low bits = bank ^ fold(idx)
+  function automatic u64 line_at(input int bank, input int set, input u64 tag);
+    u64 idx = (tag << SET_BITS) | u64'(set);
+    if (BANK_BITS == 0) return idx & line_mask();
+    return ((idx << BANK_BITS) | u64'(bank ^ fold_of(idx))) & line_mask();
+  endfunction
+
+  // Compare the hashes above with the worked example and with the design's package
+  function automatic void check_hashes();
+    if (NBANKS == 4 && NSETS == 512) begin
+      u64 line = 64'h48D1_59E2;
+      int exp_bank[6] = '{0, 1, 3, 2, 1, 0};
+      int exp_port[6] = '{1, 1, 0, 0, 0, 0};
+      if (set_of(line) != 'h78 || tag_of(line) != 'h91A2B)
+        tb_error("hash: worked example set/tag differ");
+      for (int k = 0; k < 6; k++)
+        if (bank_of(line + k) != exp_bank[k] || port_of(line + k) != exp_port[k])
+          tb_error($sformatf("hash: worked example line +%0d bank %0d port %0d", k,
+                             bank_of(line + k), port_of(line + k)));
+    end
+    for (int k = 0; k < 2000; k++) begin
+      u64 line = {$urandom(), $urandom()} & line_mask();
+      pyl2_pkg::line_t pl = pyl2_pkg::line_t'(line);
+      if (bank_of(line) != int'(pyl2_pkg::bank_of(pl)) ||
+          set_of(line) != int'(pyl2_pkg::set_of(pl)) ||
+          tag_of(line) != u64'(pyl2_pkg::tag_of(pl)) ||
+          port_of(line) != int'(pyl2_pkg::mem_port_of(pl))) begin
+        tb_error($sformatf("hash: line %h differs from pyl2_pkg", line));
+        break;
+      end
+      if (line_at(bank_of(line), set_of(line), tag_of(line)) != line) begin
+        tb_error($sformatf("hash: line %h not recovered from bank/set/tag", line));
+        break;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Shared sparse memory behind both AXI ports. Untouched lines hold a pattern
+  // derived from the address, so the golden memory knows them without a copy.
+  // ---------------------------------------------------------------------------
+  line_data_t mem_data[u64];
+  logic [7:0] mem_poison[u64];  // per beat, returned as RUSER
+  logic [7:0] mem_rerr[u64];  // per beat, returned as RRESP SLVERR until the line is written
+  int mem_outstanding[u64];  // bursts in flight per line over both ports
+
+  function automatic line_data_t init_pattern(input u64 line);
+    line_data_t d;
+    for (int w = 0; w < 8; w++) begin
+      u64 x = (line << 3) + u64'(w);
+      x = x ^ (x >> 17) ^ 64'h9E37_79B9_7F4A_7C15;
+      x = x * 64'hBF58_476D_1CE4_E5B9;
+      x = x ^ (x >> 31);
+      d[64*w+:64] = x;
+    end
+    return d;
+  endfunction
+
+  function automatic line_data_t mem_read(input u64 line);
+    if (mem_data.exists(line)) return mem_data[line];
+    return init_pattern(line);
+  endfunction
+
+  function automatic logic [7:0] mem_poison_of(input u64 line);
+    return mem_poison.exists(line) ? mem_poison[line] : 8'h0;
+  endfunction
+
+  function automatic logic [7:0] mem_rerr_of(input u64 line);
+    return mem_rerr.exists(line) ? mem_rerr[line] : 8'h0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Golden memory: current value and poison (per 64-bit word) of each line,
+  // a short history of its versions, its holders in the L1 models, and the
+  // remote writes (atomics, DMA writes) not yet placed in its order.
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [7:0] poison;
+    line_data_t data;
+  } gline_t;
+
+  gline_t gold[u64];
+  gline_t hist[u64][$];
+  localparam int HIST_DEPTH = 8;
+  logic [31:0] holders[u64];  // 2 bits per client
+  longint last_activity[u64];
+
+  typedef struct packed {
+    int id;
+    logic is_dma;
+    int client;
+    int off;  // atomic: byte offset of the operand
+    int nbytes;
+    int amo_op;
+    logic [63:0] operand;
+    logic [63:0] wmask;  // DMA write: byte mask in the line
+    line_data_t wdata;
+    logic applied;
+    logic [63:0] exp_old;
+  } rop_t;
+  rop_t rops[u64][$];
+  int next_rop_id;
+
+  function automatic logic [7:0] beat_words(input int beat);
+    return 8'(((1 << WORDS_PER_BEAT) - 1) << (beat * WORDS_PER_BEAT));
+  endfunction
+
+  function automatic gline_t gold_get(input u64 line);
+    gline_t g;
+    if (gold.exists(line)) return gold[line];
+    g.data = mem_read(line);
+    g.poison = '0;
+    for (int b = 0; b < NBEATS; b++)
+      if (mem_poison_of(line)[b] || mem_rerr_of(line)[b]) g.poison |= beat_words(b);
+    gold[line] = g;
+    hist[line] = {};
+    hist[line].push_back(g);
+    return g;
+  endfunction
+
+  function automatic void gold_put(input u64 line, input gline_t g);
+    gold[line] = g;
+    if (!hist.exists(line)) hist[line] = {};
+    hist[line].push_back(g);
+    if (hist[line].size() > HIST_DEPTH) void'(hist[line].pop_front());
+  endfunction
+
+  function automatic void touch(input u64 line);
+    last_activity[line] = cycle;
+  endfunction
+
+  // Reset takes the whole system: the cache is empty, memory holds what was written
+  function automatic void ref_reset();
+    gold.delete();
+    hist.delete();
+    holders.delete();
+    rops.delete();
+    last_activity.delete();
+  endfunction
+
+  // ---- single writer or many readers -----------------------------------------
+  function automatic logic [1:0] holder_state(input u64 line, input int client);
+    if (!holders.exists(line)) return ST_I;
+    return holders[line][2*client+:2];
+  endfunction
+
+  function automatic void ref_set_state(input int client, input u64 line, input logic [1:0] st);
+    logic [31:0] h = holders.exists(line) ? holders[line] : '0;
+    h[2*client+:2] = st;
+    if (h == 0) holders.delete(line);
+    else holders[line] = h;
+    if (st == ST_E || st == ST_M) begin
+      for (int c = 0; c < NCL; c++)
+        if (c != client && h[2*c+:2] != ST_I)
+          tb_error($sformatf("single writer: line %h client %0d took %s while client %0d holds %s",
+                             line, client, st_name(st), c, st_name(h[2*c+:2])));
+    end else if (st == ST_S) begin
+      for (int c = 0; c < NCL; c++)
+        if (c != client && (h[2*c+:2] == ST_E || h[2*c+:2] == ST_M))
+          tb_error($sformatf("single writer: line %h client %0d took S while client %0d holds %s",
+                             line, client, c, st_name(h[2*c+:2])));
+    end
+  endfunction
+
+  // ---- atomics ---------------------------------------------------------------
+  function automatic logic [63:0] amo_calc(input int op, input logic dbl, input logic [63:0] old_v,
+                                           input logic [63:0] operand);
+    logic [63:0] a, b, r;
+    logic lt_s, lt_u;
+    a = dbl ? old_v : {32'h0, old_v[31:0]};
+    b = dbl ? operand : {32'h0, operand[31:0]};
+    if (dbl) begin
+      lt_s = $signed(a) < $signed(b);
+      lt_u = a < b;
+    end else begin
+      lt_s = $signed(a[31:0]) < $signed(b[31:0]);
+      lt_u = a[31:0] < b[31:0];
+    end
+    case (op)
+      AMO_SWAP: r = b;
+      AMO_ADD: r = a + b;
+      AMO_AND: r = a & b;
+      AMO_OR: r = a | b;
+      AMO_XOR: r = a ^ b;
+      AMO_MIN: r = lt_s ? a : b;
+      AMO_MAX: r = lt_s ? b : a;
+      AMO_MINU: r = lt_u ? a : b;
+      default: r = lt_u ? b : a;
+    endcase
+    if (!dbl) r[63:32] = 0;
+    return r;
+  endfunction
+
+  function automatic logic [63:0] word_at(input line_data_t d, input int off, input int nbytes);
+    logic [63:0] v = 0;
+    for (int i = 0; i < nbytes; i++) v[8*i+:8] = d[8*(off+i)+:8];
+    return v;
+  endfunction
+
+  function automatic line_data_t put_bytes(input line_data_t d, input int off, input int nbytes,
+                                           input logic [63:0] v);
+    for (int i = 0; i < nbytes; i++) d[8*(off+i)+:8] = v[8*i+:8];
+    return d;
+  endfunction
+
+  function automatic gline_t rop_apply(input gline_t g, input rop_t r);
+    if (!r.is_dma) begin
+      logic [63:0] old_v = word_at(g.data, r.off, r.nbytes);
+      g.data = put_bytes(g.data, r.off, r.nbytes, amo_calc(r.amo_op, r.nbytes == 8, old_v, r.operand));
+    end else begin
+      for (int w = 0; w < 8; w++) begin
+        if (r.wmask[8*w+:8] == 8'hFF) g.poison[w] = 1'b0;  // a whole-word write clears poison
+      end
+      for (int i = 0; i < 64; i++) if (r.wmask[i]) g.data[8*i+:8] = r.wdata[8*i+:8];
+    end
+    return g;
+  endfunction
+
+  // Compare observed line data (with per-beat corrupt flags) against a golden version.
+  // Returns an empty string when they agree.
+  function automatic string compare_line(input gline_t g, input line_data_t obs, input logic [7:0] corrupt_beats,
+                                         input logic [63:0] byte_mask);
+    for (int b = 0; b < NBEATS; b++) begin
+      logic [7:0] words = beat_words(b);
+      logic any_poison = |(g.poison & words);
+      if (any_poison && !corrupt_beats[b]) return $sformatf("beat %0d holds poison but is not corrupt", b);
+      if (!any_poison && corrupt_beats[b]) return $sformatf("beat %0d corrupt without poison", b);
+      for (int w = 0; w < 8; w++) begin
+        if (!words[w] || g.poison[w]) continue;
+        for (int i = 8 * w; i < 8 * w + 8; i++)
+          if (byte_mask[i] && obs[8*i+:8] !== g.data[8*i+:8])
+            return $sformatf("byte %0d is %h, expected %h", i, obs[8*i+:8], g.data[8*i+:8]);
+      end
+    end
+    return "";
+  endfunction
+
+  function automatic void rop_commit(input u64 line, input int k, input gline_t g_before);
+    rop_t r = rops[line][k];
+    r.exp_old = word_at(g_before.data, r.off, r.nbytes);
+    r.applied = 1'b1;
+    rops[line][k] = r;
+    gold_put(line, rop_apply(g_before, r));
+  endfunction
+
+  // An observation of the line (grant data, DMA read) may show remote writes that the
+  // golden memory has not placed yet; place them in the order that explains it.
+  function automatic string ref_observe(input u64 line, input line_data_t obs, input logic [7:0] corrupt_beats,
+                                        input logic [63:0] byte_mask);
+    gline_t g = gold_get(line);
+    string why = compare_line(g, obs, corrupt_beats, byte_mask);
+    int pend[$];
+    if (why == "") return "";
+    if (rops.exists(line))
+      foreach (rops[line][k]) if (!rops[line][k].applied) pend.push_back(k);
+    // depth-first over up to three pending writes
+    foreach (pend[i]) begin
+      gline_t g1 = rop_apply(g, rops[line][pend[i]]);
+      if (compare_line(g1, obs, corrupt_beats, byte_mask) == "") begin
+        rop_commit(line, pend[i], g);
+        return "";
+      end
+      foreach (pend[j]) begin
+        gline_t g2;
+        if (j == i) continue;
+        g2 = rop_apply(g1, rops[line][pend[j]]);
+        if (compare_line(g2, obs, corrupt_beats, byte_mask) == "") begin
+          rop_commit(line, pend[i], g);
+          rop_commit(line, pend[j], g1);
+          return "";
+        end
+      end
+    end
+    return why;
+  endfunction
+
+  function automatic int rop_add(input u64 line, input rop_t r);
+    r.id = ++next_rop_id;
+    r.applied = 1'b0;
+    if (!rops.exists(line)) rops[line] = {};
+    rops[line].push_back(r);
+    return r.id;
+  endfunction
+
+  function automatic int rop_find(input u64 line, input int id);
+    if (!rops.exists(line)) return -1;
+    foreach (rops[line][k]) if (rops[line][k].id == id) return k;
+    return -1;
+  endfunction
+
+  function automatic void rop_remove(input u64 line, input int k);
+    rops[line].delete(k);
+    if (rops[line].size() == 0) rops.delete(line);
+  endfunction
+
+  // AtomicAck: the old value places the atomic in the line's order
+  function automatic void ref_amo_ack(input u64 line, input int id, input logic [63:0] old_v,
+                                      input logic corrupt, input int client);
+    int k = rop_find(line, id);
+    gline_t g = gold_get(line);
+    rop_t r;
+    int word;
+    logic [63:0] cur;
+    if (k < 0) begin
+      tb_error($sformatf("atomic ack: no record for line %h", line));
+      return;
+    end
+    r = rops[line][k];
+    word = r.off / 8;
+    if (g.poison[word]) begin
+      if (!corrupt) tb_error($sformatf("client %0d AtomicAck of poisoned word line %h not corrupt", client, line));
+      if (!r.applied) gold_put(line, rop_apply(g, r));
+      rop_remove(line, k);
+      return;
+    end
+    if (corrupt) tb_error($sformatf("client %0d AtomicAck corrupt, line %h word not poisoned", client, line));
+    if (r.nbytes == 4 && old_v[63:32] != 0)
+      tb_error($sformatf("client %0d AtomicAck .W upper half %h not zero", client, old_v[63:32]));
+    if (r.nbytes == 4) old_v = {32'h0, old_v[31:0]};
+    if (r.applied) begin
+      if (old_v != r.exp_old)
+        tb_error($sformatf("client %0d atomic line %h off %0d old value %h, expected %h", client, line, r.off,
+                           old_v, r.exp_old));
+      rop_remove(line, k);
+      return;
+    end
+    cur = word_at(g.data, r.off, r.nbytes);
+    if (old_v == cur) begin
+      gold_put(line, rop_apply(g, r));
+      rop_remove(line, k);
+      return;
+    end
+    // another pending write on the same bytes went first
+    foreach (rops[line][j]) begin
+      rop_t o = rops[line][j];
+      gline_t g1;
+      if (j == k || o.applied) continue;
+      g1 = rop_apply(g, o);
+      if (word_at(g1.data, r.off, r.nbytes) == old_v) begin
+        rop_commit(line, j, g);
+        k = rop_find(line, id);
+        gold_put(line, rop_apply(g1, r));
+        rop_remove(line, k);
+        return;
+      end
+    end
+    // an atomic that left the word unchanged may sit earlier in the order
+    if (hist.exists(line)) foreach (hist[line][h]) begin
+      if (word_at(hist[line][h].data, r.off, r.nbytes) == old_v &&
+          amo_calc(r.amo_op, r.nbytes == 8, old_v, r.operand) == old_v) begin
+        rop_remove(line, k);
+        return;
+      end
+    end
+    tb_error($sformatf("client %0d atomic line %h off %0d old value %h, latest %h", client, line, r.off, old_v, cur));
+    gold_put(line, rop_apply(g, r));
+    rop_remove(line, k);
+  endfunction
+
+  // A store by an L1 holding M
+  function automatic void ref_store(input int client, input u64 line, input int off, input int nbytes,
+                                    input logic [63:0] v);
+    gline_t g = gold_get(line);
+    if (holder_state(line, client) != ST_M)
+      tb_error($sformatf("client %0d stores to line %h in state %s", client, line,
+                         st_name(holder_state(line, client))));
+    g.data = put_bytes(g.data, off, nbytes, v);
+    for (int w = 0; w < 8; w++) if (off <= 8 * w && off + nbytes >= 8 * w + 8) g.poison[w] = 1'b0;
+    gold_put(line, g);
+  endfunction
+
+  // A load hit: the L1 copy must be the latest value in the line's order
+  function automatic void ref_load(input int client, input u64 line, input int off, input int nbytes,
+                                   input logic [63:0] v, input logic [7:0] l1_poison);
+    gline_t g = gold_get(line);
+    logic [63:0] exp_v = word_at(g.data, off, nbytes);
+    int w0 = off / 8, w1 = (off + nbytes - 1) / 8;
+    if (g.poison[w0] || g.poison[w1]) begin
+      if (!l1_poison[w0] && !l1_poison[w1])
+        tb_error($sformatf("client %0d load line %h off %0d: poisoned word read as good", client, line, off));
+      return;
+    end
+    if (v != exp_v)
+      tb_error($sformatf("client %0d load line %h off %0d size %0d = %h, latest is %h", client, line, off,
+                         nbytes, v, exp_v));
+  endfunction
+
+  // A line the L1 sent with corrupt beats is stored poisoned in whole beats
+  function automatic void ref_poison_beats(input u64 line, input logic [7:0] corrupt_beats);
+    gline_t g = gold_get(line);
+    for (int b = 0; b < NBEATS; b++) if (corrupt_beats[b]) g.poison |= beat_words(b);
+    gold[line] = g;
+  endfunction
+
+  // A memory write must carry one of the line's recent versions
+  function automatic void ref_mem_write(input u64 line, input line_data_t d, input logic [7:0] poison_beats,
+                                        input logic [63:0] byte_mask);
+    string why = "no version";
+    if (byte_mask != '1) return;  // DMA write miss: checked through its reads
+    void'(gold_get(line));
+    foreach (hist[line][h]) begin
+      why = compare_line(hist[line][h], d, poison_beats, '1);
+      if (why == "") return;
+    end
+    if (rops.exists(line)) return;  // a pending remote write may explain it
+    tb_error($sformatf("memory write line %h matches no recent version (latest: %s)", line, why));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directory shadow, written by the monitor bound to every tag/directory interface
+  // ---------------------------------------------------------------------------
+  pyl2_pkg::tag_row_t dir_rows[int];
+  string bank_paths[int];  // bank id -> hierarchical path of its pyl2_bank instance
+  int dir_monitors;  // tag/directory interfaces seen
+  int dir_writes;
+
+  function automatic void dir_reset();
+    dir_rows.delete();
+  endfunction
+
+  // Is the line present in its bank's directory with the client recorded?
+  function automatic string dir_lookup(input u64 line, input int client, input logic [1:0] st);
+    int key = bank_of(line) * NSETS + set_of(line);
+    pyl2_pkg::tag_row_t row;
+    if (!dir_rows.exists(key)) return "line absent (set never written)";
+    row = dir_rows[key];
+    for (int w = 0; w < NWAYS; w++) begin
+      if (row.ways[w].state == pyl2_pkg::L2_INVALID || u64'(row.ways[w].tag) != tag_of(line)) continue;
+      if (!row.ways[w].sharers[client]) return $sformatf("way %0d lacks client %0d", w, client);
+      if ((st == ST_E || st == ST_M) && !row.ways[w].owned) return $sformatf("way %0d not owned", w);
+      return "";
+    end
+    return "line absent";
+  endfunction
+
+  // Inclusion: every line an L1 holds is recorded for it. Lines with recent traffic are
+  // skipped unless final (a fill may be written after its grant).
+  function automatic void ref_check_inclusion(input logic final_check, input int quiet_cycles);
+`ifdef TB_STUB
+    return;  // the behavioral L2 has no directory arrays
+`endif
+    if (dir_monitors != NBANKS) begin
+      tb_error($sformatf("directory monitor bound to %0d of %0d banks: inclusion unchecked", dir_monitors,
+                         NBANKS));
+      return;
+    end
+    foreach (holders[line]) begin
+      if (!final_check && last_activity.exists(line) && cycle - last_activity[line] < quiet_cycles) continue;
+      for (int c = 0; c < NCL; c++) begin
+        logic [1:0] st = holders[line][2*c+:2];
+        string why;
+        if (st == ST_I) continue;
+        why = dir_lookup(line, c, st);
+        if (why != "")
+          tb_error($sformatf("inclusion: client %0d holds line %h in %s; directory: %s", c, line, st_name(st), why));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test interface to the client models
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    OP_LOAD,
+    OP_STORE,
+    OP_AMO,
+    OP_RELEASE,  // voluntary release of a held line
+    OP_DROP,  // silent drop of a clean line
+    OP_CHECK,  // AcquireS, compare the whole line, drop it
+    OP_FLUSH,  // release every held line
+    OP_RAW_A,  // A message with raw opcode/param/size (protocol error tests)
+    OP_RAW_C,  // C message without data (ProbeAck with no probe, Release of a line not held)
+    OP_RAW_E,  // E with a raw sink
+    OP_WAIT  // wait until the client has nothing outstanding
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e kind;
+    int id;
+    u64 line;
+    int off;
+    int nbytes;
+    logic [63:0] value;  // store data, atomic operand
+    int amo_op;
+    int raw_opcode;
+    int raw_param;
+    int raw_size;
+  } op_t;
+
+  typedef struct packed {
+    logic done;
+    logic denied;
+    logic corrupt;
+    logic [1:0] cap;
+    logic [1:0] d_opcode;
+    logic [63:0] value;
+    longint issue_cycle;
+    longint done_cycle;
+  } op_result_t;
+
+  op_t dq[NCL][$];  // directed operations per client, issued in order
+  op_result_t results[int];
+  int next_op_id;
+
+  // Random traffic knobs, per client
+  int rnd_ops[NCL];  // operations still to generate
+  int rnd_issue_pct[NCL];
+  int pct_store = 30;
+  int pct_amo = 0;
+  int pct_release = 5;
+  int pct_drop = 5;
+  int l1_capacity = 16;
+  int silent_pct = 50;  // victims: clean lines dropped silently vs Release
+  int max_outstanding = NSRC;
+  int d_stall_pct = 0;  // per cycle chance that d_ready goes low (for a short burst)
+  int b_stall_pct = 0;
+  int e_delay_max = 0;
+  int c_gap_pct = 0;
+  int a_gap_pct = 0;
+  u64 footprint[$];  // shared line pool of the random traffic
+  u64 stream_base[NCL];  // streaming mode: AcquireS of consecutive lines, never reused
+  int stream_stride = 1;
+  logic stream_mode;
+  logic loads_only;
+  logic expect_denied;  // a denied answer is expected (protocol error tests)
+  int rsize_mask = 15;  // sizes drawn from {1,2,4,8}
+
+  // Memory model knobs
+  logic mem_fixed;  // fixed 64-cycle round trip, no backpressure
+  int mem_lat_min = 10;
+  int mem_lat_max = 60;
+  int mem_stall_pct = 0;  // ready/valid gaps on every channel
+  int mem_bresp_err_pct = 0;
+  localparam int MEM_FIXED_LATENCY = 64;
+
+  // Statistics
+  longint d_data_beats[NCL];
+  longint mem_r_beats[2];
+  longint worst_wait;
+  longint worst_wait_line;
+  longint grants;
+  longint hit_latency_last;
+  logic measure;  // statistics count only while set
+
+  function automatic void stats_reset();
+    for (int c = 0; c < NCL; c++) d_data_beats[c] = 0;
+    mem_r_beats[0] = 0;
+    mem_r_beats[1] = 0;
+    worst_wait = 0;
+    grants = 0;
+  endfunction
+
+  // APB requests, carried out in order by the APB driver
+  typedef struct packed {
+    logic write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    int opid;
+  } apb_req_t;
+  apb_req_t apb_q[$];
+
+  // Run control shared by tb_top and the tests
+  event cyc_ev;  // every rising clock edge
+  logic rst_req = 1'b1;
+  longint max_cycles;
+  int len;
+  logic inclusion_on;
+  string details;
+
+  // Quiescence, as reported by the client models
+  logic [NCL-1:0] l1_idle;
+
+  // DMA master commands (AXI4 bursts on the 128-bit slave port)
+  typedef struct packed {
+    logic write;
+    logic [DMA_ID_BITS-1:0] id;
+    u64 addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    int data_seed;
+    logic random_strobes;
+    int opid;
+  } dma_cmd_t;
+  dma_cmd_t dma_q[$];
+  logic dma_expect_slverr;  // the I/O adapter is not built: every burst answers SLVERR
+  logic dma_idle;
+
+  function automatic int op_push(input int client, input op_t op);
+    op.id = ++next_op_id;
+    results[op.id] = '0;
+    dq[client].push_back(op);
+    return op.id;
+  endfunction
+
+endpackage

@@ -1,0 +1,14 @@
+// Test side of the testbench: helpers and every test as methods of one runner class
+// (class methods compile to separate functions, so the tests stay small in C++).
+
+package tb_test_pkg;
+  import tb_pkg::*;
+
+  class tb_runner;
+`include "tb_tasks.svh"
+`include "tests_directed.svh"
+`include "tests_random.svh"
+`include "tests_bench.svh"
+  endclass
+
+endpackage
