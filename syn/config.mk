@@ -11,7 +11,8 @@ export VERILOG_DEFINES = -D PYL2_ASAP7_MACROS $(foreach d,$(PYL2_DEFINES),-D $(d
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000 -F $(PYL2_ROOT)/rtl/pyl2.f
 export SDC_FILE = $(PYL2_ROOT)/syn/constraint.sdc
 
-MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
