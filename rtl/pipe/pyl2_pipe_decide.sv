@@ -230,6 +230,7 @@ module pyl2_pipe_decide
     lock_o = '0;
     lock_o.line = op_i.line;
     lock_o.set = op_set;
+    lock_o.way = hit_way;
     err_o = '0;
     err_o.client = requester;
     err_o.set = op_set;
@@ -269,6 +270,7 @@ module pyl2_pipe_decide
               outcome_o.probe_op = B_PROBE_I;
               outcome_o.probe_mask = hit_entry.sharers;
               lock_o.line_valid = 1'b1;
+              lock_o.way_valid = 1'b1;
               evt_o.probe = 1'b1;
             end else begin
               // RMW in the pipe; AtomicAck carries the old value from S5
@@ -290,14 +292,18 @@ module pyl2_pipe_decide
               outcome_o.way = hit_way;
               outcome_o.probe_mask = others;
               lock_o.line_valid = 1'b1;
+              lock_o.way_valid = 1'b1;
               evt_o.probe = 1'b1;
             end else if (!gack_avail_i) begin
               outcome_o.kind = OUT_RETRY;
               lock_o.line_valid = 1'b1;
+              lock_o.way_valid = 1'b1;
             end else begin
-              // Clean hit: grant from the pipe
+              // Clean hit: grant from the pipe; the grant-ack entry holds line and way,
+              // so no victim choice may probe the grantee before its E
               gack_take_o = 1'b1;
-              lock_o.line_valid = 1'b1;  // the grant-ack entry holds the line
+              lock_o.line_valid = 1'b1;
+              lock_o.way_valid = 1'b1;
               dslot_open_o = 1'b1;
               dslot_hdr_o.sink = sink_of(bank_id_i, gack_id_i);
               row_wr_o = 1'b1;

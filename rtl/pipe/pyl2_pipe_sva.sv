@@ -25,7 +25,7 @@ module pyl2_pipe_sva
     input logic                 alloc_valid,
     input mshr_id_t             alloc_id,
     input logic                 out_valid,
-    input outcome_t             outcome,
+    input mshr_id_t             outcome_mshr,
 
     // Tag arrays
     input logic tag_rd_valid,
@@ -104,14 +104,16 @@ module pyl2_pipe_sva
     if (c_valid && c_ready && !c_in_msg) c_msg_hdr <= c_hdr;
   end
 
-  function automatic logic c_has_data(input c_hdr_t hdr);
-    return (hdr.opcode == C_PROBE_ACK_DATA) || (hdr.opcode == C_RELEASE_DATA);
+  function automatic logic c_has_data(input c_opcode_e opcode);
+    return (opcode == C_PROBE_ACK_DATA) || (opcode == C_RELEASE_DATA);
   endfunction
 
   c_same_header_in_message :
   assert property (c_valid && c_in_msg |-> c_hdr == c_msg_hdr);
   c_last_on_last_beat :
-  assert property (c_valid |-> c_last == (!c_has_data(c_hdr) || (c_beat == beat_t'(BEATS - 1))));
+  assert property (c_valid |-> c_last == (!c_has_data(
+      c_hdr.opcode
+  ) || (c_beat == beat_t'(BEATS - 1))));
 
   // ---------------------------------------------------------------------------
   // Resources
@@ -148,9 +150,9 @@ module pyl2_pipe_sva
   assign replay_taken = work_valid && work_ready && (work.kind == WORK_REPLAY);
 
   outcome_for_every_allocation :
-  assert property (alloc_valid |-> ##2 out_valid && (outcome.mshr == $past(alloc_id, 2)));
+  assert property (alloc_valid |-> ##2 out_valid && (outcome_mshr == $past(alloc_id, 2)));
   outcome_for_every_replay :
-  assert property (replay_taken |-> ##2 out_valid && (outcome.mshr == $past(work.mshr, 2)));
+  assert property (replay_taken |-> ##2 out_valid && (outcome_mshr == $past(work.mshr, 2)));
   no_outcome_without_op :
   assert property (out_valid |-> $past(alloc_valid, 2) || $past(replay_taken, 2));
 
@@ -173,7 +175,7 @@ bind pyl2_pipe pyl2_pipe_sva u_pipe_sva (
     .alloc_valid(mshr.alloc_valid),
     .alloc_id(mshr.alloc_id),
     .out_valid(mshr.out_valid),
-    .outcome(mshr.outcome),
+    .outcome_mshr(mshr.outcome.mshr),
     .tag_rd_valid(tagdir.rd_valid),
     .tag_rd_set(tagdir.rd_set),
     .tag_wr_valid(tagdir.wr_valid),

@@ -136,9 +136,12 @@ module pyl2_pipe_tb;
       end
     end
     // A grant-ack entry holds its line until E (tests clear them as E would)
-    foreach (gacks[i]) if (gacks[i].line == line) res.line_locked = 1'b1;
+    foreach (gacks[i]) begin
+      if (gacks[i].line == line) res.line_locked = 1'b1;
+      if (set_of(gacks[i].line) == set_of(line)) res.set_locked_ways[gacks[i].way] = 1'b1;
+    end
     if (set_ways_locked.exists(int'(set_of(line)))) begin
-      res.set_locked_ways = set_ways_locked[int'(set_of(line))];
+      res.set_locked_ways = res.set_locked_ways | set_ways_locked[int'(set_of(line))];
     end
     return res;
   endfunction
@@ -746,6 +749,48 @@ module pyl2_pipe_tb;
     end_test("atomic");
   endtask
 
+
+  // A miss right behind a grant in the same set must not take the granted way
+  task automatic test_victim_behind_grant();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    int set = 15;
+    start_test();
+    for (int w = 0; w < WAYS; w++) begin
+      line_t line = make_line(400 + w, set);
+      install(0, line, dir_of(line, L2_CLEAN, 1'b0, '0), 20, way);
+    end
+    cfg.part_mask[0] = '0;
+    cfg.part_mask[0][2] = 1'b1;
+    fork
+      send_a(0, acquire(REQ_ACQUIRE_S, 0, make_line(402, set)));
+      begin
+        step();
+        send_a(1, acquire(REQ_ACQUIRE_S, 0, make_line(450, set)));
+      end
+    join
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE && gacks.size() == 1 && gacks[0].way == way_t'(2),
+                "hit on way 2");
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK_SET, $sformatf(
+                "only candidate is granted: %s way %0d", out.kind.name(), out.way));
+    wait_d(msg);
+    gacks.delete();
+    mshr_busy = '0;
+    // After the E the way can go; the grantee holds it, so it is probed
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, make_line(450, set)));
+    wait_outcome(out);
+    expect_true(
+        out.kind == OUT_MISS && out.way == way_t'(2) && out.victim_valid &&
+                out.probe_mask == bit_of(
+        0), "partition picks way 2 after the E");
+    cfg.part_mask[0] = '0;
+    mshr_busy = '0;
+    end_test("victim_behind_grant");
+  endtask
+
   // Random hits from every candidate slot over installed lines: data and
   // throughput (one line per BEATS cycles at most, from the one data port)
   task automatic test_hit_stream();
@@ -827,6 +872,7 @@ module pyl2_pipe_tb;
     test_victim();
     test_lock_and_errors();
     test_atomic();
+    test_victim_behind_grant();
     test_hit_stream();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
