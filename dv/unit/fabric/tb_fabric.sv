@@ -53,7 +53,7 @@ module tb_fabric;
   function automatic void add_test(input string name);
     test_order.push_back(name);
     test_errors[name] = 0;
-    test_items[name] = 0;
+    test_items[name]  = 0;
   endfunction
 
   function automatic void fail(input string name, input string message);
@@ -241,7 +241,7 @@ module tb_fabric;
       msg.opcode = 3'd0;
     end else if (pick < 55) begin
       msg.opcode = 3'd1;
-      msg.param = A_PARAM_W'($urandom % 2);
+      msg.param  = A_PARAM_W'($urandom % 2);
     end else if (pick < 85) begin
       msg.opcode = 3'd2;
       msg.param = A_PARAM_W'($urandom % 9);
@@ -264,7 +264,7 @@ module tb_fabric;
       msg.address = msg.address & ~ADDR_BITS'(7);
     end else if (pick < 97) begin  // AcquireM with a param other than fromI or fromS
       msg.opcode = 3'd1;
-      msg.param = A_PARAM_W'(2 + $urandom % 14);
+      msg.param  = A_PARAM_W'(2 + $urandom % 14);
     end else begin  // reserved opcode
       msg.opcode = A_OPCODE_W'(3 + $urandom % 5);
     end
@@ -290,7 +290,8 @@ module tb_fabric;
     what = $sformatf("client %0d line %h", client, req.line);
     if (req.client != client_t'(client)) fail("a_route_order", {what, ": wrong client"});
     if (req.source != msg.source) fail("a_route_order", {what, ": wrong source"});
-    if (req.line != line_t'(msg.address >> OFFSET_BITS)) fail("a_route_order", {what, ": wrong line"});
+    if (req.line != line_t'(msg.address >> OFFSET_BITS))
+      fail("a_route_order", {what, ": wrong line"});
     if (a_is_bad(msg)) begin
       if (req.kind != REQ_BAD) fail("a_decode", {what, ": malformed A not REQ_BAD"});
       else if ((msg.opcode == 3'd2) != (req.bad_opcode == A_ATOMIC))
@@ -329,7 +330,7 @@ module tb_fabric;
               address: client_a_address[c],
               data: client_a_data[c]
           };
-          a_expect[c][ref_bank(longint'(sent.address >> OFFSET_BITS))].push_back(sent);
+          a_expect[c][ref_bank(longint'(sent.address>>OFFSET_BITS))].push_back(sent);
           if (a_is_bad(sent)) a_bad_sent[c].push_back(sent);
           a_sent++;
         end
@@ -360,7 +361,7 @@ module tb_fabric;
   always @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
       a_take_start[b] <= $urandom % ACAND;
-      a_take_now[b] <= a_take_enable[b] && ($urandom % 100 < a_take_percent);
+      a_take_now[b]   <= a_take_enable[b] && ($urandom % 100 < a_take_percent);
     end
   end
 
@@ -389,7 +390,8 @@ module tb_fabric;
           if (acand_valid[b][c] && acand_take[b][c]) begin
             a_taken++;
             if (a_expect[c][b].size() == 0) begin
-              fail("a_route_order", $sformatf("bank %0d got an A from client %0d not sent to it", b, c));
+              fail("a_route_order", $sformatf(
+                   "bank %0d got an A from client %0d not sent to it", b, c));
             end else begin
               a_msg_t oldest;
               oldest = a_expect[c][b].pop_front();
@@ -412,7 +414,8 @@ module tb_fabric;
         if ((found < 0) && (line_t'(a_bad_sent[err.client][i].address >> OFFSET_BITS) == err.line))
           found = i;
       end
-      if (found < 0) fail("a_error_report", $sformatf("report for client %0d line %h", err.client, err.line));
+      if (found < 0)
+        fail("a_error_report", $sformatf("report for client %0d line %h", err.client, err.line));
       else begin
         a_bad_sent[err.client].delete(found);
         err_matched++;
@@ -440,8 +443,8 @@ module tb_fabric;
 
   function automatic c_msg_t random_c();
     c_msg_t msg;
-    msg.opcode = C_OPCODE_W'($urandom);
-    msg.param = C_PARAM_W'($urandom);
+    msg.opcode  = C_OPCODE_W'($urandom);
+    msg.param   = C_PARAM_W'($urandom);
     msg.address = random_address();
     for (int k = 0; k < BEATS; k++) begin
       for (int w = 0; w < DATA_BITS / 32; w++) msg.data[k][w*32+:32] = $urandom;
@@ -465,6 +468,7 @@ module tb_fabric;
     end else begin
       for (int c = 0; c < CLIENTS; c++) begin
         int unsigned beat;
+        int unsigned target;
         logic busy;
         beat = c_beat[c];
         busy = c_busy[c];
@@ -474,24 +478,21 @@ module tb_fabric;
         end
         if (!busy && (c_todo[c].size() > 0) && ($urandom % 100 < 50)) begin
           c_current[c] = c_todo[c].pop_front();
-          c_expect[c][ref_bank(longint'(c_current[c].address >> OFFSET_BITS))].push_back(c_current[c]);
+          target = ref_bank(longint'(c_current[c].address >> OFFSET_BITS));
+          c_expect[c][target].push_back(c_current[c]);
           busy = 1'b1;
           beat = 0;
         end
         c_beat[c] = beat;
         c_busy[c] <= busy;
         // Random gaps, also between the beats of one message; a shown beat is held
-        if (client_c_valid[c] && !client_c_ready[c]) begin
-          // hold
-        end else if (busy) begin
-          if ($urandom % 100 < 75) begin
+        if (!client_c_valid[c] || client_c_ready[c]) begin
+          if (busy && ($urandom % 100 < 75)) begin
             client_c_valid[c] <= 1'b1;
             drive_c_beat(c);
           end else begin
             client_c_valid[c] <= 1'b0;
           end
-        end else begin
-          client_c_valid[c] <= 1'b0;
         end
       end
     end
@@ -515,12 +516,15 @@ module tb_fabric;
           int unsigned client;
           beat = c_rx_beat[b];
           if (beat == 0) c_rx_hdr[b] = bank_c_hdr[b];
-          else if (bank_c_hdr[b] != c_rx_hdr[b]) fail("c_order", $sformatf("bank %0d: beats of two messages mixed", b));
+          else if (bank_c_hdr[b] != c_rx_hdr[b])
+            fail("c_order", $sformatf("bank %0d: beats of two messages mixed", b));
           c_rx_msg[b].data[beat] = bank_c_data[b];
           c_rx_msg[b].corrupt[beat] = bank_c_corrupt[b];
           if (bank_c_last[b] != (beat + 1 == data_beats_c(c_rx_hdr[b].opcode)))
-            fail("c_order", $sformatf("bank %0d: last on beat %0d of opcode %0d", b, beat, c_rx_hdr[b].opcode));
-          if (ref_bank(longint'(c_rx_hdr[b].line)) != b) fail("c_order", $sformatf("bank %0d: wrong bank", b));
+            fail("c_order", $sformatf(
+                 "bank %0d: last on beat %0d of opcode %0d", b, beat, c_rx_hdr[b].opcode));
+          if (ref_bank(longint'(c_rx_hdr[b].line)) != b)
+            fail("c_order", $sformatf("bank %0d: wrong bank", b));
           beat++;
           if (bank_c_last[b] || beat == BEATS) begin
             client = int'(c_rx_hdr[b].client);
@@ -568,7 +572,7 @@ module tb_fabric;
         if (!client_e_valid[c] || client_e_ready[c]) begin
           if ((e_todo[c].size() > 0) && ($urandom % 100 < 60)) begin
             client_e_valid[c] <= 1'b1;
-            client_e_sink[c] <= e_todo[c].pop_front();
+            client_e_sink[c]  <= e_todo[c].pop_front();
           end else begin
             client_e_valid[c] <= 1'b0;
           end
@@ -588,7 +592,8 @@ module tb_fabric;
           end else begin
             sink_t sent;
             sent = e_expect[client][b].pop_front();
-            if (bank_e_entry[b] != gack_id_t'(sent)) fail("e_route", $sformatf("bank %0d: entry", b));
+            if (bank_e_entry[b] != gack_id_t'(sent))
+              fail("e_route", $sformatf("bank %0d: entry", b));
             checked("e_route");
           end
         end
@@ -617,9 +622,10 @@ module tb_fabric;
             b_msg_t next;
             next = b_todo[b].pop_front();
             bank_b_valid[b] <= 1'b1;
-            bank_b_msg[b] <= next;
+            bank_b_msg[b]   <= next;
             for (int c = 0; c < CLIENTS; c++) begin
-              if (next.targets[c]) b_expect[b][c].push_back('{opcode: next.opcode, line: next.line});
+              if (next.targets[c])
+                b_expect[b][c].push_back('{opcode: next.opcode, line: next.line});
             end
           end else begin
             bank_b_valid[b] <= 1'b0;
@@ -636,9 +642,11 @@ module tb_fabric;
         if (client_b_valid[c] && client_b_ready[c]) begin
           int unsigned bank;
           bank = ref_bank(longint'(client_b_address[c] >> OFFSET_BITS));
-          if (client_b_address[c][OFFSET_BITS-1:0] != '0) fail("b_multicast", "address not line aligned");
+          if (client_b_address[c][OFFSET_BITS-1:0] != '0)
+            fail("b_multicast", "address not line aligned");
           if (b_expect[bank][c].size() == 0) begin
-            fail("b_multicast", $sformatf("client %0d: probe from bank %0d not sent to it", c, bank));
+            fail("b_multicast", $sformatf("client %0d: probe from bank %0d not sent to it", c, bank
+                 ));
           end else begin
             probe_t sent;
             sent = b_expect[bank][c].pop_front();
@@ -693,7 +701,7 @@ module tb_fabric;
   task automatic d_start(input int b, input int s, input d_hdr_t hdr, input int max_delay);
     d_msg_t msg;
     msg.slot = DSLOT_W'(s);
-    msg.hdr = hdr;
+    msg.hdr  = hdr;
     for (int k = 0; k < BEATS; k++) begin
       for (int w = 0; w < DATA_BITS / 32; w++) msg.data[k][w*32+:32] = $urandom;
       msg.corrupt[k] = ($urandom % 8 == 0);
@@ -705,8 +713,8 @@ module tb_fabric;
     bank_d_beat_valid[b][s] <= BEATS'(1);
     d_beat_delay[b][s][0] = 0;
     for (int k = 1; k < BEATS; k++) begin
-      d_beat_delay[b][s][k] = (data_beats_d(hdr.opcode) > k) ? d_beat_delay[b][s][k-1] + 1 +
-          ((max_delay > 0) ? ($urandom % (max_delay + 1)) : 0) : -1;
+      d_beat_delay[b][s][k] = (data_beats_d(hdr.opcode) > k) ?
+          d_beat_delay[b][s][k-1] + 1 + ((max_delay > 0) ? ($urandom % (max_delay + 1)) : 0) : -1;
     end
     d_valid_cycle[b][s] = cycle + 1;
     d_expect[b][int'(hdr.client)].push_back(msg);
@@ -733,7 +741,8 @@ module tb_fabric;
         started = 1'b0;
         for (int s = 0; s < DSLOTS; s++) begin
           if (bank_d_done[b][s]) begin
-            if (!bank_d_valid[b][s]) fail("d_return", $sformatf("done for idle slot %0d.%0d", b, s));
+            if (!bank_d_valid[b][s])
+              fail("d_return", $sformatf("done for idle slot %0d.%0d", b, s));
             bank_d_valid[b][s] <= 1'b0;
             bank_d_beat_valid[b][s] <= '0;
             // Reuse at once now and then: valid stays high with a new message
@@ -865,13 +874,13 @@ module tb_fabric;
   endtask
 
   task automatic set_default_controls();
-    a_take_percent = 60;
-    a_take_enable = '1;
+    a_take_percent  = 60;
+    a_take_enable   = '1;
     c_ready_percent = 70;
     b_ready_percent = 70;
     d_ready_percent = 70;
     d_alloc_percent = 30;
-    d_client_limit = CLIENTS;
+    d_client_limit  = CLIENTS;
     d_random_enable = 1'b0;
   endtask
 
@@ -926,7 +935,8 @@ module tb_fabric;
     a_todo[CLIENTS-1].push_back(bad);
     wait_drained("a_error_report", DRAIN_CYCLES);
     repeat (5) @(posedge clk);
-    if (err_matched != reports_before + 1) fail("a_error_report", "no report for a lone reserved opcode");
+    if (err_matched != reports_before + 1)
+      fail("a_error_report", "no report for a lone reserved opcode");
     if (a_bad_sent[CLIENTS-1].size() != 0) fail("a_error_report", "report missing");
   endtask
 
@@ -962,7 +972,7 @@ module tb_fabric;
       fail("a_bank_block", "acquires to a free bank waited behind a full bank");
     else checked("a_bank_block");
     if (a_expect[0][blocked_bank].size() != 3) fail("a_bank_block", "blocked bank took an acquire");
-    a_take_enable = '1;
+    a_take_enable  = '1;
     a_take_percent = 60;
     wait_drained("a_bank_block", DRAIN_CYCLES);
   endtask
@@ -985,10 +995,14 @@ module tb_fabric;
         @(posedge clk);
         waited++;
       end
-      if (d_first_cycle.size() != first_count + 1) fail("d_latency", $sformatf("bank %0d: message not returned", b));
+      if (d_first_cycle.size() != first_count + 1)
+        fail("d_latency", $sformatf("bank %0d: message not returned", b));
       else if (d_first_cycle[first_count] != d_valid_cycle[b][b%DSLOTS] + 1)
-        fail("d_latency", $sformatf("bank %0d: first beat after %0d cycles", b,
-                                    d_first_cycle[first_count] - d_valid_cycle[b][b%DSLOTS]));
+        fail("d_latency", $sformatf(
+             "bank %0d: first beat after %0d cycles",
+             b,
+             d_first_cycle[first_count] - d_valid_cycle[b][b%DSLOTS]
+             ));
       else checked("d_latency");
       wait_drained("d_latency", 100);
     end
@@ -1003,19 +1017,22 @@ module tb_fabric;
     d_client_limit = 1;
     d_first_bank.delete();
     for (int b = 0; b < BANKS; b++) begin
-      for (int s = 0; s < 3 && s < DSLOTS; s++) d_directed[b].push_back('{slot: DSLOT_W'(s), hdr: random_d_hdr(b)});
+      for (int s = 0; s < 3 && s < DSLOTS; s++)
+      d_directed[b].push_back('{slot: DSLOT_W'(s), hdr: random_d_hdr(b)});
     end
     wait_drained("d_bank_rr", 500);
     first = 0;
-    if (d_first_bank.size() != 3 * BANKS) fail("d_bank_rr", $sformatf("%0d messages", d_first_bank.size()));
+    if (d_first_bank.size() != 3 * BANKS)
+      fail("d_bank_rr", $sformatf("%0d messages", d_first_bank.size()));
     else if (BANKS > 1) begin
       for (int i = 1; i < d_first_bank.size(); i++) begin
         if (d_first_bank[i] != (d_first_bank[i-1] + 1) % BANKS)
-          fail("d_bank_rr", $sformatf("bank %0d after bank %0d", d_first_bank[i], d_first_bank[i-1]));
+          fail("d_bank_rr", $sformatf("bank %0d after bank %0d", d_first_bank[i], d_first_bank[i-1]
+               ));
         else checked("d_bank_rr");
       end
     end else checked("d_bank_rr");
-    d_client_limit = CLIENTS;
+    d_client_limit  = CLIENTS;
     d_ready_percent = 70;
   endtask
 
@@ -1025,8 +1042,8 @@ module tb_fabric;
     int failed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_fabric: CLIENTS=%0d BANKS=%0d DATA_BITS=%0d BEATS=%0d seed=%0d", CLIENTS, BANKS, DATA_BITS,
-             BEATS, seed);
+    $display("tb_fabric: CLIENTS=%0d BANKS=%0d DATA_BITS=%0d BEATS=%0d seed=%0d", CLIENTS, BANKS,
+             DATA_BITS, BEATS, seed);
     add_test("bank_ready_hold");
     add_test("a_route_order");
     add_test("a_decode");
