@@ -15,7 +15,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TB = os.path.join(ROOT, "dv", "tb")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TB_FILES = ["tb_pkg.sv", "tb_l1.sv", "tb_axi_mem.sv", "tb_dma.sv", "tb_apb.sv", "tb_dir_mon.sv", "tb_top.sv"]
-KEYS = ["CLIENTS", "BANKS", "WAYS", "KIB", "MSHRS", "DATA_BITS"]
+KEYS = ["CLIENTS", "BANKS", "WAYS", "KIB", "MSHRS", "DATA_BITS", "ADDR_BITS", "SOURCE_BITS"]
 TEST_TIMEOUT = 900  # seconds of wall time per test run
 
 
