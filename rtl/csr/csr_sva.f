@@ -1,1 +1,2 @@
 // csr unit bound checkers
+pyl2_csr_sva.sv

@@ -19,29 +19,32 @@
 // 0x048         CMO_ADDR_HI     RW      byte address bits ADDR_BITS-1:32 (0)
 // 0x04C         CMO_SETWAY      RW      [14:0] set, [19:16] way, [26:24] bank (0)
 // 0x050         CMO_STATUS      W1C     [0] busy (RO), [1] done, [2] error (0)
-// 0x080/0x0A0   ERR_CE/UE_INFO  W1C     [3:0] kind, [7:4] client, [10:8] bank, [13:12] source:
+// 0x080/0x0A0   ERR_CE/UE_INFO  W1C     [3:0] kind, [7:4] client, [10:8] bank (bank reports,
+//                                       else 0), [13:12] source:
 //                                       0 bank, 1 fabric, 2 memory port, 3 DMA port;
 //                                       [19:16] way, [30] more errors after the logged one,
 //                                       [31] valid; writing 1 to bit 31 clears the log (0)
 // 0x084/0x0A4   ERR_CE/UE_SET   RO      [14:0] set of the logged error
 // 0x088/0x0A8   ERR_CE/UE_ADDR_LO RO    byte address bits 31:0 of the logged line
 // 0x08C/0x0AC   ERR_CE/UE_ADDR_HI RO    byte address bits ADDR_BITS-1:32
-// 0x090/0x0B0   ERR_CE/UE_COUNT RW      errors of the class, saturating at 0xFFFFFFFF;
+// 0x090/0x0B0   ERR_CE/UE_COUNT WC      errors of the class, saturating at 0xFFFFFFFF;
 //                                       a write clears (0)
 // 0x100+4c      PART_MASK[c]    RW      [WAYS-1:0] victim ways of client c < CLIENTS (all ones);
 //                                       bits at or above WAYS read 0
-// 0x200+4i      COUNTER[i]      RW      32-bit wrapping count, summed over banks; a write
+// 0x200+4i      COUNTER[i]      WC      32-bit wrapping count, summed over banks; a write
 //                                       clears (0). i: 0 hit, 1 miss, 2 writeback, 3 probe,
 //                                       4 prefetch issued, 5 prefetch useful, 6 DMA read,
 //                                       7 DMA write
 //
+// RW read/write, RO read-only, W1C write 1 to clear, WC any write clears.
 // The CE log takes ERR_DATA_CE; the UE log takes every other kind. IRQ_STATUS bit 2
 // is set by ERR_PROTOCOL, bit 1 by the other uncorrectable kinds. Of several errors
-// in one cycle the log keeps the lowest source (bank 0 first, then fabric, memory,
-// DMA) and the count adds them all. Unmapped or unaligned offsets, writes to RO
-// registers and a CMO_CMD write while busy get PSLVERR, read data 0 and change
-// nothing. Writes honour PSTRB; a write that clears or starts something does so
-// whatever its strobes (a W1C bit needs the strobe of its own byte).
+// in one cycle the log keeps the lowest source (bank 0 pipe, bank 0 MSHR unit,
+// bank 1 ..., then fabric, memory port 0 R, 0 B, 1 R, 1 B, DMA) and the count adds
+// them all. Unmapped or unaligned offsets, writes to RO registers and a CMO_CMD
+// write while busy get PSLVERR, read data 0 and change nothing. Writes honour PSTRB;
+// a write that clears or starts something does so whatever its strobes (a W1C bit
+// needs the strobe of its own byte).
 // Errors and events are registered on entry, so they show one cycle after they occur.
 
 module pyl2_csr
@@ -150,7 +153,7 @@ module pyl2_csr
     end else begin : g_other
       assign err_source[s] = (s < BANK_SRCS + FABRIC_ERR_SRCS) ? SRC_FABRIC :
           (s < ERR_SRCS - 1) ? SRC_MEMORY : SRC_DMA;
-      assign err_bank[s] = bank_of(err_q[s].line);
+      assign err_bank[s] = '0;  // not a bank's report
     end
   end
 
