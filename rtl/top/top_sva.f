@@ -1,1 +1,2 @@
 // top unit bound checkers
+pyl2_dma_stub_sva.sv
