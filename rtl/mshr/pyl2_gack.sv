@@ -54,7 +54,6 @@ module pyl2_gack
   logic e_in_range;
   logic e_hit;
   logic [GACK_ENTRIES-1:0] e_onehot;
-  logic [GACK_ENTRIES-1:0] free_next;
   logic any_free_next;
   gack_id_t pick_next;
 
@@ -79,14 +78,26 @@ module pyl2_gack
 
   assign live_d = (live_q | take_onehot) & ~e_onehot;
 
-  // Next free entry, precomputed from the next-state mask (lowest index first)
-  assign free_next = ~live_d;
-  assign any_free_next = |free_next;
+  // Next free entry: gack_take comes late in S2, so both answers are prepared from
+  // the mask after this cycle's E and the take only selects (free_id_q is free
+  // whenever avail_q is set)
+  logic [GACK_ENTRIES-1:0] free_base;
+  logic [GACK_ENTRIES-1:0] free_other;
+  gack_id_t pick_any;
+  gack_id_t pick_other;
+
   always_comb begin
-    pick_next = '0;
+    free_base = ~(live_q & ~e_onehot);
+    free_other = free_base;
+    free_other[free_id_q] = 1'b0;
+    pick_any = '0;
+    pick_other = '0;
     for (int i = GACK_ENTRIES - 1; i >= 0; i--) begin
-      if (free_next[i]) pick_next = gack_id_t'(i);
+      if (free_base[i]) pick_any = gack_id_t'(i);
+      if (free_other[i]) pick_other = gack_id_t'(i);
     end
+    any_free_next = take ? (free_other != '0) : (free_base != '0);
+    pick_next = take ? pick_other : pick_any;
   end
 
   always_ff @(posedge clk_i) begin

@@ -65,15 +65,16 @@ module pyl2_mshr_file
     output wb_id_t   fwd_req_id_o,
 
     // state for the lock cam, wakeup and work payloads
-    output req_t  [MSHRS-1:0]            req_o,
-    output line_t [MSHRS-1:0]            vline_o,
-    output way_t  [MSHRS-1:0]            way_o,
-    output logic  [MSHRS-1:0]            holds_o,
-    output logic  [MSHRS-1:0]            waits_o,
-    output logic  [MSHRS-1:0]            vheld_o,
-    output logic  [MSHRS-1:0]            probing_o,
-    output logic  [MSHRS-1:0]            vprobing_o,
-    output logic  [MSHRS-1:0][MSHRS-1:0] older_o,
+    output req_t      [MSHRS-1:0]            req_o,
+    output line_t     [MSHRS-1:0]            vline_o,
+    output way_t      [MSHRS-1:0]            way_o,
+    output logic      [MSHRS-1:0]            holds_o,
+    output logic      [MSHRS-1:0]            waits_o,
+    output logic      [MSHRS-1:0]            vheld_o,
+    output logic      [MSHRS-1:0]            probing_o,
+    output logic      [MSHRS-1:0]            vprobing_o,
+    output b_opcode_e [MSHRS-1:0]            probe_op_o,  // opcode of the request line's probes
+    output logic      [MSHRS-1:0][MSHRS-1:0] older_o,
 
     // lock releases: an MSHR freed at OUT_DONE with no grant-ack entry taking over,
     // and a victim line whose eviction is done
@@ -116,6 +117,7 @@ module pyl2_mshr_file
   line_t         [MSHRS-1:0]            vline_q;
   way_t          [MSHRS-1:0]            way_q;
   mesi_e         [MSHRS-1:0]            cap_q;
+  b_opcode_e     [MSHRS-1:0]            probe_op_q;
 
   logic                                 can_alloc_q;
   logic                                 can_alloc_pf_q;
@@ -148,18 +150,27 @@ module pyl2_mshr_file
   // ---------------------------------------------------------------------------
   // allocation: next entry and free count precomputed from the free mask
   // ---------------------------------------------------------------------------
-  logic [MSHRS-1:0] free_next;
-  mshr_id_t alloc_pick;
+  // S0's alloc_valid comes late in the cycle, so both answers are prepared and it
+  // only selects: with no allocation the lowest free entry, with one the lowest
+  // other than the entry it takes (alloc_id_q is free whenever it is offered)
+  logic [MSHRS-1:0] free_other;
+  mshr_id_t pick_any;
+  mshr_id_t pick_other;
   logic [COUNT_W-1:0] free_count;
+  logic [COUNT_W-1:0] free_count_after;
 
   always_comb begin
-    free_next  = free_now & ~alloc_onehot;
-    alloc_pick = '0;
+    free_other = free_now;
+    free_other[alloc_id_q] = 1'b0;
+    pick_any = '0;
+    pick_other = '0;
     for (int i = MSHRS - 1; i >= 0; i--) begin
-      if (free_next[i]) alloc_pick = mshr_id_t'(i);
+      if (free_now[i]) pick_any = mshr_id_t'(i);
+      if (free_other[i]) pick_other = mshr_id_t'(i);
     end
     free_count = '0;
-    for (int i = 0; i < MSHRS; i++) free_count = free_count + COUNT_W'(free_next[i]);
+    for (int i = 0; i < MSHRS; i++) free_count = free_count + COUNT_W'(free_now[i]);
+    free_count_after = free_count - COUNT_W'(1);
   end
 
   always_ff @(posedge clk_i) begin
@@ -167,10 +178,14 @@ module pyl2_mshr_file
       can_alloc_q <= 1'b0;
       can_alloc_pf_q <= 1'b0;
       alloc_id_q <= '0;
+    end else if (alloc_valid_i) begin
+      can_alloc_q <= (free_other != '0);
+      can_alloc_pf_q <= (32'(free_count_after) > 32'(pf_threshold_i));
+      alloc_id_q <= pick_other;
     end else begin
-      can_alloc_q <= (free_next != '0);
+      can_alloc_q <= (free_now != '0);
       can_alloc_pf_q <= (32'(free_count) > 32'(pf_threshold_i));
-      alloc_id_q <= alloc_pick;
+      alloc_id_q <= pick_any;
     end
   end
 
@@ -319,7 +334,8 @@ module pyl2_mshr_file
                 OUT_PROBE: begin
                   state_q[i] <= (outcome_i.probe_mask != '0) ? M_PROBE : M_READY;
                   holds_q[i] <= 1'b1;
-                  way_q[i]   <= outcome_i.way;
+                  way_q[i] <= outcome_i.way;
+                  probe_op_q[i] <= outcome_i.probe_op;
                 end
                 OUT_MISS: begin
                   state_q[i] <= M_MISS;
@@ -417,6 +433,7 @@ module pyl2_mshr_file
   assign grant_o = grants;
   assign fill_replay_o = ~frees_at_handoff;
   assign cap_o = cap_q;
+  assign probe_op_o = probe_op_q;
   assign req_o = req_q;
   assign vline_o = vline_q;
   assign way_o = way_q;

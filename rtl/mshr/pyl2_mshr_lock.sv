@@ -20,13 +20,14 @@ module pyl2_mshr_lock
     // MSHRs
     input line_t [MSHRS-1:0] mshr_line_i,
     input line_t [MSHRS-1:0] mshr_vline_i,
-    input way_t  [MSHRS-1:0] mshr_way_i,
-    input logic  [MSHRS-1:0] mshr_holds_i,     // holds its request line (and its way)
-    input logic  [MSHRS-1:0] mshr_waits_i,     // parked or woken waiter of its line
-    input logic  [MSHRS-1:0] mshr_vheld_i,     // holds its victim line (evicting)
-    input logic  [MSHRS-1:0] mshr_probing_i,   // probes out for its request line
-    input logic  [MSHRS-1:0] mshr_vprobing_i,  // probes out for its victim line
-    input logic  [MSHRS-1:0][MSHRS-1:0] older_i,  // [i][j]: i was allocated before j
+    input way_t [MSHRS-1:0] mshr_way_i,
+    input logic [MSHRS-1:0] mshr_holds_i,  // holds its request line (and its way)
+    input logic [MSHRS-1:0] mshr_waits_i,  // parked or woken waiter of its line
+    input logic [MSHRS-1:0] mshr_vheld_i,  // holds its victim line (evicting)
+    input logic [MSHRS-1:0] mshr_probing_i,  // probes out for its request line
+    input logic [MSHRS-1:0] mshr_vprobing_i,  // probes out for its victim line
+    input b_opcode_e [MSHRS-1:0] mshr_probe_op_i,  // request-line probes; a victim's are ProbeI
+    input logic [MSHRS-1:0][MSHRS-1:0] older_i,  // [i][j]: i was allocated before j
 
     // fill entries
     input  logic  [FILLQ-1:0] fill_live_i,
@@ -144,7 +145,10 @@ module pyl2_mshr_lock
 
     result.probe_match = (probers != '0);
     for (int i = MSHRS - 1; i >= 0; i--) begin
-      if (probers[i]) result.probe_mshr = mshr_id_t'(i);
+      if (probers[i]) begin
+        result.probe_mshr = mshr_id_t'(i);
+        result.probe_op   = (req_eq[i] && mshr_probing_i[i]) ? mshr_probe_op_i[i] : B_PROBE_I;
+      end
     end
     result.fill_match = ((fill_eq & fill_merge_ok_i) != '0);
     for (int f = FILLQ - 1; f >= 0; f--) begin

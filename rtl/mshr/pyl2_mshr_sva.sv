@@ -17,7 +17,7 @@ module pyl2_mshr_sva
     input mshr_id_t             alloc_id,
     input logic                 alloc_valid,
     input logic                 out_valid,
-    input outcome_t             outcome,
+    input mshr_id_t             out_mshr,
 
     // work port
     input logic  work_valid,
@@ -84,14 +84,14 @@ module pyl2_mshr_sva
     if (!rst_ni) begin
       awaiting_q <= '0;
     end else begin
-      if (out_valid) awaiting_q[outcome.mshr] <= 1'b0;
+      if (out_valid) awaiting_q[out_mshr] <= 1'b0;
       if (alloc_valid) awaiting_q[alloc_id] <= 1'b1;
       if (replay_taken) awaiting_q[work.mshr] <= 1'b1;
     end
   end
 
   outcome_for_an_op_in_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> awaiting_q[outcome.mshr]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> awaiting_q[out_mshr]);
   alloc_only_when_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> can_alloc);
   alloc_not_an_mshr_in_flight :
@@ -137,7 +137,7 @@ module pyl2_mshr_sva
   always_comb begin
     fill_free_count = '0;
     for (int f = 0; f < FILLQ; f++)
-    fill_free_count = fill_free_count + (fill_live[f] ? 1'b0 : 1'b1);
+    fill_free_count = fill_free_count + {{($clog2(FILLQ + 1) - 1) {1'b0}}, !fill_live[f]};
   end
 
   r_lane0_held_only_when_full :
@@ -223,7 +223,7 @@ bind pyl2_mshr_unit pyl2_mshr_sva u_mshr_sva (
     .alloc_id(pipe.alloc_id),
     .alloc_valid(pipe.alloc_valid),
     .out_valid(pipe.out_valid),
-    .outcome(pipe.outcome),
+    .out_mshr(pipe.outcome.mshr),
     .work_valid(pipe.work_valid),
     .work_ready(pipe.work_ready),
     .work(pipe.work),

@@ -25,28 +25,29 @@ module pyl2_mshr_unit
   assign unused_cfg = ^cfg_i;
 
   // MSHR file state
-  req_t    [MSHRS-1:0]            mshr_req;
-  line_t   [MSHRS-1:0]            mshr_line;
-  line_t   [MSHRS-1:0]            mshr_vline;
-  way_t    [MSHRS-1:0]            mshr_way;
-  logic    [MSHRS-1:0]            mshr_holds;
-  logic    [MSHRS-1:0]            mshr_waits;
-  logic    [MSHRS-1:0]            mshr_vheld;
-  logic    [MSHRS-1:0]            mshr_probing;
-  logic    [MSHRS-1:0]            mshr_vprobing;
-  logic    [MSHRS-1:0][MSHRS-1:0] mshr_older;
-  logic    [MSHRS-1:0]            mshr_grant;
-  logic    [MSHRS-1:0]            mshr_fill_replay;
-  mesi_e   [MSHRS-1:0]            mshr_cap;
-  client_t [MSHRS-1:0]            mshr_client;
-  source_t [MSHRS-1:0]            mshr_source;
-  logic    [MSHRS-1:0]            park_line;
-  logic    [MSHRS-1:0]            park_set;
-  logic    [MSHRS-1:0]            retry;
-  logic    [MSHRS-1:0]            replay_ready;
-  logic    [MSHRS-1:0]            victim_ready;
-  logic    [MSHRS-1:0]            replay_load;
-  logic    [MSHRS-1:0]            victim_load;
+  req_t      [MSHRS-1:0]            mshr_req;
+  line_t     [MSHRS-1:0]            mshr_line;
+  line_t     [MSHRS-1:0]            mshr_vline;
+  way_t      [MSHRS-1:0]            mshr_way;
+  logic      [MSHRS-1:0]            mshr_holds;
+  logic      [MSHRS-1:0]            mshr_waits;
+  logic      [MSHRS-1:0]            mshr_vheld;
+  logic      [MSHRS-1:0]            mshr_probing;
+  logic      [MSHRS-1:0]            mshr_vprobing;
+  b_opcode_e [MSHRS-1:0]            mshr_probe_op;
+  logic      [MSHRS-1:0][MSHRS-1:0] mshr_older;
+  logic      [MSHRS-1:0]            mshr_grant;
+  logic      [MSHRS-1:0]            mshr_fill_replay;
+  mesi_e     [MSHRS-1:0]            mshr_cap;
+  client_t   [MSHRS-1:0]            mshr_client;
+  source_t   [MSHRS-1:0]            mshr_source;
+  logic      [MSHRS-1:0]            park_line;
+  logic      [MSHRS-1:0]            park_set;
+  logic      [MSHRS-1:0]            retry;
+  logic      [MSHRS-1:0]            replay_ready;
+  logic      [MSHRS-1:0]            victim_ready;
+  logic      [MSHRS-1:0]            replay_load;
+  logic      [MSHRS-1:0]            victim_load;
 
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
@@ -184,6 +185,7 @@ module pyl2_mshr_unit
       .vheld_o(mshr_vheld),
       .probing_o(mshr_probing),
       .vprobing_o(mshr_vprobing),
+      .probe_op_o(mshr_probe_op),
       .older_o(mshr_older),
       .ev_done_valid_o(ev_valid[0]),
       .ev_done_line_o(ev_line[0]),
@@ -216,6 +218,7 @@ module pyl2_mshr_unit
       .mshr_vheld_i(mshr_vheld),
       .mshr_probing_i(mshr_probing),
       .mshr_vprobing_i(mshr_vprobing),
+      .mshr_probe_op_i(mshr_probe_op),
       .older_i(mshr_older),
       .fill_live_i(fill_live),
       .fill_merge_ok_i(fill_merge_ok),

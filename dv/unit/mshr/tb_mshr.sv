@@ -274,6 +274,7 @@ module tb_mshr;
   beat_data_t fill_seen[FILLQ][BEATS];
   word_mask_t fill_seen_poison[FILLQ][BEATS];
   bit work_stall = 1'b0;
+  bit fill_busy;
 
   initial begin
     pipe.work_ready = 1'b0;
@@ -306,7 +307,14 @@ module tb_mshr;
   end
 
   always @(negedge clk) begin
-    pipe.work_ready  = rst_n && !work_stall;
+    // one fill-read port: a FILL pass waits until the previous one's reads are over
+    fill_busy = 1'b0;
+    foreach (passes[n]) begin
+      if (passes[n].work.kind == WORK_FILL && int'(cycle) - int'(passes[n].s0) < int'(BEATS)) begin
+        fill_busy = 1'b1;
+      end
+    end
+    pipe.work_ready  = rst_n && !work_stall && !(fill_busy && pipe.work.kind == WORK_FILL);
     pipe.done_valid  = 1'b0;
     pipe.wb_wr_valid = 1'b0;
     // passes in flight: FILL reads beat k at S2+k; VICTIM beats land at S2+k+DATA_RD_LAT
@@ -497,6 +505,8 @@ module tb_mshr;
     check(w.line == line && w.way == way, {what, ": FILL line and way"});
     check(w.fill_dir == dir, {what, ": FILL directory entry"});
     check(data_ok, {what, ": FILL beats"});
+    if (!data_ok)
+      for (int b = 0; b < BEATS; b++) $display("  beat %0d %h", b, fill_seen[w.fill_id][b]);
     if (!data_ok)
       $display(
           "  fill %0d beat0 %h want %h", w.fill_id, fill_seen[w.fill_id][0], mem_beat(line, 0)
@@ -805,6 +815,198 @@ module tb_mshr;
     wait_idle("errors");
   endtask
 
+
+  task automatic test_probe_replay();
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    outcome_t o;
+    client_t owner;
+    line  = line_in_set(13, 21);
+    owner = client_t'(CLIENTS - 1);
+    probes.delete();
+    alloc(make_req(REQ_ACQUIRE_S, 0, 6, line), id);
+    cam(line, 1'b0, id, cr);
+    o = '0;
+    o.mshr = id;
+    o.kind = OUT_PROBE;
+    o.line = line;
+    o.way = 2;
+    o.probe_op = B_PROBE_S;
+    o.probe_mask = client_mask_t'(1) << owner;
+    outcome(o, 1'b0, '0, gack);
+    tick(3);
+    check(
+        probes.size() == 1 && probes[0].opcode == B_PROBE_S && probes[0].line == line &&
+          probes[0].targets == o.probe_mask,
+        "probe: ProbeS to the owner");
+    probes.delete();
+    cam(line, 1'b0, '0, cr);
+    check(
+        cr.line_locked && cr.probe_match && cr.probe_mshr == id && cr.probe_op == B_PROBE_S &&
+          cr.set_locked_ways[2],
+        "probe: ack matches with its opcode; line and way locked");
+    tick(5);
+    check(works.size() == 0, "probe: no replay before the ack");
+    probe_ack(id, owner);
+    wait_for_work(WORK_REPLAY, 20, w, ok);
+    check(ok && w.mshr == id && w.req.line == line, "probe: replay after the last ack");
+    cam(line, 1'b1, id, cr);
+    check(!cr.line_locked, "probe: the replay does not wait on itself");
+    o = '0;
+    o.mshr = id;
+    o.kind = OUT_DONE;
+    o.line = line;
+    o.way = 2;
+    outcome(o, 1'b1, 0, gack);
+    tick(2);
+    send_e(0, gack);
+    wait_idle("probe");
+  endtask
+
+  // a hit short of a grant-ack entry retries when one frees; a set waiter when its set frees
+  task automatic test_retry_and_set();
+    mshr_id_t miss_id;
+    mshr_id_t retry_id;
+    mshr_id_t set_id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    line_t other;
+    line_t third;
+    outcome_t o;
+    line   = line_in_set(15, 30);
+    other  = line_in_set(15, 31);
+    third  = line_in_set(2, 32);
+    hold_e = 1'b1;
+    alloc(make_req(REQ_ACQUIRE_S, 0, 1, line), miss_id);
+    cam(line, 1'b0, miss_id, cr);
+    outcome(miss_out(miss_id, line, 0, MESI_E), 1'b0, '0, gack);
+    wait_grants(1, 200, ok);
+    void'(grants.pop_front());
+    // the pipe found every candidate way of set 15 locked
+    alloc(make_req(REQ_ACQUIRE_S, 0, 2, other), set_id);
+    cam(other, 1'b0, set_id, cr);
+    check(cr.set_locked_ways[0], "set: the fill's way is locked");
+    o = '0;
+    o.mshr = set_id;
+    o.kind = OUT_PARK_SET;
+    o.line = other;
+    outcome(o, 1'b0, '0, gack);
+    // a hit that found no grant-ack entry
+    alloc(make_req(REQ_ACQUIRE_S, 0, 3, third), retry_id);
+    cam(third, 1'b0, retry_id, cr);
+    o = '0;
+    o.mshr = retry_id;
+    o.kind = OUT_RETRY;
+    o.line = third;
+    outcome(o, 1'b0, '0, gack);
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, "retry: FILL issued");
+    tick(20);
+    check(works.size() == 0, "set and retry: both wait while the grant is open");
+    hold_e = 1'b0;
+    wait_for_work(WORK_REPLAY, 50, w, ok);
+    check(ok && (w.mshr == set_id || w.mshr == retry_id), "set or retry: a waiter replays");
+    begin
+      work_t w2;
+      bit ok2;
+      wait_for_work(WORK_REPLAY, 50, w2, ok2);
+      check(ok2 && (w2.mshr == set_id || w2.mshr == retry_id) && (w2.mshr != w.mshr),
+            "set and retry: both waiters replay once the grant-ack entry frees");
+    end
+    o = '0;
+    o.kind = OUT_DONE;
+    o.mshr = set_id;
+    o.line = other;
+    cam(other, 1'b1, set_id, cr);
+    outcome(o, 1'b0, '0, gack);
+    o.mshr = retry_id;
+    o.line = third;
+    cam(third, 1'b1, retry_id, cr);
+    outcome(o, 1'b0, '0, gack);
+    wait_idle("retry and set");
+  endtask
+
+  // an atomic miss fills without a grant and replays; a prefetch fills and frees
+  task automatic test_atomic_prefetch();
+    mshr_id_t amo_id;
+    mshr_id_t pf_id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t amo_line;
+    line_t pf_line;
+    outcome_t o;
+    amo_line = line_in_set(17, 50);
+    pf_line  = line_in_set(18, 51);
+    alloc(make_req(REQ_ATOMIC, 1 % CLIENTS, 9, amo_line), amo_id);
+    cam(amo_line, 1'b0, amo_id, cr);
+    outcome(miss_out(amo_id, amo_line, 3, MESI_M), 1'b0, '0, gack);
+    alloc(make_req(REQ_PREFETCH, 0, 0, pf_line), pf_id);
+    cam(pf_line, 1'b0, pf_id, cr);
+    outcome(miss_out(pf_id, pf_line, 1, MESI_E), 1'b0, '0, gack);
+    for (int n = 0; n < 2; n++) begin
+      wait_for_work(WORK_FILL, 100, w, ok);
+      check(ok, "atomic/prefetch: FILL issued");
+      if (ok && w.line == amo_line)
+        check_fill(w, amo_line, 3, fill_dir(amo_line, L2_CLEAN, 1'b0, '0), "atomic");
+      else if (ok) check_fill(w, pf_line, 1, fill_dir(pf_line, L2_CLEAN, 1'b0, '0), "prefetch");
+    end
+    check(grants.size() == 0, "atomic/prefetch: no GrantData");
+    cam(amo_line, 1'b0, '0, cr);
+    check(cr.line_locked, "atomic: the MSHR keeps the line after the fill");
+    wait_for_work(WORK_REPLAY, 50, w, ok);
+    check(ok && w.mshr == amo_id && w.req.kind == REQ_ATOMIC, "atomic: replay after the fill");
+    cam(amo_line, 1'b1, amo_id, cr);
+    check(!cr.line_locked, "atomic: replay finds the line free of others");
+    o = '0;
+    o.kind = OUT_DONE;
+    o.mshr = amo_id;
+    o.line = amo_line;
+    outcome(o, 1'b0, '0, gack);
+    wait_idle("atomic/prefetch");
+  endtask
+
+  // a second writeback of a line waits for the first one's B
+  task automatic test_write_order();
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t victim;
+    outcome_t o;
+    victim = line_in_set(20, 60);
+    hold_b = 1'b1;
+    for (int n = 0; n < 2; n++) begin
+      line_t line;
+      line = line_in_set(20, 61 + n);
+      alloc(make_req(REQ_ACQUIRE_S, 0, source_t'(n), line), id);
+      cam(line, 1'b0, id, cr);
+      o = miss_out(id, line, 4, MESI_E);
+      o.victim_valid = 1'b1;
+      o.victim_line = victim;
+      outcome(o, 1'b0, '0, gack);
+      wait_for_work(WORK_VICTIM, 50, w, ok);
+      check(ok && w.line == victim, "order: VICTIM pass without probes");
+      wait_for_work(WORK_FILL, 100, w, ok);
+      tick(20);
+    end
+    check(writes.size() == 1, "order: the second write of the line waits for the first B");
+    hold_b = 1'b0;
+    tick(30);
+    check(writes.size() == 2, "order: the second write goes after the first B");
+    writes.delete();
+    wait_idle("order");
+  endtask
+
   // many misses at once on both ports: the fill queue backs memory off, every grant is right
   task automatic test_stream(input int count);
     line_t lines[$];
@@ -814,6 +1016,8 @@ module tb_mshr;
     bit ok;
     int fills = 0;
     random_latency = 1'b1;
+    grants.delete();
+    works.delete();
     for (int n = 0; n < count; n++) begin
       line_t line;
       line = line_in_set(16 + n % 8, 100 + n);
@@ -838,6 +1042,8 @@ module tb_mshr;
         end
       end
       check(matched == count, "stream: each grant carries its own line");
+      if (matched != count)
+        $display("  matched %0d of %0d, grants %0d", matched, count, grants.size());
     end
     grants.delete();
     for (int n = 0; n < 4000 && fills < count; n++) begin
@@ -865,6 +1071,10 @@ module tb_mshr;
     test_victim();
     test_release_merge();
     test_errors();
+    test_probe_replay();
+    test_retry_and_set();
+    test_atomic_prefetch();
+    test_write_order();
     test_stream(3 * MSHRS);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
