@@ -1,5 +1,5 @@
 # Unit test of pyl2_fabric on Verilator: builds and runs each configuration,
-# then prints the summed 'N passed, N failed'.
+# then prints the summed 'N passed, N failed'. 'make lint' lints the unit alone.
 
 ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/fabric/unit
@@ -17,15 +17,15 @@ CONFIGS ?= default min odd solo crowd max
 defines = $(shell set -- $(CONFIG_$(1)); echo +define+PYL2_CLIENTS=$$1 +define+PYL2_BANKS=$$2 \
   +define+PYL2_WAYS=$$3 +define+PYL2_KIB=$$4 +define+PYL2_MSHRS=$$5 +define+PYL2_DATA_BITS=$$6)
 
-SOURCES := $(ROOT)/rtl/pkg/pyl2_pkg.sv \
+RTL_SOURCES := $(ROOT)/rtl/pkg/pyl2_pkg.sv \
   $(addprefix $(ROOT)/rtl/if/,pyl2_acand_if.sv pyl2_c_if.sv pyl2_e_if.sv pyl2_b_if.sv pyl2_dslot_if.sv) \
   $(ROOT)/rtl/common/pyl2_fifo.sv $(ROOT)/rtl/common/pyl2_rr_arb.sv \
-  -F $(ROOT)/rtl/fabric/fabric.f \
-  $(ROOT)/rtl/sva/pyl2_handshake_sva.sv $(ROOT)/rtl/sva/pyl2_fifo_sva.sv \
-  -F $(ROOT)/rtl/fabric/fabric_sva.f \
-  fabric_harness.sv tb_fabric.sv
+  -F $(ROOT)/rtl/fabric/fabric.f
+SVA_SOURCES := $(ROOT)/rtl/sva/pyl2_handshake_sva.sv $(ROOT)/rtl/sva/pyl2_fifo_sva.sv \
+  -F $(ROOT)/rtl/fabric/fabric_sva.f
+SOURCES := $(RTL_SOURCES) $(SVA_SOURCES) fabric_harness.sv tb_fabric.sv
 
-.PHONY: all clean
+.PHONY: all lint clean
 all: $(addprefix run-,$(CONFIGS))
 	@cat $(addprefix $(BUILD)/,$(addsuffix /result.txt,$(CONFIGS))) | \
 	  awk '{p += $$1; f += $$3} END {print p " passed, " f " failed"; exit (f > 0)}'
@@ -42,6 +42,16 @@ run-%:
 	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$*/run.log > $(BUILD)/$*/result.txt; \
 	else grep -m5 -iE 'assert|error' $(BUILD)/$*/run.log; echo "0 passed, 1 failed" > $(BUILD)/$*/result.txt; fi
 	@echo "$*: $$(cat $(BUILD)/$*/result.txt)"
+
+# Verilator -Wall (RTL, then RTL with checkers) and slang for each configuration
+lint: $(addprefix lint-,$(CONFIGS))
+lint-%:
+	verilator --lint-only -Wall --top-module fabric_harness $(call defines,$*) $(ROOT)/rtl/lint/verilator.vlt \
+	  $(RTL_SOURCES) fabric_harness.sv
+	verilator --lint-only -Wall --top-module fabric_harness $(call defines,$*) $(ROOT)/rtl/lint/verilator.vlt \
+	  $(RTL_SOURCES) $(SVA_SOURCES) fabric_harness.sv
+	slang --quiet --top fabric_harness $(subst +define+,-D,$(call defines,$*)) $(RTL_SOURCES) $(SVA_SOURCES) \
+	  fabric_harness.sv
 
 clean:
 	rm -rf $(BUILD)
