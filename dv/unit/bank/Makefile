@@ -13,7 +13,7 @@ CONFIG_default := 8 4 16 2048 16 256
 CONFIGS ?= min default
 
 DIRECTED := smoke hit_after_miss read_shared read_owned write_shared upgrade release \
-  release_cross evict_dirty read_after_evict mem_error bad
+  release_cross evict_dirty read_after_evict mem_error bad park_behind_fill park_race release_after_fill miss_burst
 RANDOM := random:1 random:2 random:3 random_hot:1 random_hot:2 random_stress:1 random_stress:2 \
   random_fast:1
 TESTS ?= $(DIRECTED) $(RANDOM)

@@ -40,6 +40,11 @@ module bank_mem_model
   int reads_of[line_t];
   int writes_of[line_t];
   longint unsigned cycle = 0;
+  bit trace = 0;
+  initial begin
+    trace = $test$plusargs("trace");
+    if ($test$plusargs("no_interleave")) interleave = 1'b0;
+  end
 
   write_rec_t done_writes[$];  // completed writes, for the testbench's data checks
 
@@ -181,6 +186,7 @@ module bank_mem_model
           inject_poison.delete(mem.rd_line);
         end
         reads_q[port].push_back(rd);
+        if (trace) $display("[%0d] M  rd %h tag %h port %0d", cycle, mem.rd_line, mem.rd_tag, port);
         reads++;
         reads_of[mem.rd_line] = (reads_of.exists(mem.rd_line) ? reads_of[mem.rd_line] : 0) + 1;
       end
@@ -198,6 +204,7 @@ module bank_mem_model
         if (wr_tag_busy.exists(mem.wr_tag))
           fail($sformatf("write tag %h reused while outstanding", mem.wr_tag));
         wr_tag_busy[mem.wr_tag] = 1;
+        if (trace) $display("[%0d] M  wr %h tag %h", cycle, mem.wr_line, mem.wr_tag);
         busy_line[mem.wr_line] = busy_count(mem.wr_line) + 1;
         w_active = 1;
         w_line = mem.wr_line;

@@ -73,6 +73,7 @@ module bank_tb;
   int c_gap_pct = 10;
   longint unsigned max_wait = 20000;  // per acquire or release
   longint unsigned c_stall_max = 2000;  // C valid without ready
+  bit trace = 0;  // +trace: print every message at the bank's ports
 
   // ---------------------------------------------------------------------------
   // Lines: a pool over a few sets of this bank, plus fresh lines for the final flush
@@ -467,6 +468,7 @@ module bank_tb;
         req = a_q[c].pop_front();
         i = line_index[req.line];
         acq_taken[c][i] = 1;
+        if (trace) $display("[%0d] A  take c%0d %s src %0d %s", cycle, c, req.kind.name(), req.source, lname(i));
         a_offered[c] = 0;
         a_hold[c] = rand_range(0, a_hold_max);
       end
@@ -476,6 +478,7 @@ module bank_tb;
   task automatic deliver_c(input int c, input cmsg_t m);
     int i, version;
     i = int'(m.line_i);
+    if (trace) $display("[%0d] C  c%0d %s param %s %s", cycle, c, m.opcode.name(), m.param.name(), lname(i));
     case (m.opcode)
       C_PROBE_ACK, C_PROBE_ACK_DATA: begin
         probe_open[c][i] = 0;
@@ -532,6 +535,7 @@ module bank_tb;
           end
         end
         if (b_out.ready) begin
+          if (trace) $display("[%0d] B  %s targets %b %s", cycle, b_out.msg.opcode.name(), b_out.msg.targets, lname(i));
           for (int t = 0; t < CLIENTS; t++) begin
             if (b_out.msg.targets[t]) begin
               probe_t p;
@@ -559,6 +563,7 @@ module bank_tb;
 
   task automatic sample_e();
     if (e_drv_valid) begin
+      if (trace) $display("[%0d] E  c%0d entry %0d %s", cycle, e_drv_client, e_in.entry, lname(e_drv_line));
       if (gnt_unacked[e_drv_client][e_drv_line] > 0) gnt_unacked[e_drv_client][e_drv_line]--;
       e_drv_valid = 0;
     end
@@ -570,6 +575,8 @@ module bank_tb;
     int c, i;
     h = d_out.hdr[s];
     c = int'(h.client);
+    if (trace) $display("[%0d] D  raise slot %0d c%0d %s param %s src %0d sink %h denied %0d", cycle, s, c,
+                        h.opcode.name(), h.param.name(), h.source, h.sink, h.denied);
     if (c >= CLIENTS) begin
       fail($sformatf("D slot %0d for client %0d", s, c));
       return;
@@ -712,6 +719,7 @@ module bank_tb;
           recv_data[c][recv_beat[c]*DATA_BITS+:DATA_BITS] = d_out.data[s][recv_beat[c]];
           recv_corrupt[c][recv_beat[c]] = d_out.corrupt[s][recv_beat[c]];
           if (recv_beat[c] == nb - 1) begin
+            if (trace) $display("[%0d] D  done slot %0d c%0d %s corrupt %b", cycle, s, c, slot_hdr[s].opcode.name(), recv_corrupt[c]);
             if (!d_out.done[s]) fail("internal: done low with the last beat");
             recv_active[c] = 0;
             slot_seen[s] = 0;
@@ -794,6 +802,7 @@ module bank_tb;
     for (int k = 0; k < BANK_ERR_SRCS; k++) begin
       if (err[k].valid) begin
         n_err_kind[err[k].kind]++;
+        if (trace) $display("[%0d] ERR src %0d %s client %0d line %h", cycle, k, err[k].kind.name(), err[k].client, err[k].line);
         if (!err_allowed[err[k].kind])
           fail($sformatf("unexpected error report %s from source %0d (client %0d, line %h)",
                          err[k].kind.name(), k, err[k].client, err[k].line));
@@ -804,9 +813,12 @@ module bank_tb;
   task automatic check_ages();
     for (int c = 0; c < CLIENTS; c++) begin
       for (int i = 0; i < n_lines; i++) begin
-        if (acq_busy[c][i] && cycle - acq_start[c][i] == max_wait)
+        if (acq_busy[c][i] && cycle - acq_start[c][i] == max_wait) begin
           fail($sformatf("client %0d %s of %s unanswered after %0d cycles (taken %0d)", c,
                          acq_kind[c][i].name(), lname(i), max_wait, acq_taken[c][i]));
+          dump_open();  // a hang does not recover: stop here
+          finish_test();
+        end
         if (rel_busy[c][i] && cycle - rel_start[c][i] == max_wait)
           fail($sformatf("client %0d Release of %s unacknowledged after %0d cycles", c, lname(i),
                          max_wait));
@@ -1121,6 +1133,9 @@ module bank_tb;
     int bank_arg;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($value$plusargs("dbg_from=%d", dbg_from));
+    void'($value$plusargs("dbg_to=%d", dbg_to));
     if ($value$plusargs("bank=%d", bank_arg)) bank_id = bank_t'(bank_arg);
     else bank_id = bank_t'(BANKS - 1);
     void'($urandom(seed));
@@ -1147,7 +1162,7 @@ module bank_tb;
     $display("bank_tb: test %s seed %0d, CLIENTS %0d BANKS %0d WAYS %0d SETS %0d MSHRS %0d BEATS %0d, bank %0d",
              test_name, seed, CLIENTS, BANKS, WAYS, SETS, MSHRS, BEATS, bank_id);
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;  // nonblocking: every flop sees reset end at the same edge
     while (!bank_ready) begin
       @(posedge clk);
       if (cycle > 100000) begin
@@ -1160,6 +1175,13 @@ module bank_tb;
     finish_test();
   end
 
+  int dbg_from = -1, dbg_to = -1;
+  always @(posedge clk) begin
+    if (int'(cycle) >= dbg_from && int'(cycle) <= dbg_to)
+      $display("[%0d] dbg valid %b beat_valid %b done %b r_valid %b r_ready %b r_tag %h/%h r_last %b",
+               cycle, d_out.valid, d_out.beat_valid, d_out.done, mem.r_valid, mem.r_ready,
+               mem.r_tag[0], mem.r_tag[1], mem.r_last);
+  end
   always @(posedge clk) begin
     if (cycle == cycle_limit) begin
       fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit));

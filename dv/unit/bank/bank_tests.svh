@@ -313,6 +313,86 @@ task automatic t_mem_error();
   wait_quiet();
 endtask
 
+// Requests parked on the line lock behind a fill: the second writer must be served once the
+// first has its grant and acknowledged it
+task automatic t_park_behind_fill();
+  int line;
+  make_pool(WAYS + 3);
+  if (CLIENTS < 2) return;
+  u_mem.lat_min = 100;
+  u_mem.lat_max = 100;
+  for (int k = 0; k < 3; k++) begin
+    line = line_at(k, 1);
+    push_op(1, OP_STORE, line);
+    push_wait(0, 20);
+    if (k == 2) push_op(0, OP_LOAD, line);
+    else push_op(0, OP_STORE, line);
+    wait_quiet();
+    expect_true(l1_state[0][line] != MESI_I, "parked request served");
+  end
+endtask
+
+// A reader arriving while a writer's probes are in progress parks behind the writer; sweep its
+// arrival over the probe window
+task automatic t_park_race();
+  int line;
+  make_pool(WAYS + 3);
+  if (CLIENTS < 2) return;
+  max_wait = 3000;
+  for (int d = 0; d < 40; d++) begin
+    line = line_at(d % USED_SETS, d % 5);
+    push_op(1, OP_STORE, line);
+    wait_quiet(10);
+    push_op(0, OP_STORE, line);
+    push_wait(1, d);
+    push_op(1, OP_LOAD, line);
+    wait_quiet(10);
+  end
+endtask
+
+// Release(Data) sent as soon as a fill's grant arrives, while the fill still waits for its
+// victim (Modified in another client) and is not yet in the array: absorbed, acknowledged,
+// no error, data kept
+task automatic t_release_after_fill();
+  int line, other;
+  make_pool(2 * WAYS + 14);
+  other = (CLIENTS > 1) ? 1 : 0;
+  for (int t = 0; t < WAYS; t++) begin
+    push_op(other, OP_STORE, line_at(0, t));
+    push_op(other, OP_STORE, line_at(1, t));
+  end
+  wait_quiet(10);
+  for (int k = 0; k < 24; k++) begin
+    line = line_at(k % 2, WAYS + k / 2);
+    e_delay_max = k % 4;
+    probe_delay_max = (k % 3) * 10;
+    u_mem.lat_min = 2 + (k * 7) % 30;
+    u_mem.lat_max = u_mem.lat_min;
+    d_ready_pct = (k % 2) ? 100 : 60;
+    if (k % 2 == 0) push_op(0, OP_STORE, line);
+    else push_op(0, OP_LOAD, line);
+    push_op(0, OP_RELEASE, line);
+    if (k % 4 < 2) push_op(other, OP_STORE, line_at(k % 2, (k / 2) % WAYS));  // dirty victims
+    wait_quiet(10);
+    push_op(other, OP_LOAD, line);
+    wait_quiet(10);
+  end
+endtask
+
+// More read misses of one client in flight than fill-queue entries, all returning at once with the memory
+// interleaving beats of different bursts on each port (allowed by the memory interface)
+task automatic t_miss_burst();
+  make_pool(WAYS + 3);
+  u_mem.lat_min = 40;
+  u_mem.lat_max = 40;
+  u_mem.interleave = !$test$plusargs("no_interleave");
+  d_ready_pct = 50;  // one client's D port drains the fill queue slowly
+  for (int round = 0; round < 2; round++) begin
+    for (int i = 0; i < pool_lines; i++) push_op(round, round == 0 ? OP_LOAD : OP_STORE, i);
+    wait_quiet(10);
+  end
+endtask
+
 // Malformed A: denied answer, no state change
 task automatic t_bad();
   int line;
@@ -402,6 +482,10 @@ task automatic run_test(input string name);
     "read_after_evict": t_read_after_evict();
     "mem_error": t_mem_error();
     "bad": t_bad();
+    "park_behind_fill": t_park_behind_fill();
+    "park_race": t_park_race();
+    "release_after_fill": t_release_after_fill();
+    "miss_burst": t_miss_burst();
     "random": t_random("mixed");
     "random_hot": t_random("hot");
     "random_stress": t_random("stress");
