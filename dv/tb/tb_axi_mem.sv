@@ -153,6 +153,7 @@ module tb_axi_mem
     logic [7:0] pois = mem_poison_of(aw.line);
     logic [7:0] rerr = mem_rerr_of(aw.line);
     b_t b;
+    if (debug) $display("%0d MEM %0d W id %0d line %h data %h", cycle, PORT, aw.id, aw.line, w.data);
     ref_mem_write(aw.line, w.data, w.poison, w.mask);
     for (int i = 0; i < 64; i++) if (w.mask[i]) d[8*i+:8] = w.data[8*i+:8];
     for (int bt = 0; bt < NBEATS; bt++) begin
@@ -171,7 +172,14 @@ module tb_axi_mem
     bq.push_back(b);
   endfunction
 
+  logic dumped;
   always @(posedge clk) begin
+    if (dump_req && !dumped) begin
+      dumped = 1'b1;
+      foreach (rq[i]) $display("DUMP mem port %0d read id %0d line %h beat %0d due %0d", PORT, rq[i].id, rq[i].line, rq[i].beat, rq[i].due);
+      foreach (bq[i]) $display("DUMP mem port %0d write response id %0d line %h due %0d", PORT, bq[i].id, bq[i].line, bq[i].due);
+      $display("DUMP mem port %0d: aw %0d w bursts %0d rvalid %0d rready %0d", PORT, awq.size(), wq.size(), rvalid, rready);
+    end
     if (!rst_n) begin
       rq.delete();
       awq.delete();
@@ -216,6 +224,7 @@ module tb_axi_mem
         r.seq = seq++;
         rq.push_back(r);
         touch(r.line);
+        if (debug) $display("%0d MEM %0d AR id %0d line %h", cycle, PORT, arid, r.line);
       end
       if (awvalid && awready) begin
         aw_t a;
@@ -245,6 +254,7 @@ module tb_axi_mem
         touch(r.line);
         r.beat++;
         if (r.beat == NBEATS) begin
+          if (debug) $display("%0d MEM %0d R last id %0d line %h", cycle, PORT, r.id, r.line);
           rq.delete(r_cur);
           line_done(r.line);
         end else rq[r_cur] = r;
@@ -252,6 +262,7 @@ module tb_axi_mem
       end
       if (bvalid && bready) begin
         automatic int k = pick_b_sent;
+        if (debug) $display("%0d MEM %0d B id %0d line %h", cycle, PORT, bq[k].id, bq[k].line);
         line_done(bq[k].line);
         touch(bq[k].line);
         bq.delete(k);

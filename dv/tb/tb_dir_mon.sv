@@ -22,7 +22,7 @@ module tb_tagdir_mon
     input pyl2_pkg::tag_row_t   wr_row
 );
   string path;
-  automatic int bank = -1;
+  int bank = -1;
 
   initial begin
     path = $sformatf("%m");

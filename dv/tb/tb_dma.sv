@@ -210,6 +210,10 @@ module tb_dma
           w_beat = 0;
         end else w_beat++;
       end
+      if (debug && (arvalid && arready)) $display("%0d DMA AR id %0d", cycle, arid);
+      if (debug && (awvalid && awready)) $display("%0d DMA AW id %0d", cycle, awid);
+      if (debug && (rvalid && rready)) $display("%0d DMA R id %0d resp %0d last %0d", cycle, rid, rresp, rlast);
+      if (debug && (bvalid && bready)) $display("%0d DMA B id %0d resp %0d", cycle, bid, bresp);
       if (rvalid && rready) begin
         automatic int k = -1;
         foreach (rd_out[i]) if (k < 0 && rd_out[i].cmd.id == rid) k = i;
@@ -246,7 +250,7 @@ module tb_dma
         arvalid <= 1'b0;
         awvalid <= 1'b0;
         if (dma_q.size() != 0 && !(arvalid && arready) && !(awvalid && awready)) begin
-          dma_cmd_t c = dma_q[0];
+          automatic dma_cmd_t c = dma_q[0];
           if (c.write) begin
             awvalid <= 1'b1;
             awid <= c.id;

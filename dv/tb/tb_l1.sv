@@ -606,6 +606,7 @@ module tb_l1
       return;
     end
     r = relq[bank].pop_front();
+    if (debug) $display("%0d L1 %0d ReleaseAck line %h", cycle, ID, r.line);
     touch(r.line);
     e = entry(r.line);
     e.rel = 1'b0;
@@ -690,7 +691,20 @@ module tb_l1
   endfunction
 
   // ---------------------------------------------------------------------------
+  logic dumped;
   always @(posedge clk) begin
+    if (dump_req && !dumped) begin
+      dumped = 1'b1;
+      $display("DUMP client %0d: a_valid %0d a_ready %0d b_valid %0d b_ready %0d c_valid %0d c_ready %0d d_valid %0d d_ready %0d e_valid %0d e_ready %0d aq %0d cq %0d eq %0d",
+               ID, a_valid, a_ready, b_valid, b_ready, c_valid, c_ready, d_valid, d_ready, e_valid, e_ready, aq.size(),
+               cq.size(), eq.size());
+      for (int s = 0; s < NSRC; s++)
+        if (srcs[s].valid)
+          $display("DUMP client %0d source %0d kind %s line %h accepted at %0d (A valid since %0d)", ID, s,
+                   srcs[s].kind.name(), srcs[s].line, srcs[s].t_accept, srcs[s].t_valid);
+      for (int b = 0; b < 8; b++)
+        foreach (relq[b][k]) $display("DUMP client %0d release of line %h to bank %0d unacknowledged", ID, relq[b][k].line, b);
+    end
     if (!rst_n) begin
       tab.delete();
       ldata.delete();
@@ -752,12 +766,13 @@ module tb_l1
         finish_op(m.opid, 1'b0, 1'b0, 2'd0, 2'd0, 0);
       end
       if (d_valid && d_ready) begin
-        if (debug) $display("%0d L1 %0d D op %0d param %0d src %0d sink %h den %0d corrupt %0d", cycle, ID, d_opcode,
-                            d_param, d_source, d_sink, d_denied, d_corrupt);
+        if (debug) $display("%0d L1 %0d D op %0d param %0d src %0d sink %h den %0d corrupt %0d line %h data %h", cycle, ID,
+                            d_opcode, d_param, d_source, d_sink, d_denied, d_corrupt, srcs[d_source].line, d_data);
         d_beat_in();
       end
       if (debug && b_valid && b_ready) $display("%0d L1 %0d B op %0d addr %h", cycle, ID, b_opcode, b_address);
-      if (debug && c_valid && c_ready) $display("%0d L1 %0d C op %0d param %0d addr %h", cycle, ID, c_opcode, c_param, c_address);
+      if (debug && c_valid && c_ready)
+        $display("%0d L1 %0d C op %0d param %0d addr %h data %h", cycle, ID, c_opcode, c_param, c_address, c_data);
       if (debug && e_valid && e_ready) $display("%0d L1 %0d E sink %h", cycle, ID, e_sink);
       // L2 rule: no probe while this client holds an unacknowledged grant of the line
       if (b_valid && !b_seen) begin

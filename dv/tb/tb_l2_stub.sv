@@ -100,6 +100,8 @@ module tb_l2_stub
   int r_beat;
   logic [SINK_BITS-1:0] gack_sink;
   logic ar_sent;
+  int bug;  // +stub_bug=<n>: a deliberate fault, to show the checks catch it
+  initial if (!$value$plusargs("stub_bug=%d", bug)) bug = 0;
 
   function automatic logic [1:0] dst(input u64 line, input int c);
     return dir.exists(line) ? dir[line][2*c+:2] : ST_I;
@@ -124,7 +126,7 @@ module tb_l2_stub
       if (dst(line, c) != ST_I) set_dst(line, c, ST_I);
       m.opcode = D_RELEASE_ACK;
       m.sink = SINK_BITS'(bank_of(line) << GACK_BITS);
-      dq[c].push_back(m);
+      if (!(bug == 4 && opcode == C_RELEASE_DATA)) dq[c].push_back(m);  // 4: ReleaseAck lost
     end
   endfunction
 
@@ -150,7 +152,7 @@ module tb_l2_stub
         want = 1'b1;
         op = B_PROBE_S;
       end
-      if (a_op == A_ACQUIRE_M && c != cur) want = 1'b1;
+      if (a_op == A_ACQUIRE_M && c != cur) want = !(bug == 1 && st == ST_S);  // 1: sharers not invalidated
       if (a_op == A_ATOMIC) want = 1'b1;
       if (want) begin
         acks_wanted[c] = 1'b1;
@@ -186,6 +188,8 @@ module tb_l2_stub
     end
     if (m.opcode == D_GRANT_DATA) begin
       m.data = l2_data[a_line];
+      if (bug == 2 && $urandom_range(9) == 0) m.data[5] = !m.data[5];  // 2: stale bit in grant data
+      if (bug == 3 && others) m.param = ST_E;  // 3: E granted beside sharers
       m.corrupt = l2_poison[a_line];
     end
     set_dst(a_line, cur, m.param);

@@ -74,6 +74,7 @@ package tb_pkg;
   string test_name;
   int seed;
   logic debug;
+  logic dump_req;  // watchdog: every model prints what it waits for
 
   function automatic void tb_error(input string msg);
     errors++;

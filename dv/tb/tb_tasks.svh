@@ -191,6 +191,7 @@ endtask
 task run_random(input int ops_per_client, input int timeout);
   int n = 0;
   for (int c = 0; c < NCL; c++) rnd_ops[c] = ops_per_client;
+  tick(2);  // the client models report busy from the next edge
   while (n < timeout && !(&l1_idle)) begin
     @(cyc_ev);
     n++;

@@ -398,6 +398,7 @@ module tb_top;
   // Run control: watchdog, periodic inclusion check, reset-time output checks
   // ---------------------------------------------------------------------------
   logic finished;
+  logic rst_seen_low;
   tb_test_pkg::tb_runner runner;
 
   function automatic void report();
@@ -410,13 +411,17 @@ module tb_top;
 
   always @(posedge clk) begin
     if (max_cycles > 0 && cycle > max_cycles && !finished) begin
-      tb_error($sformatf("watchdog: cycle budget %0d exceeded", max_cycles));
-      report();
-      $finish;
+      if (!dump_req) dump_req <= 1'b1;
+      else begin
+        tb_error($sformatf("watchdog: cycle budget %0d exceeded", max_cycles));
+        report();
+        $finish;
+      end
     end
     if (inclusion_on && rst_n && cycle % 1024 == 0) ref_check_inclusion(1'b0, 400);
-    // interface specification, reset: every output valid is 0 while reset is low
-    if (!rst_n && cycle > 1 && ((|b_valid) || (|d_valid) || dma_bvalid || dma_rvalid || (|mem_awvalid) ||
+    // interface specification, reset: every output valid is 0 from the first edge with reset low
+    rst_seen_low <= !rst_n;
+    if (!rst_n && rst_seen_low && cycle > 1 && ((|b_valid) || (|d_valid) || dma_bvalid || dma_rvalid || (|mem_awvalid) ||
                                 (|mem_wvalid) || (|mem_arvalid) || irq))
       tb_error("an output valid or irq_o is high during reset");
   end
