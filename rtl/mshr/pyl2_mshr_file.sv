@@ -65,16 +65,17 @@ module pyl2_mshr_file
     output wb_id_t   fwd_req_id_o,
 
     // state for the lock cam, wakeup and work payloads
-    output req_t      [MSHRS-1:0]            req_o,
-    output line_t     [MSHRS-1:0]            vline_o,
-    output way_t      [MSHRS-1:0]            way_o,
-    output logic      [MSHRS-1:0]            holds_o,
-    output logic      [MSHRS-1:0]            waits_o,
-    output logic      [MSHRS-1:0]            vheld_o,
-    output logic      [MSHRS-1:0]            probing_o,
-    output logic      [MSHRS-1:0]            vprobing_o,
-    output b_opcode_e [MSHRS-1:0]            probe_op_o,  // opcode of the request line's probes
-    output logic      [MSHRS-1:0][MSHRS-1:0] older_o,
+    output req_t [MSHRS-1:0] req_o,
+    output line_t [MSHRS-1:0] vline_o,
+    output way_t [MSHRS-1:0] way_o,
+    output logic [MSHRS-1:0] holds_o,
+    output logic [MSHRS-1:0] waylock_o,  // keeps way_o of its set (probe, miss, retry)
+    output logic [MSHRS-1:0] waits_o,
+    output logic [MSHRS-1:0] vheld_o,
+    output logic [MSHRS-1:0] probing_o,
+    output logic [MSHRS-1:0] vprobing_o,
+    output b_opcode_e [MSHRS-1:0] probe_op_o,  // opcode of the request line's probes
+    output logic [MSHRS-1:0][MSHRS-1:0] older_o,
 
     // lock releases: an MSHR freed at OUT_DONE with no grant-ack entry taking over,
     // and a victim line whose eviction is done
@@ -108,6 +109,7 @@ module pyl2_mshr_file
   victim_state_e [MSHRS-1:0]            vstate_q;
   logic          [MSHRS-1:0]            holds_q;
   logic          [MSHRS-1:0]            waits_q;
+  logic          [MSHRS-1:0]            waylock_q;
   logic          [MSHRS-1:0]            pend_set_q;
   logic          [MSHRS-1:0]            pend_gack_q;
   logic          [MSHRS-1:0]            rd_pend_q;
@@ -297,6 +299,7 @@ module pyl2_mshr_file
       vstate_q <= {MSHRS{V_NONE}};
       holds_q <= '0;
       waits_q <= '0;
+      waylock_q <= '0;
       pend_set_q <= '0;
       pend_gack_q <= '0;
       rd_pend_q <= '0;
@@ -317,6 +320,8 @@ module pyl2_mshr_file
             if (out_onehot[i]) begin
               holds_q[i] <= 1'b0;
               waits_q[i] <= 1'b0;
+              waylock_q[i] <= (outcome_i.kind == OUT_PROBE) || (outcome_i.kind == OUT_MISS) ||
+                  (outcome_i.kind == OUT_RETRY);
               unique case (outcome_i.kind)
                 OUT_DONE: state_q[i] <= M_FREE;
                 OUT_PARK: begin
@@ -330,6 +335,7 @@ module pyl2_mshr_file
                 OUT_RETRY: begin
                   state_q[i] <= M_RETRY;
                   waits_q[i] <= 1'b1;
+                  way_q[i]   <= outcome_i.way;
                 end
                 OUT_PROBE: begin
                   state_q[i] <= (outcome_i.probe_mask != '0) ? M_PROBE : M_READY;
@@ -379,8 +385,9 @@ module pyl2_mshr_file
             endcase
             if (handoff_o[i]) begin
               if (frees_at_handoff[i]) begin
-                state_q[i] <= M_FREE;
-                holds_q[i] <= 1'b0;
+                state_q[i]   <= M_FREE;
+                holds_q[i]   <= 1'b0;
+                waylock_q[i] <= 1'b0;
               end else begin
                 state_q[i] <= M_FILLWAIT;
               end
@@ -397,6 +404,7 @@ module pyl2_mshr_file
           vstate_q[i] <= V_NONE;
           holds_q[i] <= 1'b0;
           waits_q[i] <= 1'b0;
+          waylock_q[i] <= 1'b0;
           pend_set_q[i] <= 1'b0;
           pend_gack_q[i] <= 1'b0;
           r_done_q[i] <= 1'b0;
@@ -438,6 +446,7 @@ module pyl2_mshr_file
   assign vline_o = vline_q;
   assign way_o = way_q;
   assign holds_o = holds_q;
+  assign waylock_o = waylock_q;
   assign waits_o = waits_q;
   assign older_o = older_q;
 

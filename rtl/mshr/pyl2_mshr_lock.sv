@@ -21,7 +21,8 @@ module pyl2_mshr_lock
     input line_t [MSHRS-1:0] mshr_line_i,
     input line_t [MSHRS-1:0] mshr_vline_i,
     input way_t [MSHRS-1:0] mshr_way_i,
-    input logic [MSHRS-1:0] mshr_holds_i,  // holds its request line (and its way)
+    input logic [MSHRS-1:0] mshr_holds_i,  // holds its request line
+    input logic [MSHRS-1:0] mshr_waylock_i,  // keeps its way (probe, miss, retry)
     input logic [MSHRS-1:0] mshr_waits_i,  // parked or woken waiter of its line
     input logic [MSHRS-1:0] mshr_vheld_i,  // holds its victim line (evicting)
     input logic [MSHRS-1:0] mshr_probing_i,  // probes out for its request line
@@ -89,6 +90,7 @@ module pyl2_mshr_lock
 
   // this cycle's outcome: the op one stage ahead becomes a holder or waiter now
   logic out_holds;
+  logic out_waylock;
   logic out_waits;
   logic out_self;
   logic bypass_locked;
@@ -96,6 +98,7 @@ module pyl2_mshr_lock
 
   always_comb begin
     out_holds = out_valid_i && ((outcome_i.kind == OUT_MISS) || (outcome_i.kind == OUT_PROBE));
+    out_waylock = out_holds || (out_valid_i && (outcome_i.kind == OUT_RETRY));
     out_waits = out_valid_i && ((outcome_i.kind == OUT_PARK) || (outcome_i.kind == OUT_PARK_SET) ||
                                 (outcome_i.kind == OUT_RETRY));
     out_self = cam_is_replay_i && (outcome_i.mshr == cam_mshr_i);
@@ -111,7 +114,7 @@ module pyl2_mshr_lock
       bypass_locked = 1'b1;
     end
     if (gack_take_i && (gack_entry_take_i.line == cam_line_i)) bypass_locked = 1'b1;
-    if (out_holds && !out_self && (set_of(outcome_i.line) == cam_set)) begin
+    if (out_waylock && !out_self && (set_of(outcome_i.line) == cam_set)) begin
       bypass_ways[outcome_i.way] = 1'b1;
     end
     if (gack_take_i && (set_of(gack_entry_take_i.line) == cam_set)) begin
@@ -134,7 +137,7 @@ module pyl2_mshr_lock
 
     result.set_locked_ways = bypass_ways;
     for (int i = 0; i < MSHRS; i++) begin
-      if (mshr_holds_i[i] && set_eq[i] && !self[i]) result.set_locked_ways[mshr_way_i[i]] = 1'b1;
+      if (mshr_waylock_i[i] && set_eq[i] && !self[i]) result.set_locked_ways[mshr_way_i[i]] = 1'b1;
     end
     for (int f = 0; f < FILLQ; f++) begin
       if (fill_set_eq[f]) result.set_locked_ways[fill_way_i[f]] = 1'b1;

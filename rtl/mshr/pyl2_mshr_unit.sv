@@ -30,6 +30,7 @@ module pyl2_mshr_unit
   line_t     [MSHRS-1:0]            mshr_vline;
   way_t      [MSHRS-1:0]            mshr_way;
   logic      [MSHRS-1:0]            mshr_holds;
+  logic      [MSHRS-1:0]            mshr_waylock;
   logic      [MSHRS-1:0]            mshr_waits;
   logic      [MSHRS-1:0]            mshr_vheld;
   logic      [MSHRS-1:0]            mshr_probing;
@@ -181,6 +182,7 @@ module pyl2_mshr_unit
       .vline_o(mshr_vline),
       .way_o(mshr_way),
       .holds_o(mshr_holds),
+      .waylock_o(mshr_waylock),
       .waits_o(mshr_waits),
       .vheld_o(mshr_vheld),
       .probing_o(mshr_probing),
@@ -214,6 +216,7 @@ module pyl2_mshr_unit
       .mshr_vline_i(mshr_vline),
       .mshr_way_i(mshr_way),
       .mshr_holds_i(mshr_holds),
+      .mshr_waylock_i(mshr_waylock),
       .mshr_waits_i(mshr_waits),
       .mshr_vheld_i(mshr_vheld),
       .mshr_probing_i(mshr_probing),

@@ -905,7 +905,11 @@ module tb_mshr;
     o.mshr = retry_id;
     o.kind = OUT_RETRY;
     o.line = third;
+    o.way = way_t'(5 % WAYS);
     outcome(o, 1'b0, '0, gack);
+    cam(line_in_set(2, 33), 1'b0, '0, cr);
+    check(cr.set_locked_ways[5%WAYS] && !cr.line_locked,
+          "retry: the hit way stays locked, other lines free");
     wait_for_work(WORK_FILL, 100, w, ok);
     check(ok, "retry: FILL issued");
     tick(20);
