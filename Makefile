@@ -74,3 +74,74 @@ protocol:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and layout on OpenROAD-flow-scripts, ASAP7 (syn/README.rst).
+# synth: the default build, synthesized and timed at both corners. pnr: the pnr build is
+# synthesized whole; past 40,000 cells it is laid out unit by unit (PNR_UNIT, a layout wrapper
+# syn/pyl2_<unit>_flat.sv), from the same config.mk and SDC.
+FLOW_HOME ?= /opt/orfs/flow
+NUM_CORES ?= 4
+PNR_BUILD ?= pnr
+PNR_UNIT ?= data
+PNR_TOP = $(if $(filter top,$(PNR_UNIT)),pyl2_top,pyl2_$(PNR_UNIT)_flat)
+PNR_NAME = $(if $(filter top,$(PNR_UNIT)),pyl2_$(PNR_BUILD),pyl2_$(PNR_UNIT)_$(PNR_BUILD))
+# ORFS make: $(1) flow folder (synth or pnr), $(2) build, $(3) top module
+orfs = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/$(1) \
+  PYL2_ROOT=$(ROOT) PYL2_BUILD=$(2) PYL2_TOP=$(3) PYL2_DEFINES="$(call defines,$(2))" \
+  NUM_CORES=$(NUM_CORES)
+# ORFS folders: $(1) flow folder, $(2) kind (results, reports, logs), $(3) design nickname
+orfs_dir = $(BUILD)/$(1)/$(2)/asap7/$(3)/base
+
+.PHONY: synth-netlist synth-sta pnr-synth pnr-layout pnr-check pnr-gatesim
+synth: synth-sta
+
+synth-netlist:
+	$(call orfs,synth,default,pyl2_top) synth
+
+# OpenSTA on the netlist at WC and BC; the summary fails on a missing or unparsable report
+synth-sta: synth-netlist
+	$(call orfs,synth,default,pyl2_top) run RUN_SCRIPT=$(ROOT)/syn/sta_corners.tcl \
+	  RUN_LOG_NAME_STEM=pyl2_sta PYL2_STA_DIR=$(BUILD)/synth PYL2_STA_STAGE=netlist \
+	  > $(BUILD)/synth/sta.log 2>&1
+	grep '^module .pyl2_' $(call orfs_dir,synth,results,pyl2_default)/1_1_yosys_canonicalize.rtlil \
+	  > $(BUILD)/synth/modules.txt
+	python3 $(ROOT)/syn/timing_summary.py --dir $(BUILD)/synth --stage netlist --rtl $(ROOT)/rtl \
+	  --stat $(call orfs_dir,synth,reports,pyl2_default)/synth_stat.txt \
+	  --modules $(BUILD)/synth/modules.txt
+
+pnr: pnr-synth pnr-check
+
+# The whole pnr build: its cell count sets the layout size, and the gate-level test runs on it
+pnr-synth:
+	$(call orfs,pnr,$(PNR_BUILD),pyl2_top) synth
+
+# Floorplan with macro placement, place, CTS, global and detailed route, fill, final report
+pnr-layout:
+	$(call orfs,pnr,$(PNR_BUILD),$(PNR_TOP)) finish
+
+# Routing and timing checks on the final layout at WC and BC
+pnr-check: pnr-layout
+	@mkdir -p $(BUILD)/pnr/$(PNR_NAME)
+	$(call orfs,pnr,$(PNR_BUILD),$(PNR_TOP)) run RUN_SCRIPT=$(ROOT)/syn/sta_corners.tcl \
+	  RUN_LOG_NAME_STEM=pyl2_sta PYL2_STA_DIR=$(BUILD)/pnr/$(PNR_NAME) PYL2_STA_STAGE=route \
+	  > $(BUILD)/pnr/$(PNR_NAME)/sta.log 2>&1
+	grep '^module .pyl2_' $(call orfs_dir,pnr,results,$(PNR_NAME))/1_1_yosys_canonicalize.rtlil \
+	  > $(BUILD)/pnr/$(PNR_NAME)/modules.txt
+	python3 $(ROOT)/syn/timing_summary.py --dir $(BUILD)/pnr/$(PNR_NAME) --stage route \
+	  --rtl $(ROOT)/rtl --stat $(call orfs_dir,pnr,reports,$(PNR_NAME))/synth_stat.txt \
+	  --modules $(BUILD)/pnr/$(PNR_NAME)/modules.txt \
+	  --route-log $(call orfs_dir,pnr,logs,$(PNR_NAME))/5_2_route.log --signoff
+
+# Icarus on the pnr build's synthesized pyl2_top: reset from X, then one AcquireS miss
+GATESIM_DIR = $(BUILD)/pnr/gatesim_$(PNR_BUILD)
+GATESIM_NETLIST = $(call orfs_dir,pnr,results,pyl2_$(PNR_BUILD))/1_2_yosys.v
+STDCELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+pnr-gatesim: pnr-synth
+	@mkdir -p $(GATESIM_DIR)
+	python3 $(ROOT)/syn/gatesim_ports.py $(GATESIM_NETLIST) $(GATESIM_DIR)/gatesim_ports.vh
+	iverilog -g2012 -o $(GATESIM_DIR)/gatesim.vvp -s gatesim_tb -I $(GATESIM_DIR) \
+	  $(ROOT)/syn/gatesim_tb.v $(ROOT)/syn/fakeram_models.v $(GATESIM_NETLIST) \
+	  $(wildcard $(STDCELL_MODELS)/*RVT*.v) $(STDCELL_MODELS)/empty.v \
+	  > $(GATESIM_DIR)/compile.log 2>&1 || { tail -20 $(GATESIM_DIR)/compile.log; exit 1; }
+	cd $(GATESIM_DIR) && vvp -n gatesim.vvp | tee sim.log
+	grep -q '^GATESIM PASS' $(GATESIM_DIR)/sim.log

@@ -1,12 +1,18 @@
 # OpenROAD-flow-scripts configuration for pyl2_top on ASAP7; the build (PYL2_* defines)
 # comes from the Makefile's synth and pnr targets through PYL2_DEFINES.
 export PLATFORM = asap7
-export DESIGN_NAME = pyl2_top
-export DESIGN_NICKNAME = pyl2_$(PYL2_BUILD)
+# Top level: pyl2_top, or a unit's layout wrapper syn/<PYL2_TOP>.sv for unit-by-unit layout
+PYL2_TOP ?= pyl2_top
+export DESIGN_NAME = $(PYL2_TOP)
+export DESIGN_NICKNAME = $(patsubst pyl2_top_%,pyl2_%,$(patsubst %_flat,%,$(PYL2_TOP))_$(PYL2_BUILD))
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+ifeq ($(PYL2_TOP),pyl2_top)
 export VERILOG_FILES = $(PYL2_ROOT)/syn/pyl2_synth_files.sv
+else
+export VERILOG_FILES = $(PYL2_ROOT)/syn/$(PYL2_TOP).sv
+endif
 export VERILOG_DEFINES = -D PYL2_ASAP7_MACROS $(foreach d,$(PYL2_DEFINES),-D $(d))
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000 -F $(PYL2_ROOT)/rtl/pyl2.f
 export SDC_FILE = $(PYL2_ROOT)/syn/constraint.sdc

@@ -1,5 +1,4 @@
 # Pyay-L2: one clock at 320 MHz (3.1 ns, ASAP7 time unit ps), delays on all ports.
-current_design pyl2_top
 
 set clk_period 3100
 set io_delay [expr {$clk_period * 0.3}]

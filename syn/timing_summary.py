@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+"""Summary of a synthesis or layout run: cells, macros, worst setup and hold slack per
+corner, the ten worst setup paths with their owning units. Exits 1 on a missing or
+unparsable report, and with --signoff also on negative slack."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+PIN_LINE = re.compile(r"^\s*(?:[\d.\-]+\s+)+[\^v]\s+(\S+)\s+\((\S+)\)\s*$")
+
+
+def fail(message):
+    print(f"timing summary: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def read_paths(report):
+    """Paths of one report_checks file: start, end, slack (ps), logic levels."""
+    if not report.exists():
+        fail(f"missing report {report}")
+    paths = []
+    current = None
+    for line in report.read_text().splitlines():
+        if line.startswith("Startpoint:"):
+            current = {"start": line.split()[1], "end": None, "slack": None, "instances": []}
+        elif line.startswith("Endpoint:") and current:
+            current["end"] = line.split()[1]
+        elif current and "data arrival time" in line and "arrival" not in current:
+            current["arrival"] = True
+        elif current and "slack" in line and line.strip().endswith(")"):
+            current["slack"] = float(line.split()[0])
+            # one start and one end instance; the rest are logic levels
+            current["levels"] = max(len(current["instances"]) - 2, 0)
+            paths.append(current)
+            current = None
+        elif current and "arrival" not in current:
+            match = PIN_LINE.match(line)
+            if match:
+                instance = match.group(1).rsplit("/", 1)[0]
+                if instance not in current["instances"]:
+                    current["instances"].append(instance)
+    if not paths:
+        text = report.read_text()
+        if "No paths found" in text:
+            return []
+        fail(f"no path in {report}")
+    return paths
+
+
+class Hierarchy:
+    """Instance path prefix to module name, from the hierarchy-kept RTLIL module list."""
+
+    def __init__(self, modules_file, rtl_root):
+        self.prefixes = []
+        if modules_file and Path(modules_file).exists():
+            for line in Path(modules_file).read_text().splitlines():
+                match = re.match(r"^module \\(pyl2_\w+)\$\w+\.(\S+)$", line.strip())
+                if match:
+                    self.prefixes.append((match.group(2), match.group(1)))
+        self.prefixes.sort(key=lambda item: -len(item[0]))
+        self.unit_dir = {}
+        for source in Path(rtl_root).glob("*/*.sv"):
+            self.unit_dir[source.stem] = source.parent.name
+
+    def owner(self, pin):
+        """Deepest module of a pin and the first enclosing unit outside rtl/common."""
+        name = pin.replace("\\", "")
+        chain = [(prefix, module) for prefix, module in self.prefixes
+                 if name.startswith(prefix + ".") or name.startswith(prefix + "/")]
+        if not chain:
+            return "pyl2_top (rtl/top)"
+        deepest = chain[0][1]
+        unit = next((module for _, module in chain
+                     if self.unit_dir.get(module, "common") != "common"), deepest)
+        text = f"{unit} (rtl/{self.unit_dir.get(unit, '?')})"
+        if deepest != unit:
+            text += f" in {deepest}"
+        return text
+
+
+def read_stat(stat_file):
+    if not stat_file.exists():
+        fail(f"missing {stat_file}")
+    text = stat_file.read_text()
+    cells = None
+    for pattern in (r"Number of cells:\s+(\d+)", r"^\s*(\d+)\s+cells\s*$"):
+        found = re.findall(pattern, text, re.MULTILINE)
+        if found:
+            cells = int(found[-1])
+            break
+    if cells is None:
+        fail(f"no cell count in {stat_file}")
+    macros = {}
+    for count, name in re.findall(r"^\s*(\d+)\s+(fake(?:ram|regfile)\w*)\s*$", text, re.MULTILINE):
+        macros[name] = macros.get(name, 0) + int(count)
+    for name, count in re.findall(r"^\s*(fake(?:ram|regfile)\w*)\s+(\d+)\s*$", text, re.MULTILINE):
+        macros[name] = macros.get(name, 0) + int(count)
+    area = re.findall(r"Chip area for (?:top )?module '\\?pyl2_top':\s+([\d.]+)", text)
+    return cells, macros, (float(area[-1]) if area else None)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True, help="folder with the reports")
+    parser.add_argument("--stage", required=True, choices=("netlist", "route"))
+    parser.add_argument("--stat", help="Yosys stat report")
+    parser.add_argument("--modules", help="module list of the hierarchy-kept RTLIL")
+    parser.add_argument("--rtl", required=True, help="rtl folder")
+    parser.add_argument("--route-log", help="detailed-route log (layout only)")
+    parser.add_argument("--signoff", action="store_true",
+                        help="fail on negative slack, unrouted nets or router DRC violations")
+    args = parser.parse_args()
+
+    folder = Path(args.dir)
+    hierarchy = Hierarchy(args.modules, args.rtl)
+    lines = [f"Pyay-L2 timing summary ({args.stage}), clock 3100 ps, slack in ps"]
+    if args.stat:
+        cells, macros, area = read_stat(Path(args.stat))
+        lines.append(f"cells: {cells} (macros included)")
+        lines.append(f"macros: {sum(macros.values())} "
+                     + ", ".join(f"{n} x{c}" for n, c in sorted(macros.items())))
+        if area is not None:
+            lines.append(f"cell area: {area:.1f} um^2")
+
+    worst = {}
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            paths = read_paths(folder / f"{args.stage}_{check}_{corner}.rpt")
+            worst[(check, corner)] = paths[0]["slack"] if paths else None
+            if check == "setup" and corner == "WC":
+                worst_paths = paths
+    for check in ("setup", "hold"):
+        lines.append(f"worst {check} slack: " + ", ".join(
+            f"{corner} {worst[(check, corner)]}" for corner in CORNERS))
+
+    lines.append("ten worst setup paths at WC (slack, levels, start -> end, owning units):")
+    for path in worst_paths[:10]:
+        start_owner = hierarchy.owner(path["start"])
+        end_owner = hierarchy.owner(path["end"])
+        owners = end_owner if start_owner == end_owner else f"{start_owner} -> {end_owner}"
+        lines.append(f"  {path['slack']:8.1f} {path['levels']:3d}  {path['start']} -> "
+                     f"{path['end']}  [{owners}]")
+
+    problems = []
+    if args.route_log:
+        log = Path(args.route_log)
+        if not log.exists():
+            fail(f"missing {log}")
+        violations = re.findall(r"Number of violations = (\d+)", log.read_text())
+        if not violations:
+            fail(f"no violation count in {log}")
+        unrouted_file = folder / "route_unrouted.txt"
+        if not unrouted_file.exists():
+            fail(f"missing {unrouted_file}")
+        unrouted = int(unrouted_file.read_text().split()[1])
+        lines.append(f"router DRC violations: {violations[-1]}, unrouted nets: {unrouted}")
+        if int(violations[-1]):
+            problems.append(f"{violations[-1]} router DRC violations")
+        if unrouted:
+            problems.append(f"{unrouted} unrouted nets")
+
+    summary = "\n".join(lines) + "\n"
+    (folder / f"{args.stage}_summary.txt").write_text(summary)
+    print(summary, end="")
+
+    if args.signoff:
+        negative = [f"{check} {corner}" for (check, corner), slack in worst.items()
+                    if slack is not None and slack < 0]
+        if negative:
+            problems.append("negative slack: " + ", ".join(negative))
+        if problems:
+            fail("; ".join(problems))
+
+
+if __name__ == "__main__":
+    main()
