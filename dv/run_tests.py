@@ -69,7 +69,7 @@ def verilate(build_root, name, cfg, jobs):
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
            "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
-           "-o", "tb_top", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-o", "tb_top", "-MAKEFLAGS", "OPT_FAST=-O1", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "-F", os.path.join(ROOT, "rtl", "pyl2.f"), "-F", os.path.join(ROOT, "rtl", "pyl2_sva.f"),
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
@@ -132,22 +132,11 @@ def main():
     jobs = max(1, args.jobs)
     passed = failed = known_failed = 0
 
-    # compile builds a few at a time
-    compiled = {}
-    with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as pool:
-        futs = {pool.submit(verilate, args.build_root, name, cfg, jobs): name for name, cfg in builds}
-        for fut in cf.as_completed(futs):
-            compiled[futs[fut]] = fut.result()
-
-    runs = []
-    for name, cfg in builds:
-        ok, binary, log = compiled[name]
-        if not ok:
-            print(f"FAIL build {name}: verilation failed, see {log}", flush=True)
-            failed += 1
-            continue
+    # compile builds a few at a time; a build's tests start as soon as it is ready
+    def tests_of(name, cfg, binary):
         logdir = os.path.join(args.build_root, name, "tb", "logs")
         os.makedirs(logdir, exist_ok=True)
+        runs = []
         for t in tests:
             if not applies(t, name, cfg):
                 continue
@@ -155,25 +144,39 @@ def main():
             for k in range(t["seeds"]):
                 seed = 1 + (zlib.crc32(t["name"].encode()) + 7919 * k) % 100000
                 runs.append((binary, name, t, seed, length, logdir))
+        return runs
 
-    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futs = [pool.submit(run_one, *r) for r in runs]
+    test_pool = cf.ThreadPoolExecutor(max_workers=jobs)
+    test_futs = []
+    with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as build_pool:
+        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs): (name, cfg) for name, cfg in builds}
         for fut in cf.as_completed(futs):
-            build_name, tag, verdict, detail, figures = fut.result()
-            test_name = tag.split(".s")[0]
-            for fig in figures:
-                print(f"{fig} ({build_name})", flush=True)
-            listed = f"{test_name}@{build_name}" in known or f"{test_name}@all" in known
-            if verdict == "PASS":
-                passed += 1
-                note = " (listed as known failing)" if listed else ""
-                print(f"PASS {build_name}/{tag} {detail}{note}", flush=True)
-            elif listed:
-                known_failed += 1
-                print(f"KNOWN {build_name}/{tag} {detail}", flush=True)
-            else:
+            name, cfg = futs[fut]
+            ok, binary, log = fut.result()
+            if not ok:
+                print(f"FAIL build {name}: verilation failed, see {log}", flush=True)
                 failed += 1
-                print(f"FAIL {build_name}/{tag} {detail}", flush=True)
+                continue
+            print(f"built {name}", flush=True)
+            test_futs += [test_pool.submit(run_one, *r) for r in tests_of(name, cfg, binary)]
+
+    for fut in cf.as_completed(test_futs):
+        build_name, tag, verdict, detail, figures = fut.result()
+        test_name = tag.split(".s")[0]
+        for fig in figures:
+            print(f"{fig} ({build_name})", flush=True)
+        listed = f"{test_name}@{build_name}" in known or f"{test_name}@all" in known
+        if verdict == "PASS":
+            passed += 1
+            note = " (listed as known failing)" if listed else ""
+            print(f"PASS {build_name}/{tag} {detail}{note}", flush=True)
+        elif listed:
+            known_failed += 1
+            print(f"KNOWN {build_name}/{tag} {detail}", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL {build_name}/{tag} {detail}", flush=True)
+    test_pool.shutdown()
 
     for folder in sorted(os.listdir(os.path.join(ROOT, "dv", "unit"))) if os.path.isdir(
             os.path.join(ROOT, "dv", "unit")) else []:

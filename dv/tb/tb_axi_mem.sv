@@ -49,6 +49,7 @@ module tb_axi_mem
     output logic                   rvalid,
     input  logic                   rready
 );
+  /* verilator no_inline_module */  // one model class for every instance
 
   localparam int SIZE_CODE = $clog2(BEAT_BYTES);
 

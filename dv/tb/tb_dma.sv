@@ -44,6 +44,7 @@ module tb_dma
     input  logic                   rvalid,
     output logic                   rready
 );
+  /* verilator no_inline_module */  // one model class for every instance
 
   typedef struct packed {
     dma_cmd_t cmd;

@@ -1,50 +1,46 @@
 // Behavioral L1 on one client port: MESI state and data per line, bounded capacity with
 // random replacement, loads, stores, atomics, releases, probe answers, and checks of the
-// L2's rules on every message it receives.
+// L2's rules on every message it receives. The model is a class (one copy of its code for
+// every client); module tb_l1 connects it to the pins.
 
-module tb_l1
+package tb_l1_pkg;
   import tb_pkg::*;
-(
-    input logic [4:0] client_id,
-    input logic clk,
-    input logic rst_n,
 
-    output logic                 a_valid,
-    input  logic                 a_ready,
-    output logic [          2:0] a_opcode,
-    output logic [          3:0] a_param,
-    output logic [          1:0] a_size,
-    output logic [    SBITS-1:0] a_source,
-    output logic [    ABITS-1:0] a_address,
-    output logic [         63:0] a_data,
-
-    input  logic             b_valid,
-    output logic             b_ready,
-    input  logic [      1:0] b_opcode,
-    input  logic [ABITS-1:0] b_address,
-
-    output logic             c_valid,
-    input  logic             c_ready,
-    output logic [      1:0] c_opcode,
-    output logic [      1:0] c_param,
-    output logic [ABITS-1:0] c_address,
-    output logic [DBITS-1:0] c_data,
-    output logic             c_corrupt,
-
-    input  logic                 d_valid,
-    output logic                 d_ready,
-    input  logic [          1:0] d_opcode,
-    input  logic [          1:0] d_param,
-    input  logic [    SBITS-1:0] d_source,
-    input  logic [SINK_BITS-1:0] d_sink,
-    input  logic                 d_denied,
-    input  logic                 d_corrupt,
-    input  logic [    DBITS-1:0] d_data,
-
-    output logic                 e_valid,
-    input  logic                 e_ready,
-    output logic [SINK_BITS-1:0] e_sink
-);
+  class tb_l1_model;
+    // pins: inputs sampled at the clock edge, outputs driven after it
+    logic  rst_n;
+    logic                  a_valid;
+    logic                  a_ready;
+    logic [          2:0] a_opcode;
+    logic [          3:0] a_param;
+    logic [          1:0] a_size;
+    logic [    SBITS-1:0] a_source;
+    logic [    ABITS-1:0] a_address;
+    logic [         63:0] a_data;
+    logic              b_valid;
+    logic              b_ready;
+    logic [      1:0] b_opcode;
+    logic [ABITS-1:0] b_address;
+    logic              c_valid;
+    logic              c_ready;
+    logic [      1:0] c_opcode;
+    logic [      1:0] c_param;
+    logic [ABITS-1:0] c_address;
+    logic [DBITS-1:0] c_data;
+    logic              c_corrupt;
+    logic                  d_valid;
+    logic                  d_ready;
+    logic [          1:0] d_opcode;
+    logic [          1:0] d_param;
+    logic [    SBITS-1:0] d_source;
+    logic [SINK_BITS-1:0] d_sink;
+    logic                  d_denied;
+    logic                  d_corrupt;
+    logic [    DBITS-1:0] d_data;
+    logic                  e_valid;
+    logic                  e_ready;
+    logic [SINK_BITS-1:0] e_sink;
+    logic dumped;
 
   typedef struct packed {
     logic [1:0] st;
@@ -116,7 +112,6 @@ module tb_l1
   } rel_t;
 
   int ID;
-  assign ID = int'(client_id);
 
   l1e_t tab[u64];
   line_data_t ldata[u64];  // data of the lines in tab
@@ -148,41 +143,41 @@ module tb_l1
   longint stream_next;
 
   // ---------------------------------------------------------------------------
-  function automatic l1e_t entry(input u64 line);
+  function l1e_t entry(input u64 line);
     l1e_t e = '0;
     if (tab.exists(line)) e = tab[line];
     return e;
   endfunction
 
-  function automatic line_data_t data_of(input u64 line);
+  function line_data_t data_of(input u64 line);
     return ldata.exists(line) ? ldata[line] : '0;
   endfunction
 
-  function automatic void put(input u64 line, input l1e_t e);
+  function void put(input u64 line, input l1e_t e);
     if (e.st == ST_I && !e.acq && !e.amo && !e.upg && !e.rel && !e.gack && !e.probe_open) begin
       if (tab.exists(line)) tab.delete(line);
       if (ldata.exists(line)) ldata.delete(line);
     end else tab[line] = e;
   endfunction
 
-  function automatic int occupancy();
+  function int occupancy();
     int n = 0;
     foreach (tab[l]) if (tab[l].st != ST_I || (tab[l].acq && !tab[l].amo)) n++;
     return n;
   endfunction
 
-  function automatic logic idle();
+  function logic idle();
     for (int b = 0; b < 8; b++) if (relq[b].size() != 0) return 1'b0;
     return n_out == 0 && aq.size() == 0 && cq.size() == 0 && eq.size() == 0 && !d_busy;
   endfunction
 
-  function automatic int free_source();
+  function int free_source();
     if (n_out >= max_outstanding) return -1;
     for (int s = 0; s < NSRC; s++) if (!srcs[s].valid) return s;
     return -1;
   endfunction
 
-  function automatic void finish_op(input int opid, input logic denied, input logic corrupt, input logic [1:0] cap,
+  function void finish_op(input int opid, input logic denied, input logic corrupt, input logic [1:0] cap,
                                     input logic [1:0] dop, input logic [63:0] value);
     op_result_t r;
     if (opid == 0) return;
@@ -197,13 +192,13 @@ module tb_l1
     results[opid] = r;
   endfunction
 
-  function automatic logic [7:0] corrupt_beats_of(input logic [7:0] poison);
+  function logic [7:0] corrupt_beats_of(input logic [7:0] poison);
     logic [7:0] cb = '0;
     for (int b = 0; b < NBEATS; b++) if (|(poison & beat_words(b))) cb[b] = 1'b1;
     return cb;
   endfunction
 
-  function automatic logic [7:0] words_of_beats(input logic [7:0] beats);
+  function logic [7:0] words_of_beats(input logic [7:0] beats);
     logic [7:0] w = '0;
     for (int b = 0; b < NBEATS; b++) if (beats[b]) w |= beat_words(b);
     return w;
@@ -211,7 +206,7 @@ module tb_l1
 
   // Send a line's data on C (ProbeAckData, ReleaseData): poisoned words mark their beat
   // corrupt, and the L2 stores that beat poisoned in every word.
-  function automatic void push_c_data(input logic [1:0] opcode, input u64 line, inout l1e_t e,
+  function void push_c_data(input logic [1:0] opcode, input u64 line, inout l1e_t e,
                                       input logic probe_ack, input int opid);
     c_msg_t m = '0;
     m.opcode = opcode;
@@ -229,7 +224,7 @@ module tb_l1
     end
   endfunction
 
-  function automatic void push_c(input logic [1:0] opcode, input logic [1:0] param, input u64 line,
+  function void push_c(input logic [1:0] opcode, input logic [1:0] param, input u64 line,
                                  input logic probe_ack, input int opid);
     c_msg_t m = '0;
     m.opcode = opcode;
@@ -242,7 +237,7 @@ module tb_l1
   endfunction
 
   // Voluntary release of a held line
-  function automatic void release_line(input u64 line, input int opid);
+  function void release_line(input u64 line, input int opid);
     l1e_t e = entry(line);
     rel_t r;
     if (e.st == ST_M) push_c_data(C_RELEASE_DATA, line, e, 1'b0, 0);
@@ -256,12 +251,12 @@ module tb_l1
     put(line, e);
   endfunction
 
-  function automatic logic evictable(input l1e_t e);
+  function logic evictable(input l1e_t e);
     return e.st != ST_I && !e.acq && !e.amo && !e.upg && !e.rel && !e.gack && !e.probe_open;
   endfunction
 
   // Make room for one more line: random victim, dirty ones released with data
-  function automatic logic make_room();
+  function logic make_room();
     u64 cands[$];
     u64 victim;
     l1e_t e;
@@ -277,7 +272,7 @@ module tb_l1
     return 1'b1;
   endfunction
 
-  function automatic logic send_acquire(input kind_e kind, input op_t op, input logic [2:0] opcode,
+  function logic send_acquire(input kind_e kind, input op_t op, input logic [2:0] opcode,
                                         input logic from_s);
     l1e_t e = entry(op.line);
     int s = free_source();
@@ -311,14 +306,14 @@ module tb_l1
     return 1'b1;
   endfunction
 
-  function automatic void store_local(inout l1e_t e, input u64 line, input int off, input int nbytes,
+  function void store_local(inout l1e_t e, input u64 line, input int off, input int nbytes,
                                       input logic [63:0] v);
     ldata[line] = put_bytes(data_of(line), off, nbytes, v);
     for (int w = 0; w < 8; w++) if (off <= 8 * w && off + nbytes >= 8 * w + 8) e.poison[w] = 1'b0;
     ref_store(ID, line, off, nbytes, v);
   endfunction
 
-  function automatic logic issue(input op_t op);
+  function logic issue(input op_t op);
     l1e_t e = entry(op.line);
     logic busy = e.acq || e.amo || e.rel;
     case (op.kind)
@@ -481,7 +476,7 @@ module tb_l1
   // ---------------------------------------------------------------------------
   // Probes (interface specification, probe answers)
   // ---------------------------------------------------------------------------
-  function automatic void probe_in(input logic [1:0] opcode, input logic [ABITS-1:0] address);
+  function void probe_in(input logic [1:0] opcode, input logic [ABITS-1:0] address);
     u64 line = u64'(address) >> 6;
     l1e_t e = entry(line);
     logic [1:0] new_st;
@@ -506,7 +501,7 @@ module tb_l1
   // ---------------------------------------------------------------------------
   // D messages
   // ---------------------------------------------------------------------------
-  function automatic void grant_in();
+  function void grant_in();
     int s = int'(d_cur_src);
     src_t r = srcs[s];
     l1e_t e;
@@ -593,7 +588,7 @@ module tb_l1
     if (measure) grants++;
   endfunction
 
-  function automatic void release_ack_in();
+  function void release_ack_in();
     int bank = (BANK_BITS > 0) ? int'(d_cur_sink >> GACK_BITS) : 0;
     rel_t r;
     l1e_t e;
@@ -614,7 +609,7 @@ module tb_l1
     finish_op(r.opid, 1'b0, 1'b0, 2'd0, D_RELEASE_ACK, 0);
   endfunction
 
-  function automatic void d_beat_in();
+  function void d_beat_in();
     int beats;
     if (!d_busy) begin
       d_cur_op = d_opcode;
@@ -662,7 +657,7 @@ module tb_l1
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
-  function automatic op_t random_op();
+  function op_t random_op();
     op_t op = '0;
     int p = $urandom_range(99);
     int sz;
@@ -691,8 +686,40 @@ module tb_l1
   endfunction
 
   // ---------------------------------------------------------------------------
-  logic dumped;
-  always @(posedge clk) begin
+
+    // one clock edge: handshakes of the cycle that ended, then the outputs of the next one
+    function void step(
+      input logic  i_rst_n,
+      input logic                  i_a_ready,
+      input logic              i_b_valid,
+      input logic [      1:0] i_b_opcode,
+      input logic [ABITS-1:0] i_b_address,
+      input logic              i_c_ready,
+      input logic                  i_d_valid,
+      input logic [          1:0] i_d_opcode,
+      input logic [          1:0] i_d_param,
+      input logic [    SBITS-1:0] i_d_source,
+      input logic [SINK_BITS-1:0] i_d_sink,
+      input logic                  i_d_denied,
+      input logic                  i_d_corrupt,
+      input logic [    DBITS-1:0] i_d_data,
+      input logic                  i_e_ready
+    );
+    rst_n = i_rst_n;
+    a_ready = i_a_ready;
+    b_valid = i_b_valid;
+    b_opcode = i_b_opcode;
+    b_address = i_b_address;
+    c_ready = i_c_ready;
+    d_valid = i_d_valid;
+    d_opcode = i_d_opcode;
+    d_param = i_d_param;
+    d_source = i_d_source;
+    d_sink = i_d_sink;
+    d_denied = i_d_denied;
+    d_corrupt = i_d_corrupt;
+    d_data = i_d_data;
+    e_ready = i_e_ready;
     if (dump_req && !dumped) begin
       dumped = 1'b1;
       $display("DUMP client %0d: a_valid %0d a_ready %0d b_valid %0d b_ready %0d c_valid %0d c_ready %0d d_valid %0d d_ready %0d e_valid %0d e_ready %0d aq %0d cq %0d eq %0d",
@@ -721,11 +748,11 @@ module tb_l1
       b_seen = 1'b0;
       rnd_held = 1'b0;
       stream_next = 0;
-      a_valid <= 1'b0;
-      c_valid <= 1'b0;
-      e_valid <= 1'b0;
-      d_ready <= 1'b0;
-      b_ready <= 1'b0;
+      a_valid = 1'b0;
+      c_valid = 1'b0;
+      e_valid = 1'b0;
+      d_ready = 1'b0;
+      b_ready = 1'b0;
     end else begin
       // handshakes of the cycle that just ended
       if (a_valid && a_ready) begin
@@ -810,40 +837,114 @@ module tb_l1
       // drive the channels for the next cycle (payload held while valid)
       if (!(a_valid && !a_ready)) begin
         if (aq.size() != 0 && $urandom_range(99) >= a_gap_pct) begin
-          a_valid <= 1'b1;
-          a_opcode <= aq[0].opcode;
-          a_param <= aq[0].param;
-          a_size <= aq[0].size;
-          a_source <= aq[0].source;
-          a_address <= ABITS'(aq[0].addr);
-          a_data <= aq[0].data;
+          a_valid = 1'b1;
+          a_opcode = aq[0].opcode;
+          a_param = aq[0].param;
+          a_size = aq[0].size;
+          a_source = aq[0].source;
+          a_address = ABITS'(aq[0].addr);
+          a_data = aq[0].data;
           if (srcs[aq[0].source].valid && srcs[aq[0].source].t_valid < 0) srcs[aq[0].source].t_valid = cycle + 1;
-        end else a_valid <= 1'b0;
+        end else a_valid = 1'b0;
       end
       if (!(c_valid && !c_ready)) begin
         if (cq.size() != 0 && $urandom_range(99) >= c_gap_pct) begin
-          c_valid <= 1'b1;
-          c_opcode <= cq[0].opcode;
-          c_param <= cq[0].param;
-          c_address <= ABITS'(cq[0].line << 6);
-          c_data <= cq[0].data[DBITS*c_beat+:DBITS];
-          c_corrupt <= cq[0].corrupt[c_beat];
-        end else c_valid <= 1'b0;
+          c_valid = 1'b1;
+          c_opcode = cq[0].opcode;
+          c_param = cq[0].param;
+          c_address = ABITS'(cq[0].line << 6);
+          c_data = cq[0].data[DBITS*c_beat+:DBITS];
+          c_corrupt = cq[0].corrupt[c_beat];
+        end else c_valid = 1'b0;
       end
       if (!(e_valid && !e_ready)) begin
         if (eq.size() != 0 && eq[0].not_before <= cycle) begin
-          e_valid <= 1'b1;
-          e_sink <= eq[0].sink;
-        end else e_valid <= 1'b0;
+          e_valid = 1'b1;
+          e_sink = eq[0].sink;
+        end else e_valid = 1'b0;
       end
       // backpressure: short random stalls only (the client always accepts D)
       if (d_stall > 0) d_stall--;
       else if ($urandom_range(99) < d_stall_pct) d_stall = $urandom_range(1, 4);
-      d_ready <= d_stall == 0;
+      d_ready = d_stall == 0;
       if (b_stall > 0) b_stall--;
       else if ($urandom_range(99) < b_stall_pct) b_stall = $urandom_range(1, 4);
-      b_ready <= b_stall == 0 && cq.size() < 4;
+      b_ready = b_stall == 0 && cq.size() < 4;
     end
+  
+    endfunction
+
+  endclass
+
+endpackage
+
+module tb_l1
+  import tb_pkg::*;
+(
+    input logic [4:0] client_id,
+    input logic clk,
+    input logic rst_n,
+
+    output logic                 a_valid,
+    input  logic                 a_ready,
+    output logic [          2:0] a_opcode,
+    output logic [          3:0] a_param,
+    output logic [          1:0] a_size,
+    output logic [    SBITS-1:0] a_source,
+    output logic [    ABITS-1:0] a_address,
+    output logic [         63:0] a_data,
+
+    input  logic             b_valid,
+    output logic             b_ready,
+    input  logic [      1:0] b_opcode,
+    input  logic [ABITS-1:0] b_address,
+
+    output logic             c_valid,
+    input  logic             c_ready,
+    output logic [      1:0] c_opcode,
+    output logic [      1:0] c_param,
+    output logic [ABITS-1:0] c_address,
+    output logic [DBITS-1:0] c_data,
+    output logic             c_corrupt,
+
+    input  logic                 d_valid,
+    output logic                 d_ready,
+    input  logic [          1:0] d_opcode,
+    input  logic [          1:0] d_param,
+    input  logic [    SBITS-1:0] d_source,
+    input  logic [SINK_BITS-1:0] d_sink,
+    input  logic                 d_denied,
+    input  logic                 d_corrupt,
+    input  logic [    DBITS-1:0] d_data,
+
+    output logic                 e_valid,
+    input  logic                 e_ready,
+    output logic [SINK_BITS-1:0] e_sink
+);
+
+  tb_l1_pkg::tb_l1_model model;
+  initial model = new();
+
+  always @(posedge clk) begin
+    model.ID = int'(client_id);
+    model.step(rst_n, a_ready, b_valid, b_opcode, b_address, c_ready, d_valid, d_opcode, d_param, d_source, d_sink, d_denied, d_corrupt, d_data, e_ready);
+    a_valid <= model.a_valid;
+    a_opcode <= model.a_opcode;
+    a_param <= model.a_param;
+    a_size <= model.a_size;
+    a_source <= model.a_source;
+    a_address <= model.a_address;
+    a_data <= model.a_data;
+    b_ready <= model.b_ready;
+    c_valid <= model.c_valid;
+    c_opcode <= model.c_opcode;
+    c_param <= model.c_param;
+    c_address <= model.c_address;
+    c_data <= model.c_data;
+    c_corrupt <= model.c_corrupt;
+    d_ready <= model.d_ready;
+    e_valid <= model.e_valid;
+    e_sink <= model.e_sink;
   end
 
 endmodule
