@@ -96,6 +96,7 @@ module pyl2_pipe
   // S0
   // ---------------------------------------------------------------------------
   op_t op_s0;
+  logic fill_hold;
   logic s3_wr_valid;
   set_t s3_wr_set;
   tag_row_t s3_wr_row;
@@ -114,6 +115,7 @@ module pyl2_pipe
       .work_valid_i(mshr.work_valid),
       .work_i(mshr.work),
       .work_ready_o(mshr.work_ready),
+      .fill_hold_i(fill_hold),
       .can_alloc_i(mshr.can_alloc),
       .alloc_id_i(mshr.alloc_id),
       .alloc_valid_o(mshr.alloc_valid),
@@ -297,6 +299,20 @@ module pyl2_pipe
     end else begin
       late_q[0] <= op_s2.valid ? late_s2 : '0;
       for (int i = 1; i < LATE_STAGES; i++) late_q[i] <= late_q[i-1];
+    end
+  end
+
+  // A FILL pass starts only after every Release ahead of it has reported its
+  // merge, so the fill entry's directory image already holds the release
+  function automatic logic is_release(input op_t op);
+    return op.valid && (op.kind == OPK_C) &&
+        ((op.c_hdr.opcode == C_RELEASE) || (op.c_hdr.opcode == C_RELEASE_DATA));
+  endfunction
+
+  always_comb begin
+    fill_hold = is_release(op_s1) || is_release(op_s2);
+    for (int i = 0; i < LATE_STAGES; i++) begin
+      if (late_q[i].ack_valid && (late_q[i].ack.kind == ACK_RELEASE_FILL)) fill_hold = 1'b1;
     end
   end
 

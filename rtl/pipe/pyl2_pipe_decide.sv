@@ -80,12 +80,16 @@ module pyl2_pipe_decide
   // ---------------------------------------------------------------------------
   logic ahead_line_locked;
   way_mask_t ahead_ways;
+  logic op_is_replay;
+  assign op_is_replay = (op_i.src == SRC_WORK);
 
   always_comb begin
     ahead_line_locked = 1'b0;
     ahead_ways = '0;
     for (int i = 0; i < 2; i++) begin
-      if ((ahead_i[i].line_valid && ahead_i[i].line == op_i.line) ||
+      // A replay is older than any op that just parked: it queues only behind holders
+      if ((ahead_i[i].line_valid && ahead_i[i].line == op_i.line &&
+           !(ahead_i[i].line_waits && op_is_replay)) ||
           (ahead_i[i].victim_valid && ahead_i[i].victim_line == op_i.line)) begin
         ahead_line_locked = 1'b1;
       end
@@ -97,6 +101,18 @@ module pyl2_pipe_decide
 
   logic locked;
   assign locked = cam_i.line_locked || ahead_line_locked;
+
+  // A FILL pass just ahead put the line in the array: a Release goes there, not
+  // into the fill entry the cam still reports
+  logic ahead_filled;
+  logic fill_match;
+  always_comb begin
+    ahead_filled = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      if (ahead_i[i].filled && ahead_i[i].line == op_i.line) ahead_filled = 1'b1;
+    end
+  end
+  assign fill_match = cam_i.fill_match && !ahead_filled;
 
   // ---------------------------------------------------------------------------
   // Victim choice: invalid first, then PLRU, among unlocked candidates
@@ -262,6 +278,7 @@ module pyl2_pipe_decide
           end else if (locked) begin
             outcome_o.kind = OUT_PARK;
             lock_o.line_valid = 1'b1;
+            lock_o.line_waits = 1'b1;
           end else if (hit && (op_i.kind == OPK_ATOMIC)) begin
             if (hit_entry.sharers != '0) begin
               // Recall every L1 copy, the requester's too
@@ -297,6 +314,7 @@ module pyl2_pipe_decide
             end else if (!gack_avail_i) begin
               outcome_o.kind = OUT_RETRY;
               lock_o.line_valid = 1'b1;
+              lock_o.line_waits = 1'b1;
               lock_o.way_valid = 1'b1;
             end else begin
               // Clean hit: grant from the pipe; the grant-ack entry holds line and way,
@@ -334,6 +352,7 @@ module pyl2_pipe_decide
           end else if (candidates == '0) begin
             outcome_o.kind = OUT_PARK_SET;
             lock_o.line_valid = 1'b1;
+            lock_o.line_waits = 1'b1;
           end else begin
             // Miss: the MSHR sends AR now and evicts the victim
             outcome_o.kind = OUT_MISS;
@@ -372,6 +391,7 @@ module pyl2_pipe_decide
             dslot_hdr_o.opcode = D_RELEASE_ACK;
             dslot_hdr_o.client = sender;
             dslot_hdr_o.source = '0;
+            dslot_hdr_o.sink = sink_of(bank_id_i, '0);  // {bank, 0}: clients match per bank
           end
           if (c_is_probe_ack) begin
             if (!cam_i.probe_match) begin
@@ -399,7 +419,7 @@ module pyl2_pipe_decide
                 end
               end
             end
-          end else if (cam_i.fill_match) begin
+          end else if (fill_match) begin
             // The line is still in a fill entry: merge there
             late_o.ack_valid = 1'b1;
             late_o.ack.kind = ACK_RELEASE_FILL;
@@ -457,6 +477,7 @@ module pyl2_pipe_decide
 
         // -------------------------------------------------------------------
         OPK_FILL: begin
+          lock_o.filled = 1'b1;
           err_o.way = op_i.work.way;
           row_wr_o = 1'b1;
           row_o.ways[op_i.work.way] = op_i.work.fill_dir;
@@ -490,7 +511,7 @@ module pyl2_pipe_decide
   // Fields the decision does not read: the op's source and tag-read flag, the
   // victim's owned bit and the work entry's directory bits
   logic unused_decide;
-  assign unused_decide = ^{plru_any, plru_onehot, op_i.src, op_i.reads_tag, victim_entry.owned,
+  assign unused_decide = ^{plru_any, plru_onehot, op_i.reads_tag, victim_entry.owned,
                            work_entry.owned, work_entry.sharers};
 
 endmodule

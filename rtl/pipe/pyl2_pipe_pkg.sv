@@ -110,9 +110,11 @@ package pyl2_pipe_pkg;
   // Same-line / same-set lock left by an op that passed S2 (ops one and two ahead)
   typedef struct packed {
     logic line_valid;  // the op allocated, parked, probed or took a grant-ack entry
+    logic line_waits;  // it only waits (parked or retry): a replay does not queue behind it
     line_t line;
     logic victim_valid;  // a miss's victim line is locked while it is evicted
     line_t victim_line;
+    logic filled;  // a FILL pass wrote the line into the array
     logic way_valid;  // a miss holds its victim way for the fill
     set_t set;
     way_t way;

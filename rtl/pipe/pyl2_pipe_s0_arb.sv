@@ -21,6 +21,7 @@ module pyl2_pipe_s0_arb
     input  logic     work_valid_i,
     input  work_t    work_i,
     output logic     work_ready_o,
+    input  logic     fill_hold_i,    // a Release may still merge into a fill entry
     input  logic     can_alloc_i,
     input  mshr_id_t alloc_id_i,
     output logic     alloc_valid_o,
@@ -183,12 +184,14 @@ module pyl2_pipe_s0_arb
       work_line = work_i.line;
     end
   end
-  assign work_ok = init_done_i && work_valid_i && clear_of(
+  logic work_held;
+  assign work_held = fill_hold_i && (work_i.kind == WORK_FILL);
+  assign work_ok = init_done_i && work_valid_i && !work_held && clear_of(
       c_reserve, work_needs
   ) && resources_free(
       work_needs, port_busy, subbank_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
-  assign work_reserve = reserve_of(work_valid_i && !work_ok, work_needs) | c_reserve;
+  assign work_reserve = reserve_of(work_valid_i && !work_ok && !work_held, work_needs) | c_reserve;
 
   // ---------------------------------------------------------------------------
   // A candidates, round-robin over those that can go
