@@ -43,6 +43,8 @@ module pyl2_fillq
     output gack_entry_t gack_entry_o,
     input  logic        gack_grant_i,
     input  gack_id_t    gack_id_i,
+    input  logic        gack_freed_i,    // an E freed this grant-ack entry
+    input  gack_id_t    gack_freed_id_i,
 
     // D slots (one per entry)
     output logic       [FILLQ-1:0]            d_valid_o,
@@ -79,14 +81,14 @@ module pyl2_fillq
     // lock cam: this cycle's cam line hits these entries (holds their FILL back)
     input  logic  [FILLQ-1:0] cam_hit_i,
     output logic  [FILLQ-1:0] live_o,
-    output logic  [FILLQ-1:0] merge_ok_o,  // a Release may still merge (FILL not loaded)
+    output logic  [FILLQ-1:0] merge_ok_o,  // a Release merges here (FILL not yet written)
     output line_t [FILLQ-1:0] line_o,
     output way_t  [FILLQ-1:0] way_o,
 
     // one entry freed this cycle (wakes its line)
     output logic     freed_o,
     output line_t    freed_line_o,
-    output logic     freed_gack_held_o,  // its grant-ack entry was taken (may still be live)
+    output logic     freed_gack_open_o,  // its grant-ack entry still waits for its E
     output gack_id_t freed_gack_id_o,
     output logic     freed_replay_o,     // its MSHR still holds the line
 
@@ -107,6 +109,9 @@ module pyl2_fillq
   logic         [FILLQ-1:0]              handed_q;
   logic         [FILLQ-1:0]              loaded_q;
   logic         [FILLQ-1:0]              written_q;
+  logic         [FILLQ-1:0]              refill_q;
+  logic         [FILLQ-1:0]              gack_open_q;  // taken and its E not yet in
+  logic         [FILLQ-1:0]              rel_hit;
   logic         [FILLQ-1:0]              gack_held_q;
   logic         [FILLQ-1:0]              d_done_q;
   logic         [FILLQ-1:0]              dirty_q;
@@ -197,6 +202,10 @@ module pyl2_fillq
     end
   end
 
+  always_comb begin
+    for (int f = 0; f < FILLQ; f++) rel_hit[f] = rel_valid_i && (rel_id_i == fill_id_t'(f));
+  end
+
   // grant-ack request: lowest entry that grants and has none yet
   logic [FILLQ-1:0] gack_want;
   fill_id_t gack_pick;
@@ -219,7 +228,11 @@ module pyl2_fillq
   logic [FILLQ-1:0] free_onehot;
   fill_id_t free_pick;
   always_comb begin
-    freeable  = live_q & written_q & (~grant_q | d_done_q);
+    // not while a Release that found the entry in the cam may still merge into it
+    for (int f = 0; f < FILLQ; f++) begin
+      freeable[f] = live_q[f] && written_q[f] && (!grant_q[f] || d_done_q[f]) &&
+          (guard_q[f] == '0) && !cam_hit_i[f] && !rel_hit[f];
+    end
     free_pick = '0;
     for (int f = FILLQ - 1; f >= 0; f--) begin
       if (freeable[f]) free_pick = fill_id_t'(f);
@@ -229,7 +242,8 @@ module pyl2_fillq
   end
   assign freed_o = |freeable;
   assign freed_line_o = line_q[free_pick];
-  assign freed_gack_held_o = gack_held_q[free_pick];
+  assign freed_gack_open_o = gack_open_q[free_pick] &&
+      !(gack_freed_i && (gack_freed_id_i == gack_id_q[free_pick]));
   assign freed_gack_id_o = gack_id_q[free_pick];
   assign freed_replay_o = replay_q[free_pick];
 
@@ -239,6 +253,8 @@ module pyl2_fillq
       handed_q <= '0;
       loaded_q <= '0;
       written_q <= '0;
+      refill_q <= '0;
+      gack_open_q <= '0;
       gack_held_q <= '0;
       d_done_q <= '0;
       dirty_q <= '0;
@@ -256,13 +272,33 @@ module pyl2_fillq
             (beats_q[f] == COUNT_W'(BEATS))) begin
           handed_q[f] <= 1'b1;
         end
+        // A Release merged after the FILL was loaded makes the written line stale
+        // (state, sharers): the entry writes it again with the merged data
         if (work_load_i[f]) loaded_q[f] <= 1'b1;
-        if (done_valid_i && (done_id_i == fill_id_t'(f))) written_q[f] <= 1'b1;
-        if (gack_grant_i && (gack_pick == fill_id_t'(f))) gack_held_q[f] <= 1'b1;
+        if (done_valid_i && (done_id_i == fill_id_t'(f))) begin
+          if (refill_q[f] || rel_hit[f]) begin
+            loaded_q[f] <= 1'b0;
+            refill_q[f] <= 1'b0;
+          end else begin
+            written_q[f] <= 1'b1;
+          end
+        end else if (rel_hit[f]) begin
+          if (written_q[f]) begin
+            written_q[f] <= 1'b0;
+            loaded_q[f]  <= 1'b0;
+          end else if (loaded_q[f]) begin
+            refill_q[f] <= 1'b1;
+          end
+        end
+        if (gack_freed_i && (gack_freed_id_i == gack_id_q[f])) gack_open_q[f] <= 1'b0;
+        if (gack_grant_i && (gack_pick == fill_id_t'(f))) begin
+          gack_held_q[f] <= 1'b1;
+          gack_open_q[f] <= 1'b1;
+        end
         if (d_done_i[f]) d_done_q[f] <= 1'b1;
         if (cam_hit_i[f]) guard_q[f] <= GUARD_W'(GUARD_CYCLES);
         else if (guard_q[f] != '0) guard_q[f] <= guard_q[f] - 1'b1;
-        if (rel_valid_i && (rel_id_i == fill_id_t'(f))) begin
+        if (rel_hit[f]) begin
           released_q[f] <= released_q[f] | (client_mask_t'(1) << rel_client_i);
           if (rel_dirty_i) dirty_q[f] <= 1'b1;
           if (!cam_hit_i[f]) guard_q[f] <= '0;
@@ -280,6 +316,8 @@ module pyl2_fillq
           handed_q[alloc_id[l]] <= 1'b0;
           loaded_q[alloc_id[l]] <= 1'b0;
           written_q[alloc_id[l]] <= 1'b0;
+          refill_q[alloc_id[l]] <= 1'b0;
+          gack_open_q[alloc_id[l]] <= 1'b0;
           gack_held_q[alloc_id[l]] <= 1'b0;
           d_done_q[alloc_id[l]] <= 1'b0;
           dirty_q[alloc_id[l]] <= 1'b0;
@@ -364,7 +402,7 @@ module pyl2_fillq
   assign rd_poison_o = {WORDS{poison_q[rd_id_i][rd_beat_i]}};
 
   assign live_o = live_q;
-  assign merge_ok_o = live_q & ~loaded_q;
+  assign merge_ok_o = live_q & ~written_q;
   assign line_o = line_q;
   assign way_o = way_q;
 

@@ -101,7 +101,7 @@ module pyl2_mshr_unit
   way_t [FILLQ-1:0] fill_way;
   logic fill_freed;
   line_t fill_freed_line;
-  logic fill_freed_gack_held;
+  logic fill_freed_gack_open;
   gack_id_t fill_freed_gack_id;
   logic fill_freed_replay;
   logic fill_err_valid;
@@ -197,12 +197,10 @@ module pyl2_mshr_unit
 
   // A line's holders hand over MSHR -> fill entry -> grant-ack entry; only the last
   // one to free wakes the waiters (a fill entry whose MSHR replays leaves it to the MSHR)
-  assign ev_valid[2] = fill_freed && !fill_freed_replay &&
-      !(fill_freed_gack_held && gack_live[fill_freed_gack_id] &&
-        !(gack_freed && (e_in.entry == fill_freed_gack_id)));
-  assign ev_line[2] = fill_freed_line;
+  assign ev_valid[2] = fill_freed && !fill_freed_replay && !fill_freed_gack_open;
+  assign ev_line[2]  = fill_freed_line;
   assign ev_valid[3] = gack_freed && !gack_freed_chained;
-  assign ev_line[3] = gack_freed_line;
+  assign ev_line[3]  = gack_freed_line;
 
   pyl2_mshr_lock u_lock (
       .clk_i(clk_i),
@@ -312,7 +310,7 @@ module pyl2_mshr_unit
       .e_entry_i(e_in.entry),
       .live_o(gack_live),
       .entry_o(gack_entry),
-      .unchain_valid_i(fill_freed && fill_freed_gack_held),
+      .unchain_valid_i(fill_freed && fill_freed_gack_open),
       .unchain_id_i(fill_freed_gack_id),
       .freed_o(gack_freed),
       .freed_line_o(gack_freed_line),
@@ -351,6 +349,8 @@ module pyl2_mshr_unit
       .gack_entry_o(fill_gack_entry),
       .gack_grant_i(fill_gack_grant),
       .gack_id_i(gack_free_id),
+      .gack_freed_i(gack_freed),
+      .gack_freed_id_i(e_in.entry),
       .d_valid_o(fill_d.valid),
       .d_hdr_o(fill_d.hdr),
       .d_beat_valid_o(fill_d.beat_valid),
@@ -382,7 +382,7 @@ module pyl2_mshr_unit
       .way_o(fill_way),
       .freed_o(fill_freed),
       .freed_line_o(fill_freed_line),
-      .freed_gack_held_o(fill_freed_gack_held),
+      .freed_gack_open_o(fill_freed_gack_open),
       .freed_gack_id_o(fill_freed_gack_id),
       .freed_replay_o(fill_freed_replay),
       .err_valid_o(fill_err_valid),
