@@ -13,7 +13,7 @@ CONFIG_default := 8 4 16 2048 16 256
 CONFIGS ?= min default
 
 DIRECTED := smoke hit_after_miss read_shared read_owned write_shared upgrade release \
-  release_cross evict_dirty read_after_evict mem_error bad park_behind_fill park_race release_after_fill miss_burst
+  release_cross evict_dirty read_after_evict mem_error bad park_behind_fill park_race release_after_fill miss_burst wb_forward
 RANDOM := random:1 random:2 random:3 random_hot:1 random_hot:2 random_stress:1 random_stress:2 \
   random_fast:1
 TESTS ?= $(DIRECTED) $(RANDOM)
@@ -44,7 +44,7 @@ endif
 $(BUILD)/$(DUT)-%/Vbank_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/$(DUT)-$*
 	@echo "build bank_tb $(DUT) $*: $(CONFIG_$*)"
-	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	@verilator --binary --timing --assert -j 2 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module bank_tb --Mdir $(BUILD)/$(DUT)-$* $(call defines,$*) \
 	  $(SOURCES) > $(BUILD)/$(DUT)-$*/build.log 2>&1 || { tail -40 $(BUILD)/$(DUT)-$*/build.log; exit 1; }
 

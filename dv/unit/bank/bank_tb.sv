@@ -74,6 +74,11 @@ module bank_tb;
   longint unsigned max_wait = 20000;  // per acquire or release
   longint unsigned c_stall_max = 2000;  // C valid without ready
   bit trace = 0;  // +trace: print every message at the bank's ports
+  // Exploration only, to look past a known failure: +release_gap=N holds a Release until N
+  // cycles after the line's grant; +one_per_line keeps one client's A per line in flight
+  int release_gap = 0;
+  bit one_per_line = 0;
+  longint unsigned granted_at[CLIENTS][MAX_LINES];
 
   // ---------------------------------------------------------------------------
   // Lines: a pool over a few sets of this bank, plus fresh lines for the final flush
@@ -415,6 +420,11 @@ module bank_tb;
       return;
     end
     if (acq_busy[c][i] || rel_busy[c][i]) return;
+    if ((op.kind == OP_RELEASE || op.kind == OP_DROP) && cycle < granted_at[c][i] + release_gap)
+      return;
+    if (one_per_line && (op.kind == OP_LOAD || op.kind == OP_STORE)) begin
+      for (int o = 0; o < CLIENTS; o++) if (o != c && acq_busy[o][i]) return;
+    end
     case (op.kind)
       OP_LOAD: begin
         if (l1_state[c][i] != MESI_I) begin
@@ -693,6 +703,7 @@ module bank_tb;
                        lname(i), l1_ver[c][i], golden_ver[i]));
     end
     l1_state[c][i] = h.param;
+    granted_at[c][i] = cycle;
     check_holders(i);
     if (acq_store[c][i] && h.param == MESI_M) do_store(c, i);
     else if (kind == ACQ_S) check_load(c, i);
@@ -1134,6 +1145,8 @@ module bank_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    void'($value$plusargs("release_gap=%d", release_gap));
+    one_per_line = $test$plusargs("one_per_line");
     void'($value$plusargs("dbg_from=%d", dbg_from));
     void'($value$plusargs("dbg_to=%d", dbg_to));
     if ($value$plusargs("bank=%d", bank_arg)) bank_id = bank_t'(bank_arg);

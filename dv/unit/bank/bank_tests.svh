@@ -279,6 +279,42 @@ task automatic t_read_after_evict();
   u_mem.b_lat_max = 40;
 endtask
 
+// A line re-acquired from the writeback buffer, then requested by another client while the
+// writeback still waits for its memory B
+task automatic t_wb_forward();
+  int line, tag, other;
+  make_pool(2 * WAYS + 2);
+  if (CLIENTS < 2) return;
+  other = 1;
+  for (int k = 0; k < 8; k++) begin
+    line = line_at(k % USED_SETS, k / USED_SETS);
+    push_op(0, OP_STORE, line);
+    wait_quiet(10);
+    u_mem.b_lat_min = 300;
+    u_mem.b_lat_max = 300;
+    tag = 1;
+    while (l1_state[0][line] != MESI_I && tag < 2 * WAYS + 2) begin
+      push_op(other, OP_LOAD, line_at(k % USED_SETS, tag));
+      while (op_q[other].size() != 0 || acq_busy[other][line_at(k % USED_SETS, tag)]) @(posedge clk);
+      tag++;
+    end
+    expect_true(l1_state[0][line] == MESI_I, "dirty line back-invalidated");
+    if (k % 4 < 2) push_op(0, OP_STORE, line);
+    else push_op(0, OP_LOAD, line);
+    if (k >= 4) begin
+      release_gap = 20;  // the holder releases while the second requester waits
+      push_op(0, OP_RELEASE, line);
+    end
+    push_wait(other, 10 + 5 * k);
+    push_op(other, OP_LOAD, line);
+    wait_quiet(10);
+    expect_true(l1_state[other][line] != MESI_I, "second requester served");
+    release_gap = 0;
+    u_mem.b_lat_min = 10;
+    u_mem.b_lat_max = 40;
+  end
+endtask
+
 // RRESP error on a non-first beat, and RUSER poison on the first
 task automatic t_mem_error();
   int line, line2;
@@ -486,6 +522,7 @@ task automatic run_test(input string name);
     "park_race": t_park_race();
     "release_after_fill": t_release_after_fill();
     "miss_burst": t_miss_burst();
+    "wb_forward": t_wb_forward();
     "random": t_random("mixed");
     "random_hot": t_random("hot");
     "random_stress": t_random("stress");
