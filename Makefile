@@ -91,32 +91,50 @@ orfs = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(B
   NUM_CORES=$(NUM_CORES)
 # ORFS folders: $(1) flow folder, $(2) kind (results, reports, logs), $(3) design nickname
 orfs_dir = $(BUILD)/$(1)/$(2)/asap7/$(3)/base
+# ORFS tracks only VERILOG_FILES, not the RTL read through -F: drop a netlist older than
+# any source ($(1) flow folder, $(2) build, $(3) top, $(4) nickname)
+SYN_SOURCES = $(shell find $(ROOT)/rtl $(ROOT)/syn -name '*.sv' -o -name '*.f' -o -name '*.mk' \
+  -o -name '*.sdc')
+orfs_fresh = if [ -n "$$(find $(SYN_SOURCES) -newer $(call orfs_dir,$(1),results,$(4))/1_2_yosys.v \
+  2>/dev/null | head -1)" ]; then $(call orfs,$(1),$(2),$(3)) clean_synth; fi
 
-.PHONY: synth-netlist synth-sta pnr-synth pnr-layout pnr-check pnr-gatesim
+.PHONY: synth-netlist synth-sta pnr-synth pnr-synth-sta pnr-layout pnr-check pnr-gatesim
 synth: synth-sta
 
 synth-netlist:
+	$(call orfs_fresh,synth,default,pyl2_top,pyl2_default)
 	$(call orfs,synth,default,pyl2_top) synth
 
-# OpenSTA on the netlist at WC and BC; the summary fails on a missing or unparsable report
+# OpenSTA on a netlist at WC and BC ($(1) flow folder, $(2) build); the summary fails on a
+# missing or unparsable report
+define netlist_sta
+	@mkdir -p $(BUILD)/$(1)/netlist_$(2)
+	$(call orfs,$(1),$(2),pyl2_top) run RUN_SCRIPT=$(ROOT)/syn/sta_corners.tcl \
+	  RUN_LOG_NAME_STEM=pyl2_sta PYL2_STA_DIR=$(BUILD)/$(1)/netlist_$(2) PYL2_STA_STAGE=netlist \
+	  > $(BUILD)/$(1)/netlist_$(2)/sta.log 2>&1
+	grep '^module .pyl2_' $(call orfs_dir,$(1),results,pyl2_$(2))/1_1_yosys_canonicalize.rtlil \
+	  > $(BUILD)/$(1)/netlist_$(2)/modules.txt
+	python3 $(ROOT)/syn/timing_summary.py --dir $(BUILD)/$(1)/netlist_$(2) --stage netlist \
+	  --rtl $(ROOT)/rtl --stat $(call orfs_dir,$(1),reports,pyl2_$(2))/synth_stat.txt \
+	  --modules $(BUILD)/$(1)/netlist_$(2)/modules.txt
+endef
+
 synth-sta: synth-netlist
-	$(call orfs,synth,default,pyl2_top) run RUN_SCRIPT=$(ROOT)/syn/sta_corners.tcl \
-	  RUN_LOG_NAME_STEM=pyl2_sta PYL2_STA_DIR=$(BUILD)/synth PYL2_STA_STAGE=netlist \
-	  > $(BUILD)/synth/sta.log 2>&1
-	grep '^module .pyl2_' $(call orfs_dir,synth,results,pyl2_default)/1_1_yosys_canonicalize.rtlil \
-	  > $(BUILD)/synth/modules.txt
-	python3 $(ROOT)/syn/timing_summary.py --dir $(BUILD)/synth --stage netlist --rtl $(ROOT)/rtl \
-	  --stat $(call orfs_dir,synth,reports,pyl2_default)/synth_stat.txt \
-	  --modules $(BUILD)/synth/modules.txt
+	$(call netlist_sta,synth,default)
 
 pnr: pnr-synth pnr-check
 
 # The whole pnr build: its cell count sets the layout size, and the gate-level test runs on it
 pnr-synth:
+	$(call orfs_fresh,pnr,$(PNR_BUILD),pyl2_top,pyl2_$(PNR_BUILD))
 	$(call orfs,pnr,$(PNR_BUILD),pyl2_top) synth
+
+pnr-synth-sta: pnr-synth
+	$(call netlist_sta,pnr,$(PNR_BUILD))
 
 # Floorplan with macro placement, place, CTS, global and detailed route, fill, final report
 pnr-layout:
+	$(call orfs_fresh,pnr,$(PNR_BUILD),$(PNR_TOP),$(PNR_NAME))
 	$(call orfs,pnr,$(PNR_BUILD),$(PNR_TOP)) finish
 
 # Routing and timing checks on the final layout at WC and BC

@@ -3,6 +3,7 @@
 `timescale 1ns / 10ps
 
 module gatesim_tb;
+  integer x_errors = 0;  // unknown control output values, counted by check_outputs
 `include "gatesim_ports.vh"
 
   localparam CLIENTS = $bits(client_a_valid_i);
@@ -19,7 +20,6 @@ module gatesim_tb;
   localparam [ADDR_BITS-1:0] TEST_ADDRESS = 'h12340;
   localparam [SOURCE_BITS-1:0] TEST_SOURCE = 1;
 
-  integer x_errors = 0;
   integer errors = 0;
   integer cycle = 0;
   integer beat;

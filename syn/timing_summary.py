@@ -68,6 +68,8 @@ class Hierarchy:
     def owner(self, pin):
         """Deepest module of a pin and the first enclosing unit outside rtl/common."""
         name = pin.replace("\\", "")
+        if "." not in name and "/" not in name:
+            return "port"
         chain = [(prefix, module) for prefix, module in self.prefixes
                  if name.startswith(prefix + ".") or name.startswith(prefix + "/")]
         if not chain:
@@ -86,7 +88,7 @@ def read_stat(stat_file):
         fail(f"missing {stat_file}")
     text = stat_file.read_text()
     cells = None
-    for pattern in (r"Number of cells:\s+(\d+)", r"^\s*(\d+)\s+cells\s*$"):
+    for pattern in (r"Number of cells:\s+(\d+)", r"^\s*(\d+)\s+(?:[\d.E+]+\s+)?cells\s*$"):
         found = re.findall(pattern, text, re.MULTILINE)
         if found:
             cells = int(found[-1])
@@ -94,11 +96,12 @@ def read_stat(stat_file):
     if cells is None:
         fail(f"no cell count in {stat_file}")
     macros = {}
-    for count, name in re.findall(r"^\s*(\d+)\s+(fake(?:ram|regfile)\w*)\s*$", text, re.MULTILINE):
+    macro_line = r"^\s*(\d+)\s+(?:[\d.E+]+\s+)?(fake(?:ram|regfile)\w*)\s*$"
+    for count, name in re.findall(macro_line, text, re.MULTILINE):
         macros[name] = macros.get(name, 0) + int(count)
     for name, count in re.findall(r"^\s*(fake(?:ram|regfile)\w*)\s+(\d+)\s*$", text, re.MULTILINE):
         macros[name] = macros.get(name, 0) + int(count)
-    area = re.findall(r"Chip area for (?:top )?module '\\?pyl2_top':\s+([\d.]+)", text)
+    area = re.findall(r"Chip area for (?:top )?module '\\?\w+':\s+([\d.]+)", text)
     return cells, macros, (float(area[-1]) if area else None)
 
 
