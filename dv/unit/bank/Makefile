@@ -1,6 +1,7 @@
 # Bank unit testbench: builds bank_tb around pyl2_bank (or the behavioural reference bank with
 # DUT=model) for the min and default builds, runs the directed and random tests and prints
-# 'N passed, N failed'. BUILD_ONLY=1 only builds.
+# 'N passed, N failed'. BUILD_ONLY=1 only builds; 'make selftest' shows the checks catch planted
+# faults in the reference bank.
 
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/bank_tb
@@ -13,9 +14,10 @@ CONFIG_default := 8 4 16 2048 16 256
 CONFIGS ?= min default
 
 DIRECTED := smoke hit_after_miss read_shared read_owned write_shared upgrade release \
-  release_cross evict_dirty read_after_evict mem_error bad park_behind_fill park_race release_after_fill miss_burst wb_forward
-RANDOM := random:1 random:2 random:3 random_hot:1 random_hot:2 random_stress:1 random_stress:2 \
-  random_fast:1
+  release_cross evict_dirty read_after_evict mem_error bad park_behind_fill park_race \
+  release_after_fill miss_burst wb_forward
+RANDOM := random:1 random:2 random:3 random:4 random_hot:1 random_hot:2 random_hot:3 random_stress:1 \
+  random_stress:2 random_stress:3 random_fast:1 random_fast:2
 TESTS ?= $(DIRECTED) $(RANDOM)
 
 RTL_SOURCES := $(RTL)/pkg/pyl2_pkg.sv $(wildcard $(RTL)/if/*.sv) $(RTL)/common/pyl2_fifo.sv \
@@ -32,6 +34,7 @@ defines = $(shell set -- $(CONFIG_$(1)); \
   echo +define+PYL2_CLIENTS=$$1+PYL2_BANKS=$$2+PYL2_WAYS=$$3+PYL2_KIB=$$4+PYL2_MSHRS=$$5+PYL2_DATA_BITS=$$6)
 
 BINS := $(foreach c,$(CONFIGS),$(BUILD)/$(DUT)-$(c)/Vbank_tb)
+MAKEFLAGS += -j2  # the builds side by side, one compile job each
 
 .PHONY: all clean
 ifeq ($(BUILD_ONLY),1)
@@ -44,7 +47,7 @@ endif
 $(BUILD)/$(DUT)-%/Vbank_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/$(DUT)-$*
 	@echo "build bank_tb $(DUT) $*: $(CONFIG_$*)"
-	@verilator --binary --timing --assert -j 2 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style \
+	@verilator --binary --timing --assert -j 1 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module bank_tb --Mdir $(BUILD)/$(DUT)-$* $(call defines,$*) \
 	  $(SOURCES) > $(BUILD)/$(DUT)-$*/build.log 2>&1 || { tail -40 $(BUILD)/$(DUT)-$*/build.log; exit 1; }
 
