@@ -51,7 +51,9 @@ package pyl2_pkg;
   parameter int unsigned LINE_BITS = LINE_BYTES * 8;
   parameter int unsigned SUBBANKS = 4;  // set-interleaved one-port sub-banks (tag and data)
   parameter int unsigned DPOOL = 4;  // pipe-owned D messages per bank
-  parameter int unsigned FILLQ = 4;  // fill-queue lines per bank
+  // Fill-queue lines per bank: one per read in flight, so R beats always have a place
+  // (AXI interleaves R bursts; a full queue would block the port behind a first beat)
+  parameter int unsigned FILLQ = MSHRS;
   parameter int unsigned CINGRESS = 2;  // C data lines buffered per bank
   parameter int unsigned MEM_PORTS = 2;
   parameter int unsigned MEM_ID_BITS = 6;
