@@ -304,13 +304,14 @@ module pyl2_pipe
 
   // A FILL pass starts only after every Release ahead of it has reported its
   // merge, so the fill entry's directory image already holds the release
-  function automatic logic is_release(input op_t op);
-    return op.valid && (op.kind == OPK_C) &&
-        ((op.c_hdr.opcode == C_RELEASE) || (op.c_hdr.opcode == C_RELEASE_DATA));
+  function automatic logic is_release(input logic valid, input op_kind_e kind,
+                                      input c_opcode_e opcode);
+    return valid && (kind == OPK_C) && ((opcode == C_RELEASE) || (opcode == C_RELEASE_DATA));
   endfunction
 
   always_comb begin
-    fill_hold = is_release(op_s1) || is_release(op_s2);
+    fill_hold = is_release(op_s1.valid, op_s1.kind, op_s1.c_hdr.opcode) ||
+        is_release(op_s2.valid, op_s2.kind, op_s2.c_hdr.opcode);
     for (int i = 0; i < LATE_STAGES; i++) begin
       if (late_q[i].ack_valid && (late_q[i].ack.kind == ACK_RELEASE_FILL)) fill_hold = 1'b1;
     end
