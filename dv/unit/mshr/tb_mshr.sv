@@ -1011,6 +1011,75 @@ module tb_mshr;
     wait_idle("order");
   endtask
 
+
+  // the grant's E comes before the fill is written and its grant-ack entry is taken
+  // again by a hit: the waiter must still wake when the fill entry frees
+  task automatic test_early_e();
+    mshr_id_t id;
+    mshr_id_t waiter;
+    mshr_id_t hit_id;
+    cam_result_t cr;
+    gack_id_t gack;
+    gack_id_t hit_gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    line_t victim;
+    line_t hit_line;
+    outcome_t o;
+    line = line_in_set(22, 70);
+    victim = line_in_set(22, 71);
+    hit_line = line_in_set(23, 72);
+    victim_dirty = 1'b0;
+    grants.delete();
+    works.delete();
+    alloc(make_req(REQ_ACQUIRE_S, 0, 1, line), id);
+    cam(line, 1'b0, id, cr);
+    o = miss_out(id, line, 2, MESI_E);
+    o.victim_valid = 1'b1;
+    o.victim_line = victim;
+    o.probe_mask = client_mask_t'(1) << (CLIENTS - 1);
+    outcome(o, 1'b0, '0, gack);
+    alloc(make_req(REQ_ACQUIRE_S, client_t'(CLIENTS - 1), 2, line), waiter);
+    cam(line, 1'b0, waiter, cr);
+    o = '0;
+    o.mshr = waiter;
+    o.kind = OUT_PARK;
+    o.line = line;
+    outcome(o, 1'b0, '0, gack);
+    wait_grants(1, 200, ok);
+    if (ok) void'(grants.pop_front());
+    tick(e_delay + 3);  // the E frees the fill's grant-ack entry
+    alloc(make_req(REQ_ACQUIRE_S, 0, 3, hit_line), hit_id);
+    cam(hit_line, 1'b0, hit_id, cr);
+    o = '0;
+    o.mshr = hit_id;
+    o.kind = OUT_DONE;
+    o.line = hit_line;
+    o.way = 1;
+    hold_e = 1'b1;
+    outcome(o, 1'b1, 0, hit_gack);
+    probe_ack(id, client_t'(CLIENTS - 1));
+    wait_for_work(WORK_VICTIM, 50, w, ok);
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, "early E: FILL issued");
+    wait_for_work(WORK_REPLAY, 100, w, ok);
+    check(ok && w.mshr == waiter, "early E: the waiter replays when the fill entry frees");
+    if (ok) begin
+      cam(line, 1'b1, waiter, cr);
+      check(!cr.line_locked, "early E: line free for the waiter");
+      o = '0;
+      o.mshr = waiter;
+      o.kind = OUT_DONE;
+      o.line = line;
+      outcome(o, 1'b0, '0, gack);
+    end
+    hold_e = 1'b0;
+    send_e(0, hit_gack);
+    victim_dirty = 1'b1;
+    wait_idle("early E");
+  endtask
+
   // many misses at once on both ports: the fill queue backs memory off, every grant is right
   task automatic test_stream(input int count);
     line_t lines[$];
@@ -1079,6 +1148,7 @@ module tb_mshr;
     test_retry_and_set();
     test_atomic_prefetch();
     test_write_order();
+    test_early_e();
     test_stream(3 * MSHRS);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
