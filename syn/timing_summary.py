@@ -83,6 +83,14 @@ class Hierarchy:
         return text
 
 
+def format_path(path, hierarchy):
+    start_owner = hierarchy.owner(path["start"])
+    end_owner = hierarchy.owner(path["end"])
+    owners = end_owner if start_owner == end_owner else f"{start_owner} -> {end_owner}"
+    return (f"  {path['slack']:8.1f} {path['levels']:3d}  {path['start']} -> {path['end']}"
+            f"  [{owners}]")
+
+
 def read_stat(stat_file):
     if not stat_file.exists():
         fail(f"missing {stat_file}")
@@ -141,11 +149,7 @@ def main():
 
     lines.append("ten worst setup paths at WC (slack, levels, start -> end, owning units):")
     for path in worst_paths[:10]:
-        start_owner = hierarchy.owner(path["start"])
-        end_owner = hierarchy.owner(path["end"])
-        owners = end_owner if start_owner == end_owner else f"{start_owner} -> {end_owner}"
-        lines.append(f"  {path['slack']:8.1f} {path['levels']:3d}  {path['start']} -> "
-                     f"{path['end']}  [{owners}]")
+        lines.append(format_path(path, hierarchy))
 
     problems = []
     if args.route_log:
@@ -164,6 +168,11 @@ def main():
             problems.append(f"{violations[-1]} router DRC violations")
         if unrouted:
             problems.append(f"{unrouted} unrouted nets")
+
+    internal = read_paths(folder / f"{args.stage}_setup_internal_WC.rpt")
+    lines.append("five worst register-to-register setup paths at WC:")
+    for path in internal[:5]:
+        lines.append(format_path(path, hierarchy))
 
     summary = "\n".join(lines) + "\n"
     (folder / f"{args.stage}_summary.txt").write_text(summary)
