@@ -48,7 +48,7 @@ task b_hit_bw();
     end
     foreach (ids[i]) wait_op(ids[i]);
   end
-  l1_capacity = 4;
+  l1_capacity = 16;  // every source usable; clean lines dropped silently
   loads_only = 1'b1;
   for (int c = 0; c < NCL; c++) begin
     rnd_issue_pct[c] = 100;
@@ -72,7 +72,7 @@ task b_miss_bw();
   real pct;
   mem_fixed = 1'b1;
   stream_mode = 1'b1;
-  l1_capacity = 4;
+  l1_capacity = 16;  // 16 misses in flight per client
   silent_pct = 100;
   for (int c = 0; c < NCL; c++) begin
     stream_base[c] = 64'h100_0000 * u64'(c + 1);
