@@ -12,6 +12,13 @@ module pyl2_pipe_dpath
     input  burst_t burst_i,  // from S2; never while a burst is running (booked at S0)
     output logic   busy_o,   // a burst is running (checker)
 
+    // The op in S2 as registered: a FILL pass or C data message reads its beat 0 by
+    // these, not by the decision, to keep the fill-queue and C buffer reads short
+    input logic     s2_fill_i,
+    input fill_id_t s2_fill_id_i,
+    input logic     s2_c_data_i,
+    input cin_id_t  s2_c_entry_i,
+
     pyl2_data_if.pipe data,
 
     // C ingress beats and entry release
@@ -90,10 +97,10 @@ module pyl2_pipe_dpath
   logic from_c;
   assign from_c = (cur.wsrc == WSRC_C);
 
-  assign cin_rd_id_o = cur.c_entry;
-  assign cin_rd_beat_o = cur_beat;
-  assign fill_rd_id_o = cur.fill_id;
-  assign fill_rd_beat_o = cur_beat;
+  assign cin_rd_id_o = s2_c_data_i ? s2_c_entry_i : seq_burst.c_entry;
+  assign cin_rd_beat_o = s2_c_data_i ? '0 : seq_beat;
+  assign fill_rd_id_o = s2_fill_i ? s2_fill_id_i : seq_burst.fill_id;
+  assign fill_rd_beat_o = s2_fill_i ? '0 : seq_beat;
 
   assign data.req_valid = cur_valid && (cur.op != BURST_MERGE);
   always_comb begin
