@@ -1,7 +1,6 @@
-# Bank unit testbench: builds bank_tb around pyl2_bank (or the behavioural reference bank with
-# DUT=model) for the min and default builds, runs the directed and random tests and prints
-# 'N passed, N failed'. BUILD_ONLY=1 only builds; 'make selftest' shows the checks catch planted
-# faults in the reference bank.
+# Bank unit testbench around pyl2_bank (DUT=model: the behavioural reference bank) for the min
+# and default builds; runs the tests and prints 'N passed, N failed'. BUILD_ONLY=1 only builds;
+# 'make selftest' shows that the checks catch faults planted in the reference bank.
 
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/bank_tb
@@ -11,6 +10,8 @@ DUT ?= rtl
 # name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS
 CONFIG_min     := 2 1 4 128 4 256
 CONFIG_default := 8 4 16 2048 16 256
+CONFIG_odd     := 3 2 12 768 6 128
+CONFIG_pnr     := 4 1 8 256 8 128
 CONFIGS ?= min default
 
 DIRECTED := smoke hit_after_miss read_shared read_owned write_shared upgrade release \
@@ -47,7 +48,7 @@ endif
 $(BUILD)/$(DUT)-%/Vbank_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/$(DUT)-$*
 	@echo "build bank_tb $(DUT) $*: $(CONFIG_$*)"
-	@verilator --binary --timing --assert -j 1 --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style \
+	@verilator --binary --timing --assert -j 1 $(VFLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module bank_tb --Mdir $(BUILD)/$(DUT)-$* $(call defines,$*) \
 	  $(SOURCES) > $(BUILD)/$(DUT)-$*/build.log 2>&1 || { tail -40 $(BUILD)/$(DUT)-$*/build.log; exit 1; }
 

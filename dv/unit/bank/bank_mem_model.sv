@@ -1,7 +1,6 @@
-// Memory behind one bank's pyl2_mem_if: line reads answered with BEATS beats on the lane
-// mem_port_of(line) picks after a random latency (lanes independent, bursts may interleave),
-// line writes with a B after a random latency, optional r_error/r_poison per beat, checks on
-// the bank's side of the handshake (one burst per line, bank hash, tags, W framing).
+// Memory behind one bank's pyl2_mem_if: reads answered on the mem_port_of lane after a random
+// latency (both lanes at once, bursts may interleave), writes acknowledged on B, optional
+// r_error/r_poison per beat, and checks of the bank's side (one burst per line, hash, tags, W).
 
 module bank_mem_model
   import pyl2_pkg::*;

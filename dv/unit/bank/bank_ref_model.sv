@@ -1,7 +1,6 @@
-// Behavioural bank with pyl2_bank's ports, written from the interface specification: one
-// transaction at a time, directory and data in associative arrays, LRU victims. It checks the
-// testbench before the RTL exists and serves as a second implementation; +model_bug=N plants
-// a known fault so the testbench's checks can be shown to fire.
+// Behavioural bank with pyl2_bank's ports, from the interface specification: one transaction
+// at a time, directory and data in associative arrays, LRU victims. It checks the testbench;
+// +model_bug=N plants a known fault so the testbench's checks can be shown to fire.
 
 module bank_ref_model
   import pyl2_pkg::*;

@@ -266,12 +266,12 @@ module bank_tb;
   line_data_t recv_data[CLIENTS];
   beat_mask_t recv_corrupt[CLIENTS];
   logic [DSLOTS-1:0] last_ready;  // a receiver takes this slot's last beat this cycle
+  logic [DSLOTS-1:0][BEAT_W-1:0] last_beat;  // that beat's index (driven like last_ready)
   int slot_nbeats[DSLOTS];
 
-  always_comb begin
-    for (int s = 0; s < DSLOTS; s++) begin
-      d_out.done[s] = last_ready[s] && d_out.beat_valid[s][slot_nbeats[s]-1];
-    end
+  // done pulses with the last beat taken; built only from nonblocking-driven state
+  for (genvar s = 0; s < DSLOTS; s++) begin : g_done
+    assign d_out.done[s] = last_ready[s] && d_out.beat_valid[s][last_beat[s]];
   end
 
   // ---------------------------------------------------------------------------
@@ -906,7 +906,10 @@ module bank_tb;
     b_out.ready <= chance(b_ready_pct);
 
     // D receivers
-    for (int s = 0; s < DSLOTS; s++) last_ready[s] <= 1'b0;
+    for (int s = 0; s < DSLOTS; s++) begin
+      last_ready[s] <= 1'b0;
+      last_beat[s] <= BEAT_W'(slot_nbeats[s] - 1);
+    end
     for (int c = 0; c < CLIENTS; c++) begin
       bit ready;
       ready = recv_active[c] && chance(d_ready_pct);
@@ -929,6 +932,7 @@ module bank_tb;
       e_in.entry <= '0;
       b_out.ready <= 1'b0;
       last_ready <= '0;
+      last_beat <= '0;
       for (int c = 0; c < CLIENTS; c++) recv_ready[c] <= 1'b0;
     end else begin
       cycle++;
