@@ -77,7 +77,8 @@ module pyl2_mshr_file
     output b_opcode_e [MSHRS-1:0] probe_op_o,  // opcode of the request line's probes
     output logic [MSHRS-1:0][MSHRS-1:0] older_o,
 
-    // lock releases: an MSHR freed at OUT_DONE with no grant-ack entry taking over,
+    // lock releases: an MSHR freed at OUT_DONE with no grant-ack entry taking over
+    // (or giving up a locked way),
     // and a victim line whose eviction is done
     output logic  ev_done_valid_o,
     output line_t ev_done_line_o,
@@ -450,7 +451,11 @@ module pyl2_mshr_file
   assign waits_o = waits_q;
   assign older_o = older_q;
 
-  assign ev_done_valid_o = out_valid_i && (outcome_i.kind == OUT_DONE) && !gack_take_i;
+  // also when a retrying hit parks and so gives up its way (set waiters may use it)
+  assign ev_done_valid_o = out_valid_i &&
+      (((outcome_i.kind == OUT_DONE) && !gack_take_i) ||
+       (waylock_q[outcome_i.mshr] && ((outcome_i.kind == OUT_PARK) ||
+                                      (outcome_i.kind == OUT_PARK_SET))));
   assign ev_done_line_o = req_q[outcome_i.mshr].line;
   assign ev_victim_valid_o = vdone_valid_i && (vstate_q[vdone_mshr_i] == V_PASS);
   assign ev_victim_line_o = vline_q[vdone_mshr_i];
