@@ -14,7 +14,7 @@ import zlib
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TB = os.path.join(ROOT, "dv", "tb")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
-TB_FILES = ["tb_pkg.sv", "tb_l1.sv", "tb_axi_mem.sv", "tb_dma.sv", "tb_apb.sv", "tb_dir_mon.sv", "tb_top.sv"]
+TB_FILES = ["tb_pkg.sv", "tb_test_pkg.sv", "tb_l1.sv", "tb_axi_mem.sv", "tb_dma.sv", "tb_apb.sv", "tb_dir_mon.sv", "tb_top.sv"]
 KEYS = ["CLIENTS", "BANKS", "WAYS", "KIB", "MSHRS", "DATA_BITS", "ADDR_BITS", "SOURCE_BITS"]
 TEST_TIMEOUT = 900  # seconds of wall time per test run
 
@@ -24,6 +24,8 @@ def parse_builds(specs):
     for spec in specs:
         name, _, values = spec.partition(":")
         vals = values.split()
+        if len(vals) == len(KEYS) - 2:
+            vals += ["40", "4"]  # ADDR_BITS and SOURCE_BITS of every make build
         if len(vals) != len(KEYS):
             sys.exit(f"bad --build '{spec}': need name:{' '.join(KEYS)}")
         builds.append((name, dict(zip(KEYS, (int(v) for v in vals)))))
@@ -124,6 +126,7 @@ def main():
     ap.add_argument("--build", action="append", default=[])
     ap.add_argument("--only", default="", help="comma-separated test names")
     args = ap.parse_args()
+    args.build_root = os.path.abspath(args.build_root)
     builds = parse_builds(args.build)
     tests = read_testlist()
     if args.only:

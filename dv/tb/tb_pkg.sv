@@ -68,13 +68,13 @@ package tb_pkg;
   // ---------------------------------------------------------------------------
   // Run state, error reporting
   // ---------------------------------------------------------------------------
-  longint cycle;
-  int errors;
+  longint cycle = '0;
+  int errors = '0;
   string first_error;
   string test_name;
-  int seed;
-  logic debug;
-  logic dump_req;  // watchdog: every model prints what it waits for
+  int seed = '0;
+  logic debug = '0;
+  logic dump_req = '0;  // watchdog: every model prints what it waits for
 
   function automatic void tb_error(input string msg);
     errors++;
@@ -225,7 +225,7 @@ package tb_pkg;
     logic [63:0] exp_old;
   } rop_t;
   rop_t rops[u64][$];
-  int next_rop_id;
+  int next_rop_id = '0;
 
   function automatic logic [7:0] beat_words(input int beat);
     return 8'(((1 << WORDS_PER_BEAT) - 1) << (beat * WORDS_PER_BEAT));
@@ -537,8 +537,8 @@ package tb_pkg;
   // ---------------------------------------------------------------------------
   pyl2_pkg::tag_row_t dir_rows[int];
   string bank_paths[int];  // bank id -> hierarchical path of its pyl2_bank instance
-  int dir_monitors;  // tag/directory interfaces seen
-  int dir_writes;
+  int dir_monitors = '0;  // tag/directory interfaces seen
+  int dir_writes = '0;
 
   function automatic void dir_reset();
     dir_rows.delete();
@@ -626,11 +626,11 @@ package tb_pkg;
 
   op_t dq[NCL][$];  // directed operations per client, issued in order
   op_result_t results[int];
-  int next_op_id;
+  int next_op_id = '0;
 
   // Random traffic knobs, per client
-  int rnd_ops[NCL];  // operations still to generate
-  int rnd_issue_pct[NCL];
+  int rnd_ops[NCL] = '{default: 0};  // operations still to generate
+  int rnd_issue_pct[NCL] = '{default: 0};
   int pct_store = 30;
   int pct_amo = 0;
   int pct_release = 5;
@@ -644,15 +644,15 @@ package tb_pkg;
   int c_gap_pct = 0;
   int a_gap_pct = 0;
   u64 footprint[$];  // shared line pool of the random traffic
-  u64 stream_base[NCL];  // streaming mode: AcquireS of consecutive lines, never reused
+  u64 stream_base[NCL] = '{default: 0};  // streaming mode: AcquireS of consecutive lines, never reused
   int stream_stride = 1;
-  logic stream_mode;
-  logic loads_only;
-  logic expect_denied;  // a denied answer is expected (protocol error tests)
+  logic stream_mode = '0;
+  logic loads_only = '0;
+  logic expect_denied = '0;  // a denied answer is expected (protocol error tests)
   int rsize_mask = 15;  // sizes drawn from {1,2,4,8}
 
   // Memory model knobs
-  logic mem_fixed;  // fixed 64-cycle round trip, no backpressure
+  logic mem_fixed = '0;  // fixed 64-cycle round trip, no backpressure
   int mem_lat_min = 10;
   int mem_lat_max = 60;
   int mem_stall_pct = 0;  // ready/valid gaps on every channel
@@ -660,13 +660,13 @@ package tb_pkg;
   localparam int MEM_FIXED_LATENCY = 64;
 
   // Statistics
-  longint d_data_beats[NCL];
-  longint mem_r_beats[2];
-  longint worst_wait;
-  longint worst_wait_line;
-  longint grants;
-  longint hit_latency_last;
-  logic measure;  // statistics count only while set
+  longint d_data_beats[NCL] = '{default: 0};
+  longint mem_r_beats[2] = '{default: 0};
+  longint worst_wait = '0;
+  longint worst_wait_line = '0;
+  longint grants = '0;
+  longint hit_latency_last = '0;
+  logic measure = '0;  // statistics count only while set
 
   function automatic void stats_reset();
     for (int c = 0; c < NCL; c++) d_data_beats[c] = 0;
@@ -689,13 +689,13 @@ package tb_pkg;
   // Run control shared by tb_top and the tests
   event cyc_ev;  // every rising clock edge
   logic rst_req = 1'b1;
-  longint max_cycles;
-  int len;
-  logic inclusion_on;
+  longint max_cycles = '0;
+  int len = '0;
+  logic inclusion_on = '0;
   string details;
 
   // Quiescence, as reported by the client models
-  logic [NCL-1:0] l1_idle;
+  logic [NCL-1:0] l1_idle = '0;
 
   // DMA master commands (AXI4 bursts on the 128-bit slave port)
   typedef struct packed {
@@ -710,8 +710,8 @@ package tb_pkg;
     int opid;
   } dma_cmd_t;
   dma_cmd_t dma_q[$];
-  logic dma_expect_slverr;  // the I/O adapter is not built: every burst answers SLVERR
-  logic dma_idle;
+  logic dma_expect_slverr = '0;  // the I/O adapter is not built: every burst answers SLVERR
+  logic dma_idle = '0;
 
   function automatic int op_push(input int client, input op_t op);
     op.id = ++next_op_id;

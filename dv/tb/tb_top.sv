@@ -397,8 +397,8 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Run control: watchdog, periodic inclusion check, reset-time output checks
   // ---------------------------------------------------------------------------
-  logic finished;
-  logic rst_seen_low;
+  logic finished = 1'b0;
+  logic rst_seen_low = 1'b0;
   tb_test_pkg::tb_runner runner;
 
   function automatic void report();
