@@ -328,6 +328,7 @@ module pyl2_pipe
   burst_t burst_go;
   logic dpath_busy;
   err_rpt_t err_s5;
+  err_rpt_t err_poison;
 
   always_comb begin
     burst_go = burst_s2;
@@ -369,33 +370,42 @@ module pyl2_pipe
       .wb_wr_beat_o(mshr.wb_wr_beat),
       .wb_wr_data_o(mshr.wb_wr_data),
       .wb_wr_poison_o(mshr.wb_wr_poison),
-      .err_o(err_s5)
+      .err_o(err_s5),
+      .poison_err_o(err_poison)
   );
 
   // ---------------------------------------------------------------------------
-  // Events and errors (one report a cycle; a second one waits a cycle)
+  // Events and errors: one report a cycle; each source waits in its own register
+  // (decision, data read, poison in), fixed priority; a report meeting a full
+  // register of its source is lost (errors are rare and the logs keep the first)
   // ---------------------------------------------------------------------------
-  err_rpt_t err_s3;
-  err_rpt_t err_pending;
+  localparam int unsigned ERR_SRCS = 3;
+  err_rpt_t [ERR_SRCS-1:0] err_in;
+  err_rpt_t [ERR_SRCS-1:0] err_hold;
+  logic [ERR_SRCS-1:0] err_pick;
+
+  assign err_in[0] = op_s2.valid ? err_s2 : '0;
+  assign err_in[1] = err_s5;
+  assign err_in[2] = err_poison;
+
+  always_comb begin
+    err_pick = '0;
+    for (int i = ERR_SRCS - 1; i >= 0; i--) begin
+      if (err_hold[i].valid) err_pick = ERR_SRCS'(1) << i;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       evt_o <= '0;
-      err_s3 <= '0;
-      err_pending <= '0;
       err_o <= '0;
+      err_hold <= '0;
     end else begin
-      evt_o  <= op_s2.valid ? evt_s2 : '0;
-      err_s3 <= op_s2.valid ? err_s2 : '0;
-      if (err_pending.valid) begin
-        err_o <= err_pending;
-        err_pending <= err_s3.valid ? err_s3 : err_s5;
-      end else if (err_s3.valid) begin
-        err_o <= err_s3;
-        err_pending <= err_s5;
-      end else begin
-        err_o <= err_s5;
-        err_pending <= '0;
+      evt_o <= op_s2.valid ? evt_s2 : '0;
+      err_o <= '0;
+      for (int i = 0; i < ERR_SRCS; i++) begin
+        if (err_pick[i]) err_o <= err_hold[i];
+        if (err_pick[i] || !err_hold[i].valid) err_hold[i] <= err_in[i];
       end
     end
   end

@@ -54,7 +54,8 @@ module pyl2_pipe_dpath
     output beat_data_t wb_wr_data_o,
     output word_mask_t wb_wr_poison_o,
 
-    output err_rpt_t err_o
+    output err_rpt_t err_o,  // S5 data error
+    output err_rpt_t poison_err_o  // a C message writes poisoned beats (once per message)
 );
 
   localparam int unsigned BEAT_BYTES_W = $clog2(DATA_BITS / 8);
@@ -131,6 +132,30 @@ module pyl2_pipe_dpath
   assign cin_free_o = cur_valid && from_c && cur_last &&
       ((cur.op == BURST_WRITE) || (cur.op == BURST_MERGE));
   assign cin_free_id_o = cur.c_entry;
+
+  // Poisoned C beats stored into the array or a fill entry: one report per message
+  logic poison_seen;
+  logic poison_beat;
+  assign poison_beat = cur_valid && from_c && cin_rd_corrupt_i &&
+      ((cur.op == BURST_WRITE) || (cur.op == BURST_MERGE));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      poison_seen <= 1'b0;
+    end else if (cur_valid) begin
+      poison_seen <= !cur_last && (poison_beat || (poison_seen && !burst_i.valid));
+    end
+  end
+
+  always_comb begin
+    poison_err_o = '0;
+    poison_err_o.valid = poison_beat && !(poison_seen && !burst_i.valid);
+    poison_err_o.kind = ERR_POISON_IN;
+    poison_err_o.client = cur.client;
+    poison_err_o.set = cur.set;
+    poison_err_o.way = cur.way;
+    poison_err_o.line = cur.line;
+  end
 
   // ---------------------------------------------------------------------------
   // Read tags, DATA_RD_LAT cycles to S5

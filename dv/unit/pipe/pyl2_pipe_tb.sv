@@ -750,6 +750,131 @@ module pyl2_pipe_tb;
   endtask
 
 
+  // Poisoned ReleaseData: stored poisoned (one POISON_IN report), read back corrupt
+  // with a DATA_UE report per beat
+  task automatic test_poison();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    line_t line = make_line(60, 17);
+    beat_data_t beats[BEATS];
+    int unsigned poison_reports = 0;
+    int unsigned ue_reports = 0;
+    start_test();
+    install(0, line, dir_of(line, L2_CLEAN, 1'b1, bit_of(0)), 11, way);
+    errs.delete();
+    for (int k = 0; k < BEATS; k++) beats[k] = pattern(line, k, 12);
+    send_c('{opcode: C_RELEASE_DATA, param: MESI_M, client: client_t'(0), line: line}, beats,
+           1'b1);
+    wait_d(msg);
+    wait_quiet();
+    foreach (errs[i]) if (errs[i].kind == ERR_POISON_IN) poison_reports++;
+    expect_true(poison_reports == 1 && errs.size() == 1, $sformatf(
+                "poison in: %0d reports of %0d", poison_reports, errs.size()));
+    expect_true(errs.size() > 0 && errs[0].line == line && errs[0].way == way,
+                "poison report fields");
+    errs.delete();
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_GRANT_DATA && msg.corrupt == '1, $sformatf(
+                "poisoned line read back corrupt %b", msg.corrupt));
+    wait_quiet();
+    foreach (errs[i]) if (errs[i].kind == ERR_DATA_UE && errs[i].line == line) ue_reports++;
+    expect_true(ue_reports == BEATS, $sformatf("%0d DATA_UE reports", ue_reports));
+    errs.delete();
+    gacks.delete();
+    end_test("poison");
+  endtask
+
+  // Stored-bit flips in the behavioral arrays (data word {set>>2, way, beat}; tag row set>>2)
+  localparam int unsigned TAG_ROW_BITS = $bits(tag_row_t);
+  logic data_flip = 1'b0;
+  logic tag_flip = 1'b0;
+  int   flip_sb;
+  int   flip_addr;
+  int   flip_bit;
+
+  for (genvar sb = 0; sb < SUBBANKS; sb++) begin : g_inject
+    always @(posedge clk) begin
+      if (data_flip && flip_sb == sb) begin
+        u_data.g_sb[sb].u_ram.g_behavioral.mem[flip_addr][flip_bit] <=
+            !u_data.g_sb[sb].u_ram.g_behavioral.mem[flip_addr][flip_bit];
+      end
+      if (tag_flip && flip_sb == sb) begin
+        u_tagdir.g_sb[sb].u_ram.g_behavioral.mem[flip_addr][flip_bit] <=
+            !u_tagdir.g_sb[sb].u_ram.g_behavioral.mem[flip_addr][flip_bit];
+      end
+    end
+  end
+
+  task automatic flip_data_bit(input int set, input int way, input int beat, input int bit_index);
+    flip_sb   = set % SUBBANKS;
+    flip_addr = ((set / SUBBANKS) * WAYS + way) * BEATS + beat;
+    flip_bit  = bit_index;
+    data_flip = 1'b1;
+    step();
+    data_flip = 1'b0;
+  endtask
+
+  task automatic flip_parity_bit(input int set, input int way);
+    flip_sb   = set % SUBBANKS;
+    flip_addr = set / SUBBANKS;
+    flip_bit  = TAG_ROW_BITS + way;
+    tag_flip  = 1'b1;
+    step();
+    tag_flip = 1'b0;
+  endtask
+
+  // Single-bit data error corrected in flight and reported; tag parity error on the
+  // hit way answers denied and leaves the row as it is
+  task automatic test_array_errors();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    int set = 18;
+    line_t line = make_line(70, set);
+    start_test();
+    install(0, line, dir_of(line, L2_CLEAN, 1'b0, '0), 13, way);
+    errs.delete();
+    flip_data_bit(set, int'(way), BEATS - 1, 7);
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    wait_d(msg);
+    for (int k = 0; k < BEATS; k++) begin
+      expect_true(msg.data[k] == pattern(line, k, 13), $sformatf("corrected beat %0d", k));
+    end
+    expect_true(msg.corrupt == '0, "corrected data is not corrupt");
+    wait_quiet();
+    expect_true(
+        errs.size() == 1 && errs[0].kind == ERR_DATA_CE && errs[0].way == way &&
+                errs[0].line == line,
+        $sformatf("one DATA_CE report of %0d", errs.size()));
+    errs.delete();
+    gacks.delete();
+    // Parity error on the hit way
+    flip_parity_bit(set, int'(way));
+    send_a(0, acquire(REQ_ACQUIRE_M, 0, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, "parity error answered at once");
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_GRANT && msg.hdr.denied, "denied Grant");
+    wait_quiet();
+    expect_true(errs.size() == 1 && errs[0].kind == ERR_TAG_PARITY && errs[0].way == way,
+                "TAG_PARITY report");
+    expect_true(gacks.size() == 0, "no grant-ack entry for a denied answer");
+    // Row left as it is: the error persists
+    errs.delete();
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    wait_d(msg);
+    expect_true(msg.hdr.denied, "still denied: row left as it is");
+    flip_parity_bit(set, int'(way));  // repair for later tests
+    errs.delete();
+    mshr_busy = '0;
+    end_test("array_errors");
+  endtask
+
   // A miss right behind a grant in the same set must not take the granted way
   task automatic test_victim_behind_grant();
     outcome_t out;
@@ -872,6 +997,8 @@ module pyl2_pipe_tb;
     test_victim();
     test_lock_and_errors();
     test_atomic();
+    test_poison();
+    test_array_errors();
     test_victim_behind_grant();
     test_hit_stream();
     $display("%0d passed, %0d failed", passed, failed);
