@@ -165,7 +165,8 @@ module pyl2_fillq
     avail = ~live_q;
     for (int l = 0; l < LANES; l++) begin
       for (int f = 0; f < FILLQ; f++) begin
-        cont_hit[l][f] = live_q[f] && (beats_q[f] != COUNT_W'(BEATS)) && (owner_q[f] == lane_tag[l]);
+        cont_hit[l][f] = live_q[f] && (beats_q[f] != COUNT_W'(BEATS)) &&
+            (owner_q[f] == lane_tag[l]);
       end
       cont[l] = |cont_hit[l];
       got[l] = 1'b0;

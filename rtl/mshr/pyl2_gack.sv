@@ -126,7 +126,8 @@ module pyl2_gack
   assign entry_o = entry_q;
   assign freed_o = e_hit;
   assign freed_line_o = entry_q[e_entry_i].line;
-  assign freed_chained_o = chained_q[e_entry_i] && !(unchain_valid_i && (unchain_id_i == e_entry_i));
+  assign freed_chained_o = chained_q[e_entry_i] &&
+      !(unchain_valid_i && (unchain_id_i == e_entry_i));
   assign err_valid_o = e_valid_i && !e_hit;
   assign err_client_o = e_client_i;
 
