@@ -23,6 +23,7 @@ module bank_mem_model
   int w_ready_pct = 80;
   int r_valid_pct = 90;
   bit interleave = 1'b1;
+  int inject_pct = 0;  // chance per read of one errored or poisoned beat
 
   // Storage: a line never written holds version 0
   line_data_t store_data[line_t];
@@ -46,6 +47,7 @@ module bank_mem_model
   end
 
   write_rec_t done_writes[$];  // completed writes, for the testbench's data checks
+  read_rec_t read_log[$];  // accepted reads with the beats they will return corrupt
 
   typedef struct packed {
     line_t line;
@@ -183,6 +185,16 @@ module bank_mem_model
         if (inject_poison.exists(mem.rd_line)) begin
           rd.poison = rd.poison | inject_poison[mem.rd_line];
           inject_poison.delete(mem.rd_line);
+        end
+        if (chance(inject_pct)) begin
+          if (chance(50)) rd.error[$urandom % BEATS] = 1'b1;
+          else rd.poison[$urandom % BEATS] = 1'b1;
+        end
+        begin
+          read_rec_t rec;
+          rec.line = mem.rd_line;
+          rec.corrupt = rd.error | rd.poison;
+          read_log.push_back(rec);
         end
         reads_q[port].push_back(rd);
         if (trace) $display("[%0d] M  rd %h tag %h port %0d", cycle, mem.rd_line, mem.rd_tag, port);

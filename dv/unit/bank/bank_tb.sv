@@ -779,6 +779,15 @@ module bank_tb;
     end
   endtask
 
+  // A fill from memory makes the line's latest value what memory returns, poison included
+  task automatic track_reads();
+    while (u_mem.read_log.size() != 0) begin
+      read_rec_t r;
+      r = u_mem.read_log.pop_front();
+      if (line_index.exists(r.line)) golden_poison[line_index[r.line]] = r.corrupt;
+    end
+  endtask
+
   // Writebacks seen by the memory model
   task automatic check_writes();
     while (u_mem.done_writes.size() != 0) begin
@@ -943,6 +952,7 @@ module bank_tb;
       check_b();
       sample_c();
       sample_e();
+      track_reads();
       check_writes();
       check_errors();
       check_ages();
@@ -1150,6 +1160,7 @@ module bank_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
     void'($value$plusargs("release_gap=%d", release_gap));
+    void'($value$plusargs("cycle_limit=%d", cycle_limit));
     one_per_line = $test$plusargs("one_per_line");
     void'($value$plusargs("dbg_from=%d", dbg_from));
     void'($value$plusargs("dbg_to=%d", dbg_to));

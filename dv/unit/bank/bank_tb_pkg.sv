@@ -13,6 +13,11 @@ package bank_tb_pkg;
     beat_mask_t poison;
   } write_rec_t;
 
+  typedef struct packed {
+    line_t line;
+    beat_mask_t corrupt;
+  } read_rec_t;
+
   localparam int unsigned LINE_WORDS = LINE_BITS / 64;
   localparam int VERSION_BAD = -1;  // a word does not match the pattern
   localparam int VERSION_NONE = -2;  // every beat was skipped (poisoned)

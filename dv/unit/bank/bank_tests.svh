@@ -292,10 +292,13 @@ task automatic t_wb_forward();
     wait_quiet(10);
     u_mem.b_lat_min = 300;
     u_mem.b_lat_max = 300;
-    tag = 1;
+    // fresh lines of the set, one miss at a time, until the dirty line is evicted
+    tag = 0;
     while (l1_state[0][line] != MESI_I && tag < 2 * WAYS + 2) begin
-      push_op(other, OP_LOAD, line_at(k % USED_SETS, tag));
-      while (op_q[other].size() != 0 || acq_busy[other][line_at(k % USED_SETS, tag)]) @(posedge clk);
+      int fresh;
+      fresh = add_line(line_set[line], flush_tag_next++);
+      push_op(other, OP_LOAD, fresh);
+      while (op_q[other].size() != 0 || acq_busy[other][fresh]) @(posedge clk);
       tag++;
     end
     expect_true(l1_state[0][line] == MESI_I, "dirty line back-invalidated");
@@ -327,7 +330,6 @@ task automatic t_mem_error();
   line2 = line_at(1, 0);
   last_beat = beat_mask_t'(1) << (BEATS - 1);
   u_mem.inject_error[line_addr[line]] = last_beat;
-  golden_poison[line] = last_beat;
   push_op(0, OP_LOAD, line);
   wait_quiet();
   expect_true(l1_state[0][line] == MESI_E, "fill with an RRESP error still granted");
@@ -340,7 +342,6 @@ task automatic t_mem_error();
     push_op(0, OP_LOAD, line);
   end
   u_mem.inject_poison[line_addr[line2]] = beat_mask_t'(1);
-  golden_poison[line2] = beat_mask_t'(1);
   push_op(0, OP_LOAD, line2);
   wait_quiet();
   expect_true(n_err_kind[ERR_POISON_IN] >= 1, "poison-in reported");
@@ -476,6 +477,11 @@ task automatic t_random(input string variant);
     u_mem.w_ready_pct = 40;
     u_mem.r_valid_pct = 50;
     u_mem.b_lat_max = 150;
+  end else if (variant == "errors") begin
+    err_allowed[ERR_MEM_READ] = 1;
+    err_allowed[ERR_POISON_IN] = 1;
+    err_allowed[ERR_DATA_UE] = 1;
+    u_mem.inject_pct = 10;
   end else if (variant == "fast") begin
     b_ready_pct = 100;
     d_ready_pct = 100;
@@ -527,6 +533,7 @@ task automatic run_test(input string name);
     "random_hot": t_random("hot");
     "random_stress": t_random("stress");
     "random_fast": t_random("fast");
+    "random_errors": t_random("errors");
     default: begin
       fail($sformatf("unknown test %s", name));
       finish_test();
