@@ -16,6 +16,7 @@ const
   E_DEPTH: 1;
   DMA_ON: true;      -- I/O port requests (read, full write, partial write)
   AMO_ON: true;      -- client Atomic on channel A
+  MAX_REQUESTS: 6;   -- client requests (acquire, release, atomic) outstanding at once, all clients
 
 type
   client_t: scalarset(NUM_CLIENTS);
@@ -101,8 +102,6 @@ type
     line: line_t;
     cap: l1_state_t;
     data: value_t;
-    holder: boolean;   -- requester still in the directory image
-    handed: boolean;   -- MSHR freed: victim gone, way free for the fill write
     granted: boolean;
     written: boolean;
   end;
@@ -113,7 +112,6 @@ type
     valid: boolean;
     line: line_t;
     data: value_t;
-    issued: boolean;  -- AW/W out, waiting for B
     behind: boolean;  -- an older write of the same line is in flight
   end;
 
@@ -250,6 +248,20 @@ begin
   return way.valid & way.line = l;
 end;
 
+-- a client may start a request: one per line, and at most MAX_REQUESTS in the whole system
+function client_idle(c: client_t; l: line_t): boolean;
+var n: 0..NUM_CLIENTS * NUM_LINES;
+begin
+  if cl[c].line[l].pend != P_NONE then return false; end;
+  n := 0;
+  for d: client_t do
+    for k: line_t do
+      if cl[d].line[k].pend != P_NONE then n := n + 1; end;
+    end;
+  end;
+  return n < MAX_REQUESTS;
+end;
+
 function is_acquire(p: l1_pend_t): boolean;
 begin
   return p = P_ACQ_S | p = P_ACQ_M_I | p = P_ACQ_M_S;
@@ -360,26 +372,8 @@ begin
   undefine fillq[f].line;
   undefine fillq[f].cap;
   undefine fillq[f].data;
-  fillq[f].holder := false;
-  fillq[f].handed := false;
   fillq[f].granted := false;
   fillq[f].written := false;
-end;
-
--- a new request (A or DMA) in its reserved MSHR: park behind the lock holder, or own the line
-procedure enter_line(m: mshr_t);
-begin
-  alias r: mshr[m] do
-    if line_held(r.line) | waiters[r.line].count > 0 then
-      r.phase := PH_WAIT;
-      alias q: waiters[r.line] do
-        q.entry[q.count] := m;
-        q.count := q.count + 1;
-      end;
-    else
-      r.phase := PH_LOOKUP;
-    end;
-  end;
 end;
 
 -- the grant of an acquire: ghost check of one grant per acquire, grant-ack entry before the first beat
@@ -402,31 +396,6 @@ begin
     e.cap := cap;
     if op = D_GRANT_DATA then e.data := data; end;
     e.sink := g;
-  end;
-end;
-
--- a miss is done when its victim is gone and its data is in; an acquire hands over to its fill entry
-procedure miss_progress(m: mshr_t);
-begin
-  alias r: mshr[m] do
-    if r.victim_state = V_NONE & r.read_state = R_DONE then
-      if r.kind = M_ACQ then
-        fillq[r.fill].handed := true;
-        clear_mshr(m);
-      elsif r.kind = M_ATOMIC then
-        -- the AMO fills the way itself and goes on to its read-modify-write
-        assert !way.valid "way not free for the AMO fill";
-        way.valid := true;
-        way.line := r.line;
-        way.dirty := false;
-        way.data := r.read_data;
-        for t: client_t do way.sharer[t] := false; end;
-        way.owned := false;
-        undefine r.read_data;
-        r.read_state := R_NONE;
-        r.phase := PH_READY;
-      end;
-    end;
   end;
 end;
 
@@ -508,6 +477,186 @@ begin
   return mshr[m].victim;
 end;
 
+-- what a lookup needs: a hit, a claimable way for an allocating miss, no older write for a DMA write
+function lookup_ready(m: mshr_t): boolean;
+begin
+  alias r: mshr[m] do
+    return way_holds(r.line) |
+           (r.kind = M_ACQ | r.kind = M_ATOMIC) & way_claimable(m) |
+           r.kind = M_DMA_RD |
+           r.kind = M_DMA_WR & !wb_has(r.line);
+  end;
+end;
+
+function ready_resources(m: mshr_t): boolean;
+begin
+  alias r: mshr[m] do
+    if r.kind = M_ACQ then
+      return free_ga_exists() & cl[r.client].d.count < D_DEPTH;
+    elsif r.kind = M_ATOMIC then
+      return cl[r.client].d.count < D_DEPTH;
+    end;
+    return true;
+  end;
+end;
+
+-- a hit with its acks in: grant from the array (rule 5 for AcquireM fromS), AMO, DMA data or merge
+procedure do_ready(m: mshr_t);
+var c: client_t; l: line_t; others: boolean;
+begin
+  alias r: mshr[m] do
+    l := r.line;
+    assert way_holds(l) "line left the array under its transaction";
+    if r.kind = M_ACQ then
+      c := r.client;
+      others := exists t: client_t do t != c & way.sharer[t] end;
+      if r.op = A_ACQ_S then
+        if others then
+          send_grant(c, l, D_GRANT_DATA, L1_S, way.data);
+          way.owned := false;
+        else
+          send_grant(c, l, D_GRANT_DATA, L1_E, way.data);
+          way.owned := true;
+        end;
+      else
+        assert !others "AcquireM granted with other sharers left";
+        if r.op = A_ACQ_M_S & way.sharer[c] then
+          cover "upgrade granted without data" true;
+          send_grant(c, l, D_GRANT, L1_M, 0);
+        else
+          if r.op = A_ACQ_M_S then cover "upgrade of a lost copy granted with data" true; end;
+          send_grant(c, l, D_GRANT_DATA, L1_M, way.data);
+        end;
+        way.owned := true;
+      end;
+      way.sharer[c] := true;
+    elsif r.kind = M_ATOMIC then
+      assert forall t: client_t do !way.sharer[t] end "AMO with copies left in clients";
+      assert way.data = latest[l] "AMO read a stale value";
+      send_d(r.client, D_ATOMIC_ACK, l);
+      cl[r.client].d.entry[cl[r.client].d.count - 1].data := way.data;
+      way.data := 1 - way.data;
+      way.dirty := true;
+      way.owned := false;
+      latest[l] := way.data;
+    elsif r.kind = M_DMA_RD then
+      assert way.data = latest[l] "DMA read returned a stale value";
+      dma_done();
+    else
+      assert forall t: client_t do !way.sharer[t] end "DMA write with copies left in clients";
+      if r.dma_partial then
+        assert way.data = latest[l] "DMA partial write merged into stale data";
+        way.data := 1 - way.data;
+      else
+        way.data := r.dma_data;
+      end;
+      way.dirty := true;
+      latest[l] := way.data;
+      dma_done();
+    end;
+    clear_mshr(m);
+  end;
+end;
+
+function fill_can_grant(f: fill_t): boolean;
+begin
+  return fillq[f].written & free_ga_exists() & cl[fillq[f].client].d.count < D_DEPTH;
+end;
+
+procedure fill_grant(f: fill_t);
+begin
+  send_grant(fillq[f].client, fillq[f].line, D_GRANT_DATA, fillq[f].cap, fillq[f].data);
+  clear_fill(f);
+end;
+
+-- a miss is done when its victim is gone and its data is in: an acquire writes the fill and hands
+-- the grant to its fill entry; an AMO fills the way itself and goes on to its read-modify-write
+procedure miss_progress(m: mshr_t);
+var f: fill_t;
+begin
+  alias r: mshr[m] do
+    if r.victim_state = V_NONE & r.read_state = R_DONE then
+      assert !way.valid "way not free for the fill";
+      way.valid := true;
+      way.line := r.line;
+      way.dirty := false;
+      for t: client_t do way.sharer[t] := false; end;
+      if r.kind = M_ACQ then
+        f := r.fill;
+        way.data := fillq[f].data;
+        way.sharer[r.client] := true;
+        way.owned := true;
+        fillq[f].written := true;
+        clear_mshr(m);
+        if fill_can_grant(f) then fill_grant(f); end;
+      else
+        way.data := r.read_data;
+        way.owned := false;
+        undefine r.read_data;
+        r.read_state := R_NONE;
+        r.phase := PH_READY;
+        if ready_resources(m) then do_ready(m); end;
+      end;
+    end;
+  end;
+end;
+
+-- the S1/S2 lookup of the request's pass through the pipe
+procedure do_lookup(m: mshr_t);
+begin
+  alias r: mshr[m] do
+    if way_holds(r.line) then
+      start_hit(m);
+      if r.phase = PH_READY & ready_resources(m) then do_ready(m); end;
+    elsif r.kind = M_DMA_WR then
+      -- write memory with strobes; MSHR and line lock held until B
+      assert mem[r.line] = latest[r.line] "memory stale for an uncached line";
+      if r.dma_partial then
+        mem[r.line] := 1 - mem[r.line];
+      else
+        mem[r.line] := r.dma_data;
+      end;
+      latest[r.line] := mem[r.line];
+      r.phase := PH_MEM_WR;
+    else
+      start_miss(m);
+    end;
+  end;
+end;
+
+-- a new request (A or DMA) in its reserved MSHR: park behind the lock holder, or own the line
+procedure enter_line(m: mshr_t);
+begin
+  alias r: mshr[m] do
+    r.phase := PH_WAIT;  -- not a holder while it looks
+    if line_held(r.line) | waiters[r.line].count > 0 then
+      cover "request parked behind the line lock" true;
+      alias q: waiters[r.line] do
+        q.entry[q.count] := m;
+        q.count := q.count + 1;
+      end;
+    else
+      r.phase := PH_LOOKUP;
+    end;
+  end;
+end;
+
+-- the holder's release wakes the oldest waiter, which re-enters at S0
+procedure release_line(l: line_t);
+var m: mshr_t;
+begin
+  if waiters[l].count > 0 & !line_held(l) then
+    alias q: waiters[l] do
+      m := q.entry[0];
+      for i: 0..NUM_MSHRS-1 do if i + 1 < q.count then q.entry[i] := q.entry[i + 1]; end; end;
+      undefine q.entry[q.count - 1];
+      q.count := q.count - 1;
+    end;
+    mshr[m].phase := PH_LOOKUP;
+    if lookup_ready(m) then do_lookup(m); end;
+  end;
+end;
+
 ------------------------------------------------------------------------------------------------
 -- start state: everything invalid, memory and the coherence order at value 0
 
@@ -538,7 +687,6 @@ begin
     wb[w].valid := false;
     undefine wb[w].line;
     undefine wb[w].data;
-    wb[w].issued := false;
     wb[w].behind := false;
   end;
   for l: line_t do
@@ -560,7 +708,7 @@ ruleset c: client_t; l: line_t do
   alias ln: cl[c].line[l] do
 
   rule "client sends AcquireS"
-    ln.state = L1_I & ln.pend = P_NONE & cl[c].a.count < A_DEPTH
+    ln.state = L1_I & client_idle(c, l) & cl[c].a.count < A_DEPTH
   ==>
   begin
     send_a(c, A_ACQ_S, l);
@@ -568,7 +716,7 @@ ruleset c: client_t; l: line_t do
   end;
 
   rule "client sends AcquireM"
-    (ln.state = L1_I | ln.state = L1_S) & ln.pend = P_NONE & cl[c].a.count < A_DEPTH
+    (ln.state = L1_I | ln.state = L1_S) & client_idle(c, l) & cl[c].a.count < A_DEPTH
   ==>
   begin
     if ln.state = L1_I then
@@ -581,7 +729,7 @@ ruleset c: client_t; l: line_t do
   end;
 
   rule "client sends Atomic"
-    AMO_ON & ln.pend = P_NONE & cl[c].a.count < A_DEPTH
+    AMO_ON & client_idle(c, l) & cl[c].a.count < A_DEPTH
   ==>
   begin
     send_a(c, A_ATOMIC, l);
@@ -606,7 +754,7 @@ ruleset c: client_t; l: line_t do
   end;
 
   rule "client sends Release"
-    ln.state != L1_I & ln.pend = P_NONE & cl[c].c.count < C_DEPTH
+    ln.state != L1_I & client_idle(c, l) & cl[c].c.count < C_DEPTH
   ==>
   begin
     if ln.state = L1_M then
@@ -633,6 +781,8 @@ ruleset c: client_t do
     op := cl[c].b.entry[0].op;
     pop_b(c);
     alias ln: cl[c].line[l] do
+      if is_acquire(ln.pend) then cover "probe answered with an acquire of the line outstanding" true; end;
+      if ln.pend = P_REL then cover "probe crosses a release of the line" true; end;
       if ln.state = L1_M then
         send_c(c, C_PROBE_ACK_DATA, l, true, ln.data, true);
       else
@@ -721,6 +871,10 @@ ruleset c: client_t do
               if mshr[m].phase = PH_PROBE & probes_done(m) then
                 undefine mshr[m].probe_op;
                 mshr[m].phase := PH_READY;
+                if ready_resources(m) then
+                  do_ready(m);
+                  release_line(l);
+                end;
               end;
             end;
           end;
@@ -728,6 +882,7 @@ ruleset c: client_t do
         assert found "probe ack without a probe";
       else
         -- Release or ReleaseData: absorbed whether or not the line is locked, ReleaseAck at once
+        if line_held(l) then cover "release absorbed by a locked line" true; end;
         if way_holds(l) then
           assert way.sharer[c] "release from a client not in the directory";
           if msg.op = C_RELEASE_DATA then
@@ -737,21 +892,7 @@ ruleset c: client_t do
           way.sharer[c] := false;
           way.owned := false;
         else
-          -- only a line whose fill is not yet written can be held by a client and be absent
-          found := false;
-          for f: fill_t do
-            if fillq[f].valid & fillq[f].line = l then
-              found := true;
-              assert fillq[f].client = c & fillq[f].holder "release from a client not in the fill image";
-              -- as written: data into the line's way, then the sharer bit in the holder's image
-              if msg.op = C_RELEASE_DATA then
-                way.data := msg.data;
-                way.dirty := true;
-              end;
-              fillq[f].holder := false;
-            end;
-          end;
-          assert found "release of a line the L2 does not hold";
+          error "release of a line the L2 does not hold";
         end;
         send_d(c, D_RELEASE_ACK, l);
       end;
@@ -762,14 +903,16 @@ ruleset c: client_t do
   rule "bank sinks E"
     cl[c].e.count > 0
   ==>
-  var g: ga_t;
+  var g: ga_t; l: line_t;
   begin
     g := cl[c].e.entry[0].sink;
     assert grant_ack[g].valid & grant_ack[g].client = c "GrantAck with an unknown sink";
+    l := grant_ack[g].line;
     grant_ack[g].valid := false;
     undefine grant_ack[g].client;
     undefine grant_ack[g].line;
     pop_e(c);
+    release_line(l);
   end;
 end;
 
@@ -793,6 +936,7 @@ ruleset c: client_t; m: mshr_t do
     end;
     pop_a(c);
     enter_line(m);
+    if mshr[m].phase = PH_LOOKUP & lookup_ready(m) then do_lookup(m); end;
   end;
 end;
 
@@ -813,6 +957,7 @@ ruleset m: mshr_t do
     end;
     dma_state := DMA_BUSY;
     enter_line(m);
+    if mshr[m].phase = PH_LOOKUP & lookup_ready(m) then do_lookup(m); end;
   end;
 end;
 
@@ -820,15 +965,8 @@ ruleset l: line_t do
   rule "bank wakes oldest waiter"
     waiters[l].count > 0 & !line_held(l)
   ==>
-  var m: mshr_t;
   begin
-    alias q: waiters[l] do
-      m := q.entry[0];
-      for i: 0..NUM_MSHRS-1 do if i + 1 < q.count then q.entry[i] := q.entry[i + 1]; end; end;
-      undefine q.entry[q.count - 1];
-      q.count := q.count - 1;
-    end;
-    mshr[m].phase := PH_LOOKUP;
+    release_line(l);
   end;
 end;
 
@@ -838,63 +976,52 @@ end;
 ruleset m: mshr_t do
   alias r: mshr[m] do
 
+  -- retry of a miss that waited for its set's way
   rule "bank lookup"
-    r.kind != M_FREE & r.phase = PH_LOOKUP &
-    (way_holds(r.line) |
-     (r.kind = M_ACQ | r.kind = M_ATOMIC) & way_claimable(m) |
-     r.kind = M_DMA_RD |
-     r.kind = M_DMA_WR & !wb_has(r.line))
+    r.kind != M_FREE & r.phase = PH_LOOKUP & lookup_ready(m)
   ==>
   begin
-    if way_holds(r.line) then
-      start_hit(m);
-    elsif r.kind = M_DMA_WR then
-      -- write memory with strobes; MSHR and line lock held until B
-      assert mem[r.line] = latest[r.line] "memory stale for an uncached line";
-      if r.dma_partial then
-        mem[r.line] := 1 - mem[r.line];
-      else
-        mem[r.line] := r.dma_data;
-      end;
-      latest[r.line] := mem[r.line];
-      r.phase := PH_MEM_WR;
-    else
-      start_miss(m);
-    end;
+    do_lookup(m);
   end;
 
   rule "bank gets DMA write B"
     r.kind = M_DMA_WR & r.phase = PH_MEM_WR
   ==>
+  var l: line_t;
   begin
+    l := r.line;
     clear_mshr(m);
     dma_done();
+    release_line(l);
   end;
 
   rule "bank victim done"
     r.kind != M_FREE & r.phase = PH_MISS & r.victim_state = V_PROBE & probes_done(m) &
     (!way.dirty | exists w: wb_t do !wb[w].valid end)
   ==>
-  var w: wb_t;
+  var w: wb_t; v: line_t; l: line_t;
   begin
-    assert way_holds(r.victim) "victim left the array";
+    v := r.victim;
+    l := r.line;
+    assert way_holds(v) "victim left the array";
     assert forall t: client_t do !way.sharer[t] end "victim still has sharers";
     if way.dirty then
       undefine w;
       for x: wb_t do
         if isundefined(w) & !wb[x].valid then w := x; end;
       end;
-      wb[w].behind := wb_has(r.victim);
+      wb[w].behind := wb_has(v);
       wb[w].valid := true;
-      wb[w].line := r.victim;
+      wb[w].line := v;
       wb[w].data := way.data;
-      wb[w].issued := false;
     end;
     clear_way();
     r.victim_state := V_NONE;
     undefine r.victim;
     undefine r.probe_op;
     miss_progress(m);
+    release_line(v);
+    release_line(l);
   end;
 
   -- R beats land in a fill-queue entry, taken at the first beat (RREADY low while none is free)
@@ -902,17 +1029,18 @@ ruleset m: mshr_t do
     r.kind != M_FREE & r.phase = PH_MISS & (r.read_state = R_MEM | r.read_state = R_FWD) &
     (r.kind != M_ACQ | exists f: fill_t do !fillq[f].valid end)
   ==>
-  var data: value_t; f: fill_t;
+  var data: value_t; f: fill_t; l: line_t;
   begin
+    l := r.line;
     if r.read_state = R_MEM then
-      assert !wb_has(r.line) "memory read overlaps a write of the same line";
-      data := mem[r.line];
+      assert !wb_has(l) "memory read overlaps a write of the same line";
+      data := mem[l];
     else
       data := r.read_data;
     end;
     if r.kind = M_DMA_RD then
       -- DMA read miss: no allocation
-      assert data = latest[r.line] "DMA read returned a stale value";
+      assert data = latest[l] "DMA read returned a stale value";
       clear_mshr(m);
       dma_done();
     else
@@ -926,95 +1054,27 @@ ruleset m: mshr_t do
         r.fill := f;
         fillq[f].valid := true;
         fillq[f].client := r.client;
-        fillq[f].line := r.line;
+        fillq[f].line := l;
         if r.op = A_ACQ_S then fillq[f].cap := L1_E; else fillq[f].cap := L1_M; end;
         fillq[f].data := data;
-        fillq[f].holder := true;
-        fillq[f].handed := false;
-        fillq[f].granted := false;
         fillq[f].written := false;
       else
         r.read_data := data;
       end;
       miss_progress(m);
     end;
+    release_line(l);
   end;
 
-  -- hit with acks in: grant from the array (rule 5 for AcquireM fromS)
-  rule "bank grants hit"
-    r.kind = M_ACQ & r.phase = PH_READY & free_ga_exists() & cl[r.client].d.count < D_DEPTH
-  ==>
-  var c: client_t; l: line_t; others: boolean;
-  begin
-    c := r.client;
-    l := r.line;
-    assert way_holds(l) "hit line left the array";
-    others := exists t: client_t do t != c & way.sharer[t] end;
-    if r.op = A_ACQ_S then
-      if others then
-        send_grant(c, l, D_GRANT_DATA, L1_S, way.data);
-        way.owned := false;
-      else
-        send_grant(c, l, D_GRANT_DATA, L1_E, way.data);
-        way.owned := true;
-      end;
-    else
-      assert !others "AcquireM granted with other sharers left";
-      if r.op = A_ACQ_M_S & way.sharer[c] then
-        send_grant(c, l, D_GRANT, L1_M, 0);
-      else
-        send_grant(c, l, D_GRANT_DATA, L1_M, way.data);
-      end;
-      way.owned := true;
-    end;
-    way.sharer[c] := true;
-    clear_mshr(m);
-  end;
-
-  rule "bank does AMO"
-    r.kind = M_ATOMIC & r.phase = PH_READY & cl[r.client].d.count < D_DEPTH
+  -- hit with acks in, when it had to wait for a grant-ack entry or a D slot
+  rule "bank finishes hit"
+    r.kind != M_FREE & r.phase = PH_READY & ready_resources(m)
   ==>
   var l: line_t;
   begin
     l := r.line;
-    assert way_holds(l) "AMO line left the array";
-    assert forall t: client_t do !way.sharer[t] end "AMO with copies left in clients";
-    assert way.data = latest[l] "AMO read a stale value";
-    send_d(r.client, D_ATOMIC_ACK, l);
-    cl[r.client].d.entry[cl[r.client].d.count - 1].data := way.data;
-    way.data := 1 - way.data;
-    way.dirty := true;
-    way.owned := false;
-    latest[l] := way.data;
-    clear_mshr(m);
-  end;
-
-  rule "bank does DMA read hit"
-    r.kind = M_DMA_RD & r.phase = PH_READY
-  ==>
-  begin
-    assert way_holds(r.line) "DMA line left the array";
-    assert way.data = latest[r.line] "DMA read returned a stale value";
-    clear_mshr(m);
-    dma_done();
-  end;
-
-  rule "bank does DMA write hit"
-    r.kind = M_DMA_WR & r.phase = PH_READY
-  ==>
-  begin
-    assert way_holds(r.line) "DMA line left the array";
-    assert forall t: client_t do !way.sharer[t] end "DMA write with copies left in clients";
-    if r.dma_partial then
-      assert way.data = latest[r.line] "DMA partial write merged into stale data";
-      way.data := 1 - way.data;
-    else
-      way.data := r.dma_data;
-    end;
-    way.dirty := true;
-    latest[r.line] := way.data;
-    clear_mshr(m);
-    dma_done();
+    do_ready(m);
+    release_line(l);
   end;
 
   end;
@@ -1038,65 +1098,35 @@ ruleset m: mshr_t; t: client_t do
 end;
 
 ------------------------------------------------------------------------------------------------
--- fill queue: grant and array write of a miss (GrantData may start before the MSHR frees)
+-- fill queue: GrantData of a miss once its fill is in the array
 
 ruleset f: fill_t do
-  alias e: fillq[f] do
-
   rule "fill sends GrantData"
-    e.valid & !e.granted & free_ga_exists() & cl[e.client].d.count < D_DEPTH
+    fillq[f].valid & fill_can_grant(f)
   ==>
   begin
-    send_grant(e.client, e.line, D_GRANT_DATA, e.cap, e.data);
-    e.granted := true;
-    if e.written then clear_fill(f); end;
-  end;
-
-  rule "fill writes array"
-    e.valid & e.handed & !e.written
-  ==>
-  begin
-    assert !way.valid "way not free for the fill";
-    way.valid := true;
-    way.line := e.line;
-    way.dirty := false;
-    way.data := e.data;
-    for t: client_t do way.sharer[t] := false; end;
-    way.sharer[e.client] := e.holder;
-    way.owned := e.holder;
-    e.written := true;
-    if e.granted then clear_fill(f); end;
-  end;
-
+    fill_grant(f);
   end;
 end;
 
 ------------------------------------------------------------------------------------------------
--- memory writes (writeback buffer; entries free on B)
+-- memory writes from the writeback buffer (AW, W and B in one step; entries free on B)
 
 ruleset w: wb_t do
-  rule "writeback sends AW/W"
-    wb[w].valid & !wb[w].issued & !wb[w].behind
+  rule "writeback completes"
+    wb[w].valid & !wb[w].behind
   ==>
   begin
     assert !(exists m: mshr_t do mshr[m].kind != M_FREE & mshr[m].read_state = R_MEM &
                                  mshr[m].line = wb[w].line end)
       "memory write overlaps a read of the same line";
     mem[wb[w].line] := wb[w].data;
-    wb[w].issued := true;
-  end;
-
-  rule "writeback gets B"
-    wb[w].valid & wb[w].issued
-  ==>
-  begin
     for x: wb_t do
       if x != w & wb[x].valid & wb[x].line = wb[w].line then wb[x].behind := false; end;
     end;
     wb[w].valid := false;
     undefine wb[w].line;
     undefine wb[w].data;
-    wb[w].issued := false;
     wb[w].behind := false;
   end;
 end;
@@ -1138,15 +1168,6 @@ end;
 
 ------
 -- invariants
-
--- directory image of a line for one client: the array, or a fill entry not yet written
-function dir_has(c: client_t; l: line_t): boolean;
-begin
-  if way_holds(l) & way.sharer[c] then return true; end;
-  return exists f: fill_t do
-    fillq[f].valid & !fillq[f].written & fillq[f].line = l & fillq[f].client = c & fillq[f].holder
-  end;
-end;
 
 -- an active MSHR that holds the line as request line or as victim
 function mshr_holds(m: mshr_t; l: line_t): boolean;
@@ -1194,7 +1215,7 @@ ruleset l: line_t do
 
   invariant "inclusion: directory covers every holder"
     forall c: client_t do
-      cl[c].line[l].state != L1_I -> dir_has(c, l)
+      cl[c].line[l].state != L1_I -> way_holds(l) & way.sharer[c]
     end;
 
   invariant "grant in flight only for an outstanding acquire"
@@ -1209,9 +1230,51 @@ ruleset l: line_t do
     (way_holds(l) & !way.owned) -> way.data = latest[l];
 end;
 
--- progress: from every state each request can still complete (rumur liveness is AG EF)
-ruleset c: client_t; l: line_t do
-  liveness "every client request completes" cl[c].line[l].pend = P_NONE;
-end;
+-- progress: from every state the system can drain to no request outstanding (rumur liveness is
+-- AG EF), so every acquire, release, atomic and DMA request can still complete
+liveness "every request can complete"
+  dma_state = DMA_IDLE &
+  forall c: client_t do forall l: line_t do cl[c].line[l].pend = P_NONE end end;
 
-liveness "every DMA request completes" dma_state = DMA_IDLE;
+-- corner cases the run must reach; those of a feature a configuration leaves out hold trivially
+cover "A held back by full MSHRs"
+  exists c: client_t do cl[c].a.count > 0 end & forall m: mshr_t do mshr[m].kind != M_FREE end;
+
+cover "hit grant waits for a grant-ack entry or a D slot"
+  NUM_LINES = 1 | exists m: mshr_t do mshr[m].kind = M_ACQ & mshr[m].phase = PH_READY end;
+
+cover "miss waits for its set while the victim line is locked"
+  NUM_LINES = 1 | exists m: mshr_t do mshr[m].kind != M_FREE & mshr[m].phase = PH_LOOKUP end;
+
+cover "back-invalidation of a line modified in an L1 while another miss waits on the set"
+  NUM_LINES = 1 |
+  exists m: mshr_t do
+    mshr[m].kind != M_FREE & mshr[m].phase = PH_MISS & mshr[m].victim_state = V_PROBE &
+    (exists c: client_t do mshr[m].ack_wait[c] & cl[c].line[mshr[m].victim].state = L1_M end) &
+    (exists n: mshr_t do n != m & mshr[n].kind != M_FREE end |
+     exists c: client_t do cl[c].a.count > 0 end)
+  end;
+
+cover "miss reads its line from the writeback buffer"
+  NUM_LINES = 1 | exists m: mshr_t do mshr[m].kind != M_FREE & mshr[m].read_state = R_FWD end;
+
+cover "AMO recalls a line shared by three clients"
+  !AMO_ON |
+  exists m: mshr_t do
+    mshr[m].kind = M_ATOMIC & mshr[m].phase = PH_PROBE &
+    forall c: client_t do mshr[m].ack_wait[c] end
+  end;
+
+cover "partial DMA write to a line dirty in an L1"
+  !DMA_ON |
+  exists m: mshr_t do
+    mshr[m].kind = M_DMA_WR & mshr[m].dma_partial & mshr[m].phase = PH_PROBE &
+    exists c: client_t do mshr[m].ack_wait[c] & cl[c].line[mshr[m].line].state = L1_M end
+  end;
+
+cover "DMA read of a line dirty in an L1"
+  !DMA_ON |
+  exists m: mshr_t do
+    mshr[m].kind = M_DMA_RD & mshr[m].phase = PH_PROBE &
+    exists c: client_t do mshr[m].ack_wait[c] & cl[c].line[mshr[m].line].state = L1_M end
+  end;

@@ -1,0 +1,102 @@
+#!/bin/sh
+# Generates, builds and runs one rumur checker of the protocol model, and judges its whole output.
+# check.sh pass|fail MODEL BUILD_DIR NAME [MUTANT.sed] -- [CONST=VALUE ...]
+set -u
+
+expect=$1 model=$2 build=$3 name=$4
+shift 4
+mutant=
+if [ "$1" != "--" ]; then mutant=$1; shift; fi
+shift
+threads=${THREADS:-4}
+
+die() { echo "$name: FAIL: $*"; exit 1; }
+
+command -v rumur >/dev/null 2>&1 || die "rumur not found (Debian package rumur)"
+command -v "${CC:-cc}" >/dev/null 2>&1 || die "C compiler ${CC:-cc} not found"
+mkdir -p "$build" || die "cannot make $build"
+src=$build/$name.m
+cp "$model" "$src" || die "cannot copy $model"
+
+# configuration: each constant must exist exactly once in the model
+for setting in "$@"; do
+  const=${setting%%=*} value=${setting#*=}
+  [ "$(grep -c "^  $const: .*;" "$src")" = 1 ] || die "constant $const not found once in $model"
+  sed -i "s/^  $const: [^;]*;/  $const: $value;/" "$src"
+done
+
+# seeded bug: the sed script must change the model
+if [ -n "$mutant" ]; then
+  cp "$src" "$src.orig"
+  sed -i -f "$mutant" "$src" || die "sed failed on $mutant"
+  cmp -s "$src" "$src.orig" && die "$mutant does not apply to the model"
+fi
+
+cflags="-std=c11 -O2"
+[ "$(uname -m)" = x86_64 ] && cflags="$cflags -mcx16"  # 16-byte compare-and-swap for the seen set
+rumur --threads "$threads" --colour off -o "$build/$name.c" "$src" >"$build/$name.gen.log" 2>&1 ||
+  { cat "$build/$name.gen.log"; die "rumur could not generate the checker"; }
+${CC:-cc} $cflags -o "$build/$name" "$build/$name.c" -lpthread >"$build/$name.cc.log" 2>&1 ||
+  { cat "$build/$name.cc.log"; die "checker does not compile"; }
+
+log=$build/$name.log
+start=$(date +%s)
+"$build/$name" >"$log" 2>&1
+rc=$?
+seconds=$(( $(date +%s) - start ))
+
+# every output line must be one the checker is known to print
+awk -v name="$name" '
+  /^$/ || /^Memory usage:$/ || /^Progress Report:$/ || /^Status:$/ || /^State Space Explored:$/ { next }
+  /^=+$/ || /^\t\* The size of each state is [0-9]+ bits \(rounded up to [0-9]+ bytes\)\.$/ { next }
+  /^\t\* The size of the hash table is [0-9]+ slots\.$/ { next }
+  /^\t (thread [0-9]+: )?[0-9]+ states explored in [0-9]+s, with [0-9]+ rules fired and [0-9]+ states in the queue\.$/ { next }
+  /^trying to prove remaining liveness constraints\.\.\.$/ || /^\t [0-9]+ constraints remaining$/ { next }
+  /^\t [0-9]+ further liveness constraints proved in [0-9]+s, with [0-9]+ remaining$/ { next }
+  /^\tcover ".*" hit [0-9]+ times$/ { next }
+  /^\tNo error found\.$/ { ok = 1; next }
+  /^\t[0-9]+ states, [0-9]+ rules fired in [0-9]+s\.$/ { states = $1; rules = $3; next }
+  /^\t[0-9]+ error\(s\) found\.$/ { errors = 1; next }
+  /^The following is the error trace for the error:$/ { trace = 1; getline; getline; msg = $0; next }
+  trace && (/^Startstate ".*" fired\.$/ || /^Rule ".*" fired\.$/ || /^Rule ".*", .* fired\.$/) { next }
+  trace && (/^[A-Za-z_][A-Za-z_0-9.\[\]]*:[A-Za-z_0-9]+$/ || /^-+$/) { next }
+  /^End of the error trace\.$/ { trace = 0; next }
+  /^\tliveness property ".*" violated:$/ { trace = 1; msg = $0; next }
+  /^\tcover ".*" not hit$/ { uncovered = 1; msg = $0; next }
+  { unknown++; if (unknown <= 5) print name ": unclassified output: " $0 }
+  END {
+    sub(/^\t/, "", msg)
+    if (unknown) verdict = "unknown"
+    else if (ok && !errors && states != "") verdict = "pass"
+    else if (errors && msg != "" && !uncovered) verdict = "violation"
+    else if (uncovered) verdict = "uncovered"
+    else verdict = "incomplete"
+    print verdict "|" states "|" rules "|" msg
+  }' "$log" >"$build/$name.verdict"
+grep -v '^[a-z]*|' "$build/$name.verdict"
+IFS='|' read -r verdict states rules msg <<EOF
+$(grep '^[a-z]*|' "$build/$name.verdict")
+EOF
+
+case "$expect:$verdict" in
+  pass:pass)
+    [ $rc = 0 ] || die "checker exit code $rc with a clean report"
+    echo "$name: PASS: $states states, $rules rules fired, ${seconds}s, $threads threads"
+    # a cover hit in every state belongs to a feature this configuration leaves out
+    sed -n 's/^	cover \(".*"\) hit \([0-9]*\) times$/\2 \1/p' "$log" |
+      while read -r hits text; do
+        if [ "$hits" = "$states" ]; then
+          echo "$name:   cover $text: not applicable here"
+        else
+          echo "$name:   cover $text: hit $hits times"
+        fi
+      done
+    exit 0 ;;
+  fail:violation)
+    [ $rc != 0 ] || die "checker exit code 0 with an error report"
+    echo "$name: CAUGHT: $msg"
+    exit 0 ;;
+  pass:violation) die "$msg (trace in $log)" ;;
+  fail:pass) die "seeded bug not caught ($states states)" ;;
+  *) die "checker result '$verdict' ($msg), exit code $rc, see $log" ;;
+esac
