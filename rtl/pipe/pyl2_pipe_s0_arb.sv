@@ -235,6 +235,11 @@ module pyl2_pipe_s0_arb
 
   assign acand.take = a_pick ? a_grant : '0;
 
+  // Prefetch and scrub slot in below the A candidates: such an op is taken only when
+  // !c_ok && !work_ok && !a_pick, checked with resources_free() and clear_of() against
+  // the reservations of the waiting ops above it (a prefetch also needs can_alloc_pf),
+  // and joins op_o as one more branch of the pick below.
+
   // ---------------------------------------------------------------------------
   // Picked op
   // ---------------------------------------------------------------------------
