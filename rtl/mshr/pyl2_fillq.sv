@@ -378,13 +378,13 @@ module pyl2_fillq
     end
   end
 
-  // FILL work: all beats in, handed over, no Release about to merge
+  // FILL work: all beats in, handed over, no Release about to merge. A cam hit in
+  // the cycle the FILL loads is seen one cycle late; its merge then costs a rewrite.
   always_comb begin
     for (int f = 0; f < FILLQ; f++) begin
       client_mask_t sharers;
       sharers = grant_q[f] ? ((client_mask_t'(1) << client_q[f]) & ~released_q[f]) : '0;
-      work_ready_o[f] = live_q[f] && handed_q[f] && !loaded_q[f] && (guard_q[f] == '0) &&
-          !cam_hit_i[f];
+      work_ready_o[f] = live_q[f] && handed_q[f] && !loaded_q[f] && (guard_q[f] == '0);
       dir_o[f] = '{
           tag: tag_of(line_q[f]),
           state: dirty_q[f] ? L2_DIRTY : L2_CLEAN,
