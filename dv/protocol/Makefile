@@ -9,7 +9,7 @@ CHECK := ./check.sh
 # one model, three configurations (README.rst says why)
 races_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=false AMO_ON=true
 io_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=true AMO_ON=false
-eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 DMA_ON=false AMO_ON=false MAX_REQUESTS=2 \
+eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 NUM_MSHRS=1 DMA_ON=false AMO_ON=false MAX_REQUESTS=2 \
   NUM_GRANTACK=1 NUM_WB=1
 CONFIGS := races io eviction
 
