@@ -149,6 +149,13 @@ def main():
                 runs.append((binary, name, t, seed, length, logdir))
         return runs
 
+    # unit folders run beside the top-level builds
+    unit_dir = os.path.join(ROOT, "dv", "unit")
+    folders = sorted(f for f in os.listdir(unit_dir) if os.path.exists(os.path.join(unit_dir, f, "Makefile"))) \
+        if os.path.isdir(unit_dir) else []
+    unit_pool = cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4))
+    unit_futs = [unit_pool.submit(run_unit, os.path.join(unit_dir, f)) for f in folders]
+
     test_pool = cf.ThreadPoolExecutor(max_workers=jobs)
     test_futs = []
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as build_pool:
@@ -181,12 +188,8 @@ def main():
             print(f"FAIL {build_name}/{tag} {detail}", flush=True)
     test_pool.shutdown()
 
-    for folder in sorted(os.listdir(os.path.join(ROOT, "dv", "unit"))) if os.path.isdir(
-            os.path.join(ROOT, "dv", "unit")) else []:
-        path = os.path.join(ROOT, "dv", "unit", folder)
-        if not os.path.exists(os.path.join(path, "Makefile")):
-            continue
-        name, counts, rc, out = run_unit(path)
+    for fut in unit_futs:
+        name, counts, rc, out = fut.result()
         if counts is None:
             failed += 1
             tail = out.strip().splitlines()[-1:] or ["no output"]
@@ -196,6 +199,7 @@ def main():
             failed += counts[1]
             verdict = "PASS" if counts[1] == 0 else "FAIL"
             print(f"{verdict} unit/{name}: {counts[0]} passed, {counts[1]} failed", flush=True)
+    unit_pool.shutdown()
 
     print(f"known failing: {known_failed}")
     print(f"{passed} passed, {failed} failed")
