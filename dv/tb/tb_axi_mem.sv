@@ -1,7 +1,6 @@
-// AXI4 memory slave on one memory port, over the shared sparse memory: random latency and
-// backpressure or a fixed 64-cycle round trip, out-of-order responses across IDs,
-// interleaved R beats, persistent RRESP error / RUSER poison beats, BRESP errors, and
-// checks of the master's rules (interface specification, memory ports).
+// AXI4 memory slave on one memory port over the shared sparse memory: random latency and
+// backpressure or a fixed 64-cycle round trip, out-of-order IDs, interleaved R beats, RRESP,
+// RUSER and BRESP error injection, and checks of the master's rules (spec, memory ports).
 
 module tb_axi_mem
   import tb_pkg::*;

@@ -1,7 +1,6 @@
-// Behavioral L1 on one client port: MESI state and data per line, bounded capacity with
-// random replacement, loads, stores, atomics, releases, probe answers, and checks of the
-// L2's rules on every message it receives. The model is a class (one copy of its code for
-// every client); module tb_l1 connects it to the pins.
+// Behavioral L1 on one client port: MESI state and data per line, bounded capacity, loads,
+// stores, atomics, releases, probe answers and checks of the L2's rules. The model is a class
+// (one copy of its code for every client); module tb_l1 connects it to the pins.
 
 package tb_l1_pkg;
   import tb_pkg::*;
