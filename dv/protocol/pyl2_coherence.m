@@ -2,7 +2,7 @@
 -- (line lock, MSHRs, fill queue, grant-ack table, writeback buffer, memory, DMA and AMO),
 -- checked with rumur for the four invariants of the specification and for progress.
 
-const
+const  -- full size; the Makefile checks three reduced configurations (README.rst)
   NUM_CLIENTS: 3;
   NUM_LINES: 2;      -- both lines map to the one set below, so each miss evicts the other
   NUM_MSHRS: 2;
