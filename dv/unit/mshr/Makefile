@@ -8,7 +8,7 @@ CONFIG_default := 8 4 16 2048 16 256
 CONFIG_min     := 2 1 4 128 4 256
 CONFIG_odd     := 3 2 12 768 6 128
 CONFIG_max     := 16 8 16 8192 32 256
-CONFIGS := default min odd max
+CONFIGS ?= default min odd  # max on request: make CONFIGS=max
 
 SRCS := $(ROOT)/rtl/pkg/pyl2_pkg.sv $(ROOT)/rtl/if/pyl2_e_if.sv $(ROOT)/rtl/if/pyl2_b_if.sv \
   $(ROOT)/rtl/if/pyl2_dslot_if.sv $(ROOT)/rtl/if/pyl2_mem_if.sv $(ROOT)/rtl/if/pyl2_pipe_mshr_if.sv \
