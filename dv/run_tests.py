@@ -71,7 +71,7 @@ def verilate(build_root, name, cfg, jobs):
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
            "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
-           "-o", "tb_top", "-MAKEFLAGS", "OPT_FAST=-O1", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-o", "tb_top", "-MAKEFLAGS", "OPT_FAST=-O1", "-Wno-lint", "-Wno-style",
            "-F", os.path.join(ROOT, "rtl", "pyl2.f"), "-F", os.path.join(ROOT, "rtl", "pyl2_sva.f"),
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
