@@ -97,6 +97,9 @@ module pyl2_pipe
   // ---------------------------------------------------------------------------
   op_t op_s0;
   logic fill_hold;
+  logic [MSHRS-1:0] victim_dirty_q;
+  logic miss_dirty;
+  logic c_dirty_mshr;
   logic s3_wr_valid;
   set_t s3_wr_set;
   tag_row_t s3_wr_row;
@@ -116,6 +119,7 @@ module pyl2_pipe
       .work_i(mshr.work),
       .work_ready_o(mshr.work_ready),
       .fill_hold_i(fill_hold),
+      .victim_dirty_i(victim_dirty_q[mshr.work.mshr]),
       .can_alloc_i(mshr.can_alloc),
       .alloc_id_i(mshr.alloc_id),
       .alloc_valid_o(mshr.alloc_valid),
@@ -252,10 +256,27 @@ module pyl2_pipe
       .unbook_o(unbook),
       .unbook_rmw_o(unbook_rmw),
       .cin_free_o(cin_free_s2),
+      .miss_dirty_o(miss_dirty),
+      .c_dirty_mshr_o(c_dirty_mshr),
       .lock_o(lock_s2),
       .err_o(err_s2),
       .evt_o(evt_s2)
   );
+
+  // Victims that may be Dirty, per MSHR: set by the miss (victim Dirty then) or by
+  // probe or release data landing in the line that MSHR probes; a VICTIM pass of a
+  // clean victim books no data cycles
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      victim_dirty_q <= '0;
+    end else if (op_s2.valid) begin
+      if (mshr.out_valid && (mshr.outcome.kind == OUT_MISS)) begin
+        victim_dirty_q[mshr.outcome.mshr] <= miss_dirty;
+      end
+      if (c_dirty_mshr) victim_dirty_q[mshr.cam_result.probe_mshr] <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // S3 row write, S4 last written row, ahead locks

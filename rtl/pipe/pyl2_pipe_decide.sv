@@ -40,9 +40,11 @@ module pyl2_pipe_decide
     output logic unbook_rmw_o,
     output logic cin_free_o,  // a C data message that writes nothing frees its entry now
 
+    output logic miss_dirty_o,  // OUT_MISS: its victim is Dirty now
+    output logic c_dirty_mshr_o,  // a C data message landed in a line cam_i.probe_mshr evicts
     output ahead_lock_t lock_o,
-    output err_rpt_t    err_o,
-    output evt_t        evt_o
+    output err_rpt_t err_o,
+    output evt_t evt_o
 );
   // ---------------------------------------------------------------------------
   // Per-way facts
@@ -462,7 +464,7 @@ module pyl2_pipe_decide
           row_wr_o = 1'b1;
           row_o.ways[op_i.work.way] = '0;
           burst_o.way = op_i.work.way;
-          if (victim_dirty) begin
+          if (victim_dirty && op_i.line_booked) begin
             burst_o.valid = 1'b1;
             burst_o.op = BURST_READ;
             burst_o.rdest = RDEST_WB;
@@ -472,7 +474,7 @@ module pyl2_pipe_decide
           late_o.done.kind = WORK_VICTIM;
           late_o.done.mshr = op_i.mshr;
           late_o.done.wb_id = op_i.work.wb_id;
-          late_o.done.wb_used = victim_dirty;
+          late_o.done.wb_used = victim_dirty && op_i.line_booked;
         end
 
         // -------------------------------------------------------------------
@@ -498,12 +500,15 @@ module pyl2_pipe_decide
 
   assign dslot_release_o = op_i.valid && op_i.has_dslot && !dslot_open_o;
 
+  // Per-MSHR "victim may be Dirty" for the S0 booking of its VICTIM pass
+  assign miss_dirty_o = (victim_entry.state == L2_DIRTY);
+  assign c_dirty_mshr_o = op_i.valid && (op_i.kind == OPK_C) && op_i.c_data && cam_i.probe_match &&
+      (burst_o.op == BURST_WRITE) && burst_o.valid;
+
   // Booked data cycles: acquires and line passes book BEATS, atomics one RMW
   logic booked_line;
   logic booked_rmw;
-  assign booked_line = op_i.valid && ((op_i.kind == OPK_ACQUIRE) || (op_i.kind == OPK_VICTIM) ||
-                                      (op_i.kind == OPK_FILL) ||
-                                      ((op_i.kind == OPK_C) && op_i.c_data));
+  assign booked_line = op_i.valid && op_i.line_booked;
   assign booked_rmw = op_i.valid && (op_i.kind == OPK_ATOMIC);
   assign unbook_o = (booked_line || booked_rmw) && !burst_o.valid;
   assign unbook_rmw_o = booked_rmw;

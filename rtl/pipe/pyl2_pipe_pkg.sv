@@ -42,6 +42,7 @@ package pyl2_pipe_pkg;
     logic has_dslot;
     dpool_id_t dslot;
     logic reads_tag;  // the op read the tag row at S0
+    logic line_booked;  // S0 booked BEATS data cycles for it
   } op_t;
 
   typedef enum logic [1:0] {

@@ -21,7 +21,8 @@ module pyl2_pipe_s0_arb
     input  logic     work_valid_i,
     input  work_t    work_i,
     output logic     work_ready_o,
-    input  logic     fill_hold_i,    // a Release may still merge into a fill entry
+    input  logic     fill_hold_i,     // a Release may still merge into a fill entry
+    input  logic     victim_dirty_i,  // the work's MSHR may have a Dirty victim
     input  logic     can_alloc_i,
     input  mshr_id_t alloc_id_i,
     output logic     alloc_valid_o,
@@ -177,7 +178,8 @@ module pyl2_pipe_s0_arb
       work_line  = work_i.req.line;
     end else begin
       work_needs.tag = 1'b1;
-      work_needs.line_data = 1'b1;
+      // A clean victim is only cleared: its pass needs no data cycles
+      work_needs.line_data = (work_i.kind == WORK_FILL) || victim_dirty_i;
       work_needs.rmw = 1'b0;
       work_needs.dslot = 1'b0;
       work_needs.subbank = subbank_of_line(work_i.line);
@@ -286,6 +288,7 @@ module pyl2_pipe_s0_arb
     op_o.has_dslot = op_o.valid && pick_needs.dslot;
     op_o.dslot = dslot_id_i;
     op_o.reads_tag = op_o.valid && pick_needs.tag;
+    op_o.line_booked = op_o.valid && pick_needs.line_data;
   end
 
   assign c_take_o = c_ok;

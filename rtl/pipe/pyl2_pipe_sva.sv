@@ -49,7 +49,11 @@ module pyl2_pipe_sva
     input logic                  dslot_open,
     input logic                  dslot_release,
     input dpool_id_t             dslot_s2_id,
-    input logic                  s2_has_dslot
+    input logic                  s2_has_dslot,
+
+    // VICTIM pass
+    input logic s2_victim_dirty,
+    input logic s2_line_booked
 );
   default clocking cb @(posedge clk_i);
   endclocking
@@ -143,6 +147,9 @@ module pyl2_pipe_sva
   dslot_no_open_without_booking :
   assert property (dslot_open |-> s2_has_dslot);
 
+  victim_data_booked :
+  assert property (s2_victim_dirty |-> s2_line_booked);
+
   // ---------------------------------------------------------------------------
   // One outcome per MSHR-holding op, two cycles after S0
   // ---------------------------------------------------------------------------
@@ -193,5 +200,8 @@ bind pyl2_pipe pyl2_pipe_sva u_pipe_sva (
     .dslot_open(dslot_open),
     .dslot_release(dslot_release),
     .dslot_s2_id(op_s2.dslot),
-    .s2_has_dslot(op_s2.valid && op_s2.has_dslot)
+    .s2_has_dslot(op_s2.valid && op_s2.has_dslot),
+    .s2_victim_dirty(op_s2.valid && (op_s2.kind == pyl2_pipe_pkg::OPK_VICTIM) &&
+                     u_decide.victim_dirty),
+    .s2_line_booked(op_s2.line_booked)
 );
