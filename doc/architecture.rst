@@ -86,12 +86,12 @@ name           value  meaning
 =============  =====  =====================================================
 SUBBANKS       4      set-interleaved one-port sub-banks, tag and data
 DPOOL          4      pipe-owned D messages per bank
-FILLQ          4      fill-queue lines per bank
+FILLQ          MSHRS  fill-queue lines per bank (one per read in flight)
 CINGRESS       2      C data lines buffered per bank
 GACK_ENTRIES   MSHRS  grant-ack entries per bank
 WB_ENTRIES     MSHRS  writeback-buffer lines per bank
 ACAND          C+1    A candidates per bank: one per client and the I/O port
-DSLOTS         8      D slots a bank offers: DPOOL then FILLQ
+DSLOTS         4+M    D slots a bank offers: DPOOL then FILLQ
 DATA_RD_LAT    3      data request (S2) to registered corrected beat (S5)
 RMW_LAT        4      an RMW's read request to its write request
 =============  =====  =====================================================
@@ -355,7 +355,7 @@ tag/dir             4 one-port sub-banks, sub-bank = ``set[1:0]``; row   4 x 128
 data                4 one-port sub-banks; word = one beat + (72,64)      4 x 4,096 words x 288 bits
                     SECDED per 64 bits; word address {set[SET_W-1:2],    = 4,718,592 bits
                     way, beat}; a line is BEATS consecutive words
-fill queue          flops, FILLQ lines, one write path per memory port   4 lines, 2,048 data bits
+fill queue          flops, FILLQ lines, one write path per memory port   16 lines, 8,192 data bits
 writeback buffer    1R1W register file, WB_ENTRIES lines of BEATS words  16 lines, 8,192 data bits
                     plus poison per word
 C ingress           flops, CINGRESS lines                                2 lines, 1,024 bits
@@ -542,6 +542,41 @@ without a target.
 AXI4 memory model (random latency and backpressure, fixed 64-cycle mode,
 error and poison injection), DMA model, APB driver, golden memory with a
 per-line coherence order and the four invariants, bound checkers per unit,
-test inputs in ``dv/tests/cases/``. ``dv/protocol/``: the rumur model (3
-clients, 2 lines, 2 values) for the invariants and deadlock freedom,
-run by ``make protocol``.
+test inputs in ``dv/tests/cases/``. ``dv/protocol/``: the rumur model for the
+invariants and deadlock freedom, run by ``make protocol`` in three reduced
+configurations (its README says which and why). The bank has its own
+testbench in ``dv/unit/bank``; the arrays, MSHR unit, pipe, fabric, memory
+ports and registers have unit tests in ``dv/unit/<unit>``.
+
+
+11. Departures from the reference architecture
+----------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - where
+     - change
+     - why
+   * - fill queue (section 6)
+     - FILLQ = MSHRS lines per bank instead of 4; a read (AR or
+       writeback-buffer forward) is issued only with a fill credit
+     - AXI interleaves R bursts: with 4 lines held by partial bursts, a fifth
+       burst's first beat blocked the port and the partial bursts' beats
+       behind it (design review R13)
+   * - Release meeting a fill (section 6)
+     - merged into the live fill entry (data and directory image); the FILL
+       pass rewrites the line if a merge lands after it was loaded
+     - a grant can complete before its fill is written; absorbing into the way
+       lost the store when the fill overwrote it (R14)
+   * - ReleaseAck
+     - sink = {bank, 0}; ReleaseAcks of one bank reach a client in the order
+       of its Releases
+     - C has no source field, so this is how a client matches a ReleaseAck
+       to its Release
+   * - AMO unit
+     - the AMO ALU (pyl2_amo_alu) sits in the data arrays' read-modify-write
+       path
+     - the RMW pass already reads, corrects and re-encodes the word there
+

@@ -3,7 +3,10 @@ Design review
 
 Findings of the review of the plan, each with the failing case it was shown
 with, its severity, the fix now in the architecture, and the test or run that
-covers it.
+covers it. R13 and R14 were found later, by the bank testbench and by the
+protocol model, and changed the architecture in the same way. Test names are
+top-level tests (``dv/tests/cases``), bank testbench tests (``dv/unit/bank``),
+unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +26,7 @@ covers it.
      - Probe and release data always go into the line's own way (inclusion
        keeps it until the eviction is done); a writeback entry is taken only
        after all acks and frees on memory B alone.
-     - none yet
+     - top: ``rand_evict``, ``evict_modified`` on min and crowd; bank: ``evict_dirty``, ``random_stress``; protocol: ``eviction`` run (deadlock check)
    * - R2
      - A fill sends GrantData while the MSHR still waits on a slow victim; the
        client's E arrives before any grant-ack entry exists and is dropped as
@@ -33,7 +36,7 @@ covers it.
      - The grant-ack entry is taken before the first grant beat and its index
        is the sink; E is recorded whenever it arrives; the line stays locked
        while any holder lives.
-     - none yet
+     - mshr unit: ``test_early_e``; bank: ``release_after_fill``; mshr checker: grant-ack entries freed only by E
    * - R3
      - AMOSWAP to a line Modified in an L1: the recalled data lands in the
        MSHR but the read-modify-write reads the stale array beat; a DMA read
@@ -41,7 +44,7 @@ covers it.
      - critical
      - The array holds the one copy of a present line: probe data is written
        there before any data pass.
-     - none yet
+     - top: ``amo_shared3``, ``rand_amo`` (AMO part); DMA part none yet (DMA port not built)
    * - R4
      - A 4-byte DMA write to an uncached line goes to memory with strobes; an
        AcquireS of that line before B takes 60 never-loaded bytes from the
@@ -49,7 +52,7 @@ covers it.
      - critical
      - A DMA write miss holds its MSHR and line lock until B and never enters
        the writeback buffer; only whole victim lines forward.
-     - none yet
+     - none yet (DMA port not built)
    * - R5
      - A client holding S sends AcquireM fromS and then drops the line
        silently; the stale sharer bit earns a dataless Grant and the client
@@ -57,7 +60,7 @@ covers it.
      - major
      - Client rule: a line under AcquireM fromS is kept until the grant;
        the L1 model and the protocol model check it.
-     - none yet
+     - protocol: ``upgrade_drop`` seeded bug caught; top: ``upgrade``, ``upgrade_race`` (L1 model rule check); bank: ``upgrade``
    * - R6
      - Both memory ports deliver an R beat to one bank in the same cycle
        while a ProbeAckData beat arrives: three writes into a one-write-port
@@ -66,7 +69,7 @@ covers it.
      - R beats land in a per-bank fill queue in flops with one write path per
        port; C data goes to the array; RREADY is low only while the fill
        queue is full.
-     - none yet
+     - bank: ``miss_burst``, ``random`` (both memory lanes to one bank at once); top: ``bench_miss_bw``
    * - R7
      - R beat 0 OKAY leaves as an undenied GrantData M; beat 1 returns SLVERR
        and the grant is denied and the way freed: the client holds M with no
@@ -74,7 +77,7 @@ covers it.
      - critical
      - A fill is never denied: errored beats go out corrupt and are stored
        poisoned; the line is installed as usual.
-     - none yet
+     - top: ``fill_rresp_error`` (single-writer check); bank: ``mem_error`` (error on the last beat)
    * - R8
      - A poisoned beat given to a client comes back in ReleaseData with fresh
        ECC, and a read-modify-write over a poisoned word re-encodes it as
@@ -82,7 +85,7 @@ covers it.
      - major
      - C beats carry a corrupt flag; a write into a poisoned 64-bit word keeps
        the poison unless it covers the whole word.
-     - none yet
+     - top: ``fill_poison``; arrays unit: poison and RMW rules; bank: ``mem_error``, ``random_errors``
    * - R9
      - Odd build (12 ways): a partition mask of 0xF000 is not empty but selects
        no existing way; every miss of that client waits on its set forever and
@@ -90,7 +93,7 @@ covers it.
      - major
      - Mask bits at or above WAYS read as zero; the empty-mask rule applies
        after ANDing with the existing ways.
-     - none yet
+     - top: ``apb_regs`` (mask bits at or above WAYS read as zero, odd build); traffic under such a mask: none yet
    * - R10
      - Miss bandwidth: with the MSHR held from bank entry to the grant,
        queueing pushes the hold time past 75.3 cycles; about 0.77 to 0.82 of
@@ -99,7 +102,7 @@ covers it.
      - The MSHR is reserved when the acquire enters S0 and frees at the last
        R beat (or when its victim is done), handing grant and fill write to
        its fill-queue entry: about 70 cycles plus queueing.
-     - none yet
+     - top: ``bench_miss_bw`` (79.1 %, target missed: known issue ``targets``)
    * - R11
      - Hit bandwidth: FIFO D outputs into eight client ports saturate near
        0.82 beat a cycle per bank; tag sub-bank conflicts cap the pipe near
@@ -108,7 +111,7 @@ covers it.
      - The bank D output is a pool each client's return arbiter takes from;
        S0 takes the first A candidate with free sub-bank slots; the hit test's
        L1s drop clean lines silently and measure after warm-up.
-     - none yet
+     - top: ``bench_hit_bw`` (103 B/cycle)
    * - R12
      - Worst wait: 256 sources on 4 MSHRs in the crowd build wait about 4,650
        cycles; min with two writeback entries and a long random memory
@@ -117,4 +120,26 @@ covers it.
      - The 2,000-cycle target is the min build's; crowd has 8 MSHRs and
        reports its worst wait; the writeback buffer has MSHRS entries; the
        saturating test's latency range is fixed before measuring.
-     - none yet
+     - top: ``bench_worst_wait`` on min (334 cycles), ``bench_worst_wait_report`` on crowd (1,502 cycles)
+   * - R13
+     - Default build, 16 misses in flight on one bank, four fill-queue lines:
+       the memory interleaves R bursts; all four lines hold partial bursts,
+       the next beat on a port is the first beat of a fifth burst, RREADY
+       stays low and the partial bursts' remaining beats sit behind it on the
+       same port: deadlock.
+     - critical
+     - One fill-queue line per MSHR (FILLQ = MSHRS) and a read is issued only
+       with a fill credit, so every R beat has a place and RREADY never
+       needs to drop.
+     - bank: ``miss_burst`` (interleaved bursts, default build)
+   * - R14
+     - A fill's GrantData completes before the fill is written (the victim is
+       slow); the client stores and sends ReleaseData; the data is absorbed
+       into the way, and the fill write then overwrites it: a lost store.
+     - critical
+     - A Release that meets a live fill entry merges into that entry (data and
+       directory image); a Release merged after the FILL pass was loaded makes
+       the entry write the line again. (The protocol model uses the other
+       valid fix, holding the last grant beat until the fill is written.)
+     - bank: ``release_after_fill``; mshr unit: ``test_release_merge``;
+       protocol: ``grant_before_fill`` seeded bug caught
