@@ -43,15 +43,20 @@ verify from), `doc/architecture.rst`, `doc/design_review.rst`,
 
 ## State
 
-Written so far, not yet assembled in `pyl2_top` and not yet run end to end:
-the shared package and unit interfaces, RAM wrappers with ASAP7 macro tiling,
-the tag/directory and data arrays (SECDED, PLRU, AMO ALU), the client-side
-fabric adapters, and the APB register block. The rumur protocol model is in
-`dv/protocol`.
+Built and running end to end in all seven builds: the client fabric (A
+candidates per bank, C/E ingress, B multicast, D return arbiters), the bank
+(six-stage pipe with sub-bank booking and same-set forwarding, tag/directory
+arrays with parity and tree PLRU under partition masks, data arrays with
+(72,64) SECDED, poison and read-modify-write, MSHRs with line lock and ordered
+wakeup, fill queue, grant-ack table, probes with back-invalidation, writeback
+buffer with read-after-evict forwarding), far atomics through the bank, the
+two AXI4 memory ports with ID pools, and the APB register block (error logs,
+interrupt, partition masks, counters).
 
-Not built yet: bank pipeline, MSHR unit, memory ports, DMA port (specified to
-answer SLVERR to every burst until built), AMO flow, maintenance commands,
-prefetcher and scrub. `doc/known_issues.rst` is the list.
+Not built yet: the DMA port (answers SLVERR to every burst), maintenance
+commands, prefetcher and scrub; coverage, formal and mutant targets.
+`doc/known_issues.rst` is the list, with the failing tests and the missed
+miss-bandwidth target.
 
 ## Configurations
 
@@ -68,27 +73,27 @@ prefetcher and scrub. `doc/known_issues.rst` is the list.
 Legal: CLIENTS 1..16, BANKS 1/2/4/8, WAYS 4..16, KIB 128..8192, MSHRS 4..32,
 DATA_BITS 128/256, sets per bank a power of two in 16..32768. Anything else
 stops elaboration with a message. ADDR_BITS (32..56, default 40) and
-SOURCE_BITS (1..6, default 4) are set by the defines `PYL2_ADDR_BITS` and
-`PYL2_SOURCE_BITS`.
+SOURCE_BITS (1..6, default 4) can be given on the make line too.
 
 ## Measured results
 
+Performance figures are printed by the benchmarks of `make test` (default
+build unless noted).
+
 | figure | target | result |
 |---|---|---|
-| idle load hit, first beat after the accepted acquire | <= 12 cycles | not measured yet (`make test`) |
-| uniform random hits, 8 clients | >= 96 B/cycle | not measured yet (`make test`) |
-| streaming read misses, 8 clients, 64-cycle memory | >= 85% of the two ports | not measured yet (`make test`) |
-| worst wait, min build, saturating random test | <= 2,000 cycles | not measured yet (`make test`) |
-| worst wait, crowd build | reported | not measured yet (`make test`) |
-| synthesis and timing, default build, 320 MHz ASAP7 | no negative slack | not run yet (`make synth`) |
-| layout, pnr build | routed, no DRC, no negative slack | not run yet (`make pnr`) |
-| line and branch coverage | >= 90% | not measured yet (`make coverage`) |
-| formal proofs | proved | not run yet (`make formal`) |
-| mutants | 30, at most 2 waived | not run yet (`make mutants`) |
-| protocol model check | no invariant violation or deadlock | not recorded yet (`make protocol`) |
-
-The synth, pnr, coverage, formal and mutants targets are not in the Makefile
-yet.
+| idle load hit, first beat after the accepted acquire | <= 12 cycles | 9 cycles |
+| uniform random hits, 8 clients | >= 96 B/cycle | 103 B/cycle |
+| streaming read misses, 8 clients, 64-cycle memory | >= 85% of the two ports | 79.1% (missed, known issue) |
+| worst wait, min build, saturating random test (memory latency 32..96 cycles) | <= 2,000 cycles | 334 cycles |
+| worst wait, crowd build | reported | 1,502 cycles |
+| protocol model check (`make protocol`) | no invariant violation or deadlock | three reduced configurations pass (dv/protocol/README.rst) |
+| synthesis, pnr build (`make pnr-synth`, `make pnr-synth-sta`) | no negative slack | 147,191 cells; netlist-only setup slack +1079 ps at the slow corner; hold -52 ps before clock tree and repair |
+| synthesis and timing, default build (`make synth`) | no negative slack | not finished (known issue) |
+| layout (`make pnr`) | routed, no DRC, no negative slack | not routed yet (known issue) |
+| line and branch coverage | >= 90% | no target yet |
+| formal proofs | proved | no target yet |
+| mutants | 30, at most 2 waived | no target yet |
 
 ## Tools
 
