@@ -97,6 +97,7 @@ module pyl2_pipe
   // ---------------------------------------------------------------------------
   op_t op_s0;
   logic fill_hold;
+  logic s2_hit;
   logic [MSHRS-1:0] victim_dirty_q;
   logic miss_dirty;
   logic c_dirty_mshr;
@@ -120,6 +121,7 @@ module pyl2_pipe
       .work_ready_o(mshr.work_ready),
       .fill_hold_i(fill_hold),
       .victim_dirty_i(victim_dirty_q[mshr.work.mshr]),
+      .hand_back_i(op_s2.valid && (op_s2.kind == OPK_ACQUIRE) && op_s2.line_booked && !s2_hit),
       .can_alloc_i(mshr.can_alloc),
       .alloc_id_i(mshr.alloc_id),
       .alloc_valid_o(mshr.alloc_valid),
@@ -257,6 +259,7 @@ module pyl2_pipe
       .unbook_rmw_o(unbook_rmw),
       .cin_free_o(cin_free_s2),
       .miss_dirty_o(miss_dirty),
+      .hit_o(s2_hit),
       .c_dirty_mshr_o(c_dirty_mshr),
       .lock_o(lock_s2),
       .err_o(err_s2),
@@ -360,8 +363,11 @@ module pyl2_pipe
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .burst_i(burst_go),
-      .s2_fill_i(op_s2.valid && (op_s2.kind == OPK_FILL)),
-      .s2_fill_id_i(op_s2.work.fill_id),
+      .s1_fill_i(op_s1.valid && (op_s1.kind == OPK_FILL)),
+      .s1_fill_id_i(op_s1.work.fill_id),
+      .s1_fill_set_i(set_of(op_s1.line)),
+      .s1_fill_way_i(op_s1.work.way),
+      .s1_fill_line_i(op_s1.line),
       .s2_c_data_i(op_s2.valid && (op_s2.kind == OPK_C) && op_s2.c_data),
       .s2_c_entry_i(op_s2.c_entry),
       .busy_o(dpath_busy),

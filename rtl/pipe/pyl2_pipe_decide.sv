@@ -40,6 +40,7 @@ module pyl2_pipe_decide
     output logic unbook_rmw_o,
     output logic cin_free_o,  // a C data message that writes nothing frees its entry now
 
+    output logic hit_o,  // some way holds the line (before parity and locks)
     output logic miss_dirty_o,  // OUT_MISS: its victim is Dirty now
     output logic c_dirty_mshr_o,  // a C data message landed in a line cam_i.probe_mshr evicts
     output ahead_lock_t lock_o,
@@ -482,11 +483,7 @@ module pyl2_pipe_decide
           lock_o.filled = 1'b1;
           err_o.way = op_i.work.way;
           row_wr_o = 1'b1;
-          row_o.ways[op_i.work.way] = op_i.work.fill_dir;
-          burst_o.valid = 1'b1;
-          burst_o.op = BURST_WRITE;
-          burst_o.wsrc = WSRC_FILL;
-          burst_o.way = op_i.work.way;
+          row_o.ways[op_i.work.way] = op_i.work.fill_dir;  // its beats went from S1
           late_o.done_valid = 1'b1;
           late_o.done.kind = WORK_FILL;
           late_o.done.mshr = op_i.mshr;
@@ -502,13 +499,14 @@ module pyl2_pipe_decide
 
   // Per-MSHR "victim may be Dirty" for the S0 booking of its VICTIM pass
   assign miss_dirty_o = (victim_entry.state == L2_DIRTY);
+  assign hit_o = hit;
   assign c_dirty_mshr_o = op_i.valid && (op_i.kind == OPK_C) && op_i.c_data && cam_i.probe_match &&
       (burst_o.op == BURST_WRITE) && burst_o.valid;
 
   // Booked data cycles: acquires and line passes book BEATS, atomics one RMW
   logic booked_line;
   logic booked_rmw;
-  assign booked_line = op_i.valid && op_i.line_booked;
+  assign booked_line = op_i.valid && op_i.line_booked && (op_i.kind != OPK_FILL);
   assign booked_rmw = op_i.valid && (op_i.kind == OPK_ATOMIC);
   assign unbook_o = (booked_line || booked_rmw) && !burst_o.valid;
   assign unbook_rmw_o = booked_rmw;

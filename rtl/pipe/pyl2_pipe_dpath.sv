@@ -12,10 +12,14 @@ module pyl2_pipe_dpath
     input  burst_t burst_i,  // from S2; never while a burst is running (booked at S0)
     output logic   busy_o,   // a burst is running (checker)
 
-    // The op in S2 as registered: a FILL pass or C data message reads its beat 0 by
-    // these, not by the decision, to keep the fill-queue and C buffer reads short
-    input logic     s2_fill_i,
-    input fill_id_t s2_fill_id_i,
+    // A FILL pass in S1 writes its beat 0 now (booked from S1 at S0)
+    input logic     s1_fill_i,
+    input fill_id_t s1_fill_id_i,
+    input set_t     s1_fill_set_i,
+    input way_t     s1_fill_way_i,
+    input line_t    s1_fill_line_i,
+    // The C data message in S2 as registered: its beat 0 is read by these, not by the
+    // decision, to keep the C buffer read short
     input logic     s2_c_data_i,
     input cin_id_t  s2_c_entry_i,
 
@@ -72,11 +76,29 @@ module pyl2_pipe_dpath
   logic   cur_valid;
   logic   cur_last;
 
-  assign cur_valid = burst_i.valid || seq_active;
-  assign cur = burst_i.valid ? burst_i : seq_burst;
-  assign cur_beat = burst_i.valid ? ((burst_i.op == BURST_RMW) ? burst_i.amo_beat : '0) : seq_beat;
+  burst_t fill_burst;
+  burst_t start;
+  logic   start_valid;
+
+  always_comb begin
+    fill_burst = '0;
+    fill_burst.valid = s1_fill_i;
+    fill_burst.op = BURST_WRITE;
+    fill_burst.set = s1_fill_set_i;
+    fill_burst.way = s1_fill_way_i;
+    fill_burst.line = s1_fill_line_i;
+    fill_burst.wsrc = WSRC_FILL;
+    fill_burst.fill_id = s1_fill_id_i;
+  end
+
+  // Bookings keep an early FILL and an S2 burst apart
+  assign start_valid = burst_i.valid || s1_fill_i;
+  assign start = s1_fill_i ? fill_burst : burst_i;
+  assign cur_valid = start_valid || seq_active;
+  assign cur = start_valid ? start : seq_burst;
+  assign cur_beat = start_valid ? ((start.op == BURST_RMW) ? start.amo_beat : '0) : seq_beat;
   assign cur_last = (cur.op == BURST_RMW) || (cur_beat == beat_t'(BEATS - 1));
-  assign busy_o = seq_active;
+  assign busy_o = seq_active || (burst_i.valid && s1_fill_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -89,7 +111,7 @@ module pyl2_pipe_dpath
   end
 
   always_ff @(posedge clk_i) begin
-    if (burst_i.valid) seq_burst <= burst_i;
+    if (start_valid) seq_burst <= start;
   end
 
   // ---------------------------------------------------------------------------
@@ -100,8 +122,8 @@ module pyl2_pipe_dpath
 
   assign cin_rd_id_o = s2_c_data_i ? s2_c_entry_i : seq_burst.c_entry;
   assign cin_rd_beat_o = s2_c_data_i ? '0 : seq_beat;
-  assign fill_rd_id_o = s2_fill_i ? s2_fill_id_i : seq_burst.fill_id;
-  assign fill_rd_beat_o = s2_fill_i ? '0 : seq_beat;
+  assign fill_rd_id_o = s1_fill_i ? s1_fill_id_i : seq_burst.fill_id;
+  assign fill_rd_beat_o = s1_fill_i ? '0 : seq_beat;
 
   assign data.req_valid = cur_valid && (cur.op != BURST_MERGE);
   always_comb begin
@@ -143,13 +165,13 @@ module pyl2_pipe_dpath
     if (!rst_ni) begin
       poison_seen <= 1'b0;
     end else if (cur_valid) begin
-      poison_seen <= !cur_last && (poison_beat || (poison_seen && !burst_i.valid));
+      poison_seen <= !cur_last && (poison_beat || (poison_seen && !start_valid));
     end
   end
 
   always_comb begin
     poison_err_o = '0;
-    poison_err_o.valid = poison_beat && !(poison_seen && !burst_i.valid);
+    poison_err_o.valid = poison_beat && !(poison_seen && !start_valid);
     poison_err_o.kind = ERR_POISON_IN;
     poison_err_o.client = cur.client;
     poison_err_o.set = cur.set;

@@ -18,15 +18,16 @@ module pyl2_pipe_s0_arb
     output logic    c_take_o,
 
     // MSHR work and allocation
-    input  logic     work_valid_i,
-    input  work_t    work_i,
-    output logic     work_ready_o,
-    input  logic     fill_hold_i,     // a Release may still merge into a fill entry
-    input  logic     victim_dirty_i,  // the work's MSHR may have a Dirty victim
-    input  logic     can_alloc_i,
-    input  mshr_id_t alloc_id_i,
-    output logic     alloc_valid_o,
-    output req_t     alloc_req_o,
+    input logic work_valid_i,
+    input work_t work_i,
+    output logic work_ready_o,
+    input logic fill_hold_i,  // a Release may still merge into a fill entry
+    input logic victim_dirty_i,
+    input  logic     hand_back_i,  // the acquire in S2 misses: its later beats are free now  // the work's MSHR may have a Dirty victim
+    input logic can_alloc_i,
+    input mshr_id_t alloc_id_i,
+    output logic alloc_valid_o,
+    output req_t alloc_req_o,
 
     // A candidates
     pyl2_acand_if.bank acand,
@@ -63,6 +64,12 @@ module pyl2_pipe_s0_arb
     for (int unsigned k = 0; k < BEATS; k++) mask[2+k] = 1'b1;
     return mask;
   endfunction
+  // A FILL pass writes its beats from S1 (way and data are known at S0)
+  function automatic book_t early_mask();
+    book_t mask = '0;
+    for (int unsigned k = 0; k < BEATS; k++) mask[1+k] = 1'b1;
+    return mask;
+  endfunction
   function automatic book_t rmw_port_mask();
     book_t mask = '0;
     mask[2] = 1'b1;
@@ -75,6 +82,7 @@ module pyl2_pipe_s0_arb
   endfunction
 
   localparam book_t LINE_MASK = line_mask();
+  localparam book_t EARLY_MASK = early_mask();
   localparam book_t RMW_PORT_MASK = rmw_port_mask();
   localparam book_t RMW_SUBBANK_MASK = rmw_subbank_mask();
 
@@ -82,6 +90,7 @@ module pyl2_pipe_s0_arb
   typedef struct packed {
     logic tag;
     logic line_data;  // BEATS consecutive accesses
+    logic early;  // ... from S1 instead of S2
     logic rmw;  // one RMW access
     logic dslot;
     logic [SUBBANK_W-1:0] subbank;
@@ -92,7 +101,8 @@ module pyl2_pipe_s0_arb
       input logic s3_write, input set_t s3_set, input logic dslot_avail);
     book_t sb = subbank_busy_now[needs.subbank];
     logic tag_ok = !needs.tag || !(s3_write && (subbank_of(s3_set) == needs.subbank));
-    logic data_ok = !needs.line_data || (((port_busy_now | sb) & LINE_MASK) == '0);
+    logic data_ok = !needs.line_data ||
+        (((port_busy_now | sb) & (needs.early ? EARLY_MASK : LINE_MASK)) == '0);
     logic rmw_ok = !needs.rmw ||
         (((port_busy_now & RMW_PORT_MASK) == '0) && ((sb & RMW_SUBBANK_MASK) == '0));
     logic dslot_ok = !needs.dslot || dslot_avail;
@@ -103,6 +113,7 @@ module pyl2_pipe_s0_arb
     needs_t needs;
     needs.tag = (kind != REQ_BAD);
     needs.line_data = (kind == REQ_ACQUIRE_S) || (kind == REQ_ACQUIRE_M);
+    needs.early = 1'b0;
     needs.rmw = (kind == REQ_ATOMIC);
     needs.dslot = 1'b1;
     needs.subbank = subbank_of_line(line);
@@ -130,6 +141,9 @@ module pyl2_pipe_s0_arb
     logic dslot;
   } reserve_t;
 
+  // A waiting op keeps every data op back, wherever its beats start: needs.early is
+  // not read by the reservation functions
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic reserve_t reserve_of(input logic waiting, input needs_t needs);
     reserve_t res = '0;
     if (waiting) begin
@@ -144,6 +158,25 @@ module pyl2_pipe_s0_arb
     return !(needs.tag && res.tag[needs.subbank]) && !((needs.line_data || needs.rmw) && res.data)
         && !(needs.dslot && res.dslot);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A missing acquire in S2 hands back its later beat cycles at once (it matches no
+  // way, so it reads nothing); an early FILL can take them
+  book_t port_free_busy;
+  book_t [SUBBANKS-1:0] subbank_free_busy;
+  book_t hand_back;
+
+  always_comb begin
+    hand_back = '0;
+    if (hand_back_i) begin
+      for (int unsigned k = 1; k < BEATS; k++) hand_back[k] = 1'b1;
+    end
+    port_free_busy = port_busy & ~hand_back;
+    for (int s = 0; s < SUBBANKS; s++) begin
+      subbank_free_busy[s] = subbank_busy[s] &
+          ~((unbook_subbank_i == SUBBANK_W'(s)) ? hand_back : '0);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // C
@@ -155,12 +188,13 @@ module pyl2_pipe_s0_arb
   always_comb begin
     c_needs.tag = 1'b1;
     c_needs.line_data = c_data_i;
+    c_needs.early = 1'b0;
     c_needs.rmw = 1'b0;
     c_needs.dslot = (c_hdr_i.opcode == C_RELEASE) || (c_hdr_i.opcode == C_RELEASE_DATA);
     c_needs.subbank = subbank_of_line(c_hdr_i.line);
   end
   assign c_ok = init_done_i && c_valid_i && resources_free(
-      c_needs, port_busy, subbank_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
+      c_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
   assign c_reserve = reserve_of(c_valid_i && !c_ok, c_needs);
 
@@ -180,6 +214,7 @@ module pyl2_pipe_s0_arb
       work_needs.tag = 1'b1;
       // A clean victim is only cleared: its pass needs no data cycles
       work_needs.line_data = (work_i.kind == WORK_FILL) || victim_dirty_i;
+      work_needs.early = (work_i.kind == WORK_FILL);
       work_needs.rmw = 1'b0;
       work_needs.dslot = 1'b0;
       work_needs.subbank = subbank_of_line(work_i.line);
@@ -191,7 +226,7 @@ module pyl2_pipe_s0_arb
   assign work_ok = init_done_i && work_valid_i && !work_held && clear_of(
       c_reserve, work_needs
   ) && resources_free(
-      work_needs, port_busy, subbank_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
+      work_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
   assign work_reserve = reserve_of(work_valid_i && !work_ok && !work_held, work_needs) | c_reserve;
 
@@ -210,7 +245,7 @@ module pyl2_pipe_s0_arb
       a_needs[i] = req_needs(acand.req[i].kind, acand.req[i].line);
       a_ok[i] = init_done_i && acand.valid[i] && req_supported(acand.req[i].kind) && can_alloc_i &&
           clear_of(work_reserve, a_needs[i]) && resources_free(
-          a_needs[i], port_busy, subbank_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i);
+          a_needs[i], port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i);
     end
   end
 
@@ -311,8 +346,8 @@ module pyl2_pipe_s0_arb
     port_book = '0;
     subbank_book = '0;
     if (op_o.valid && pick_needs.line_data) begin
-      port_book = LINE_MASK;
-      subbank_book = LINE_MASK;
+      port_book = pick_needs.early ? EARLY_MASK : LINE_MASK;
+      subbank_book = port_book;
     end else if (op_o.valid && pick_needs.rmw) begin
       port_book = RMW_PORT_MASK;
       subbank_book = RMW_SUBBANK_MASK;
