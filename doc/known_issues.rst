@@ -13,21 +13,25 @@ Failing tests
   inject a data-array bit error, so the single-bit error on a dirty victim
   cannot be produced at the ports; the test fails until an injection hook is
   specified. The SECDED paths themselves are tested in ``dv/unit/arrays``.
-- ``test:bench_miss_bw@default``: streaming read misses reach 79.1 % of the two
+- ``test:bench_miss_bw@default``: streaming read misses reach 80.7 % of the two
   ports' read bandwidth against the 85 % target (see ``targets``).
 - ``test:release_not_held@crowd``: a Release of a line the sender does not
   hold, meeting the line while another client's grant still locks it, gets its
   ReleaseAck but no protocol-error log or interrupt.
 - ``test:release_not_held@odd``: the same fault in the odd build.
+- ``test:release_not_held@pnr``: the same fault in the pnr build.
 
 Missed targets
 --------------
 
-- ``targets``: streaming miss bandwidth 79.1 % (``make test``,
-  ``bench_miss_bw``, default build) against the 85 % target: the mean MSHR hold
-  is about 80 cycles against the 75.3-cycle budget of the architecture; the
-  memory ports' register slices add one cycle on AR and one on R. The other
-  three targets are met (README, measured results).
+- ``targets``: streaming miss bandwidth, best figure 80.7 % (``make test``,
+  ``bench_miss_bw``, default build) against the 85 % target, after two changes
+  to the pipe (no data cycles for a clean victim's pass, fill beats written into
+  the data cycles a missing acquire hands back), which took it from 79.1 %. Per
+  miss the bank now spends two S0 passes and three data-port cycles; the rest
+  of the gap is in the MSHR hold (about 80 cycles against the 75.3-cycle budget
+  of the architecture), to which the memory ports' register slices add one
+  cycle on AR and one on R. The other three targets are met (README).
 
 Features not built
 ------------------
@@ -62,6 +66,9 @@ Implementation
   client's D return arbiter selects over BANKS * (4 + MSHRS) slots; in the max
   build that is 288 slots of 256 bits per client. A bank-side selection into a
   few D lanes would shrink it.
+- ``ci-time``: ``.ci/run`` takes far longer than the ten-minute aim (lint,
+  elab of the max build, the protocol runs and seven testbench builds plus the
+  unit testbenches); it stays within the CI limit.
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).
