@@ -66,9 +66,10 @@ Implementation
   client's D return arbiter selects over BANKS * (4 + MSHRS) slots; in the max
   build that is 288 slots of 256 bits per client. A bank-side selection into a
   few D lanes would shrink it.
-- ``ci-time``: ``.ci/run`` takes far longer than the ten-minute aim (lint,
-  elab of the max build, the protocol runs and seven testbench builds plus the
-  unit testbenches); it stays within the CI limit.
+- ``ci-time``: ``.ci/run`` took 42 minutes on an 8-core machine against the
+  ten-minute aim: lint and elab take 22 (the max build's elab alone most of
+  it), the protocol runs 5, and ``make test`` 15 (seven testbench builds and
+  the unit testbenches).
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).
