@@ -142,6 +142,7 @@ def main():
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--build", action="append", default=[])
     ap.add_argument("--only", default="", help="comma-separated test names")
+    ap.add_argument("--units", default="all", help="comma-separated dv/unit folders, 'all' or 'none'")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
     builds = parse_builds(args.build)
@@ -171,6 +172,13 @@ def main():
     unit_dir = os.path.join(ROOT, "dv", "unit")
     folders = sorted(f for f in os.listdir(unit_dir) if os.path.exists(os.path.join(unit_dir, f, "Makefile"))) \
         if os.path.isdir(unit_dir) else []
+    if args.units != "all":
+        wanted = [] if args.units == "none" else args.units.split(",")
+        missing = [f for f in wanted if f not in folders]
+        if missing:
+            print(f"FAIL no unit folder {', '.join(missing)}", flush=True)
+            return 1
+        folders = wanted
     unit_pool = cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4))
     unit_futs = [unit_pool.submit(run_unit, os.path.join(unit_dir, f)) for f in folders]
 
