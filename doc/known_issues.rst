@@ -17,13 +17,10 @@ Failing tests
   eight MSHRs), an acquire gets no D within 20,000 cycles: a hang that the
   default, min and odd builds do not show; not yet analysed (fill queue and
   its D slots are suspected). Design review R13 is open for 128-bit builds.
-- ``test:err_burst@default``: malformed A messages, now logged by the client
-  port, logged BANK 0 instead of their line's bank in the last full run; the
-  register block takes the bank from the line since (odd build rerun: pass),
+- ``test:err_burst@max``: malformed A messages, logged by the client port,
+  logged BANK 0 instead of their line's bank in a full run; the register block
+  takes the bank from the line since (rerun passes on default, odd and solo),
   but this build has not been rerun.
-- ``test:err_burst@max``: the same.
-- ``test:err_burst@solo``: the same.
-- ``test:err_bad_inputs@solo``: the same.
 - ``unit:pipe/s0_fairness@min``: in the pipe unit bench's min build (four
   MSHRs), candidate 1 has 36 of its 40 hits issued when the other two streams
   are done and 50 more cycles have passed (its worst wait, 10 cycles and 4
