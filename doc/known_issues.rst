@@ -24,15 +24,6 @@ Failing tests
 - ``test:err_burst@max``: the same.
 - ``test:err_burst@solo``: the same.
 - ``test:err_bad_inputs@solo``: the same.
-- ``unit:pipe/s0_fairness@min``: in the pipe unit bench's min build (four
-  MSHRs), candidate 1 has 36 of its 40 hits issued when the other two streams
-  are done and 50 more cycles have passed (its worst wait, 10 cycles and 4
-  picks of others, is within the bound); not yet analysed (bench or S0).
-- ``unit:pipe/timeout@solo``: in the pipe unit bench's solo build, the
-  ``scrub_interval`` test (hit streams from the two A candidates with a forced
-  scrub slot every 8 cycles) does not finish before the bench's time limit;
-  not yet analysed (bench or S0). Before this test had hit streams in every
-  build it checked scrub slots under load without making any load there.
 
 Missed targets
 --------------

@@ -1038,6 +1038,7 @@ module pyl2_pipe_tb;
     int unsigned worst_picks = 0;
     int unsigned answered = 0;
     int unsigned start_cycle;
+    int unsigned others_done_cycle = 0;
     d_delay = delay;
     outcomes.delete();
     d_msgs.delete();
@@ -1074,10 +1075,11 @@ module pyl2_pipe_tb;
         void'(d_msgs.pop_front());
         answered++;
       end
-      // stop once the other two streams are done: candidate 1 starved
+      // 50 cycles after the other two streams are done, candidate 1 counts as starved;
+      // E and parked MSHRs keep being served meanwhile, or its own locks would block it
       if (takes_of(0) >= N && takes_of(2) >= N && takes_of(1) < N) begin
-        step(50);
-        if (takes_of(1) < N) break;
+        if (others_done_cycle == 0) others_done_cycle = cycle;
+        else if (cycle - others_done_cycle >= 50) break;
       end
     end
     expect_true(takes_of(1) >= N, $sformatf(
@@ -1243,24 +1245,37 @@ module pyl2_pipe_tb;
   task automatic test_scrub_interval();
     int unsigned reqs_before;
     start_test();
-    cfg.scrub_enable = 1'b1;
-    cfg.scrub_interval = 16'd8;
-    reqs_before = scrub_loaded_slots;
     if (SETS >= 64) begin
-      // up to three hit streams, one per A candidate the build has
+      // up to three hit streams, one per A candidate the build has, over lines this
+      // test installs (the fairness test installs nothing with fewer than 3 candidates)
       int streams = (ACAND >= 3) ? 3 : ACAND;
       int answered = 0;
-      int set_base[3] = '{36, 36, 37};
+      int set_base[3] = '{50, 50, 51};
+      int unsigned start_cycle;
+      line_t lines[3][4];
+      way_t way;
+      for (int c = 0; c < streams; c++) begin
+        for (int k = 0; k < 4; k++) begin
+          lines[c][k] = make_line(700 + c, set_base[c] + 4 * k);
+          install(0, lines[c][k], dir_of(lines[c][k], L2_CLEAN, 1'b0, '0), 50 + c, way);
+        end
+      end
+      outcomes.delete();
+      d_msgs.delete();
+      mshr_busy = '0;
+      cfg.scrub_enable = 1'b1;
+      cfg.scrub_interval = 16'd8;
+      reqs_before = scrub_loaded_slots;
+      start_cycle = cycle;
       for (int c = 0; c < streams; c++) begin
         automatic int slot = c;
         fork
           for (int n = 0; n < 20; n++) begin
-            send_a(slot, acquire(REQ_ACQUIRE_S, slot % CLIENTS, make_line(500 + slot,
-                                                                          set_base[slot] + 4 * (n % 4))));
+            send_a(slot, acquire(REQ_ACQUIRE_S, slot % CLIENTS, lines[slot][n%4]));
           end
         join_none
       end
-      while (answered < 20 * streams && cycle < 2000000) begin
+      while (answered < 20 * streams && cycle - start_cycle < 20000) begin
         step();
         gacks.delete();
         while (outcomes.size() > 0) begin
@@ -1273,9 +1288,15 @@ module pyl2_pipe_tb;
           answered++;
         end
       end
-      wait fork;
+      // a stream that hangs leaves its sender waiting for a take
+      if (answered == 20 * streams) wait fork;
+      else disable fork;
+      acand.valid = '0;
       expect_true(answered == 20 * streams, $sformatf("hits answered under scrub: %0d", answered));
     end else begin
+      cfg.scrub_enable = 1'b1;
+      cfg.scrub_interval = 16'd8;
+      reqs_before = scrub_loaded_slots;
       step(200);
     end
     // about one forced slot per 8 cycles of the stream
