@@ -1,6 +1,7 @@
 // Bound checker for pyl2_mshr_unit: one MSHR per line, outcomes, grant-ack
-// lifetime, fill grants backed by their entry, no probe against an unacknowledged
-// grant, fill-queue flow control and the valid/ready rules of B, work and memory.
+// lifetime, E always sunk, line waiters in arrival order, fill grants backed by their
+// entry, no probe against an unacknowledged grant, fill-queue flow control and the
+// valid/ready rules of B, work and memory.
 
 module pyl2_mshr_sva
   import pyl2_pkg::*;
@@ -34,6 +35,12 @@ module pyl2_mshr_sva
     input gack_id_t                       e_entry,
     input logic                           gack_take_any,  // pipe or fill entry
     input gack_id_t                       gack_take_id,
+    input err_rpt_t                       e_err,          // the E error report, a cycle after the E
+
+    // waiter wakeup
+    input logic [MSHRS-1:0]            wake,
+    input logic [MSHRS-1:0]            park_line,
+    input logic [MSHRS-1:0][MSHRS-1:0] mshr_older, // [i][j]: i allocated before j
 
     // fill-queue D slots
     input logic   [FILLQ-1:0] fill_d_valid,
@@ -143,6 +150,41 @@ module pyl2_mshr_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      gack_live[g] && own_e |=> !gack_live[g]);
   end
+
+  // E is always sunk (the interface has no ready): it ends the sender's live entry, or
+  // it is logged as a protocol error in the next cycle
+  logic e_own_live;
+  assign e_own_live = e_valid && (32'(e_entry) < GACK_ENTRIES) && gack_live[e_entry] &&
+      (gack_entry[e_entry].client == e_client);
+
+  e_always_sunk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e_valid |=> ($past(
+      e_own_live
+  ) && !gack_live[$past(
+      e_entry
+  )]) || (e_err.valid && (e_err.kind == ERR_PROTOCOL) && (e_err.client == $past(
+      e_client
+  ))));
+
+  // ---------------------------------------------------------------------------
+  // line waiters are served in arrival order: a waiter parked on a line wakes only
+  // when no older waiter of that line stays parked
+  // ---------------------------------------------------------------------------
+  logic wake_overtakes;
+  always_comb begin
+    wake_overtakes = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      for (int j = 0; j < MSHRS; j++) begin
+        if ((i != j) && wake[i] && park_line[i] && park_line[j] && !wake[j] &&
+            (mshr_line[j] == mshr_line[i]) && mshr_older[j][i]) begin
+          wake_overtakes = 1'b1;
+        end
+      end
+    end
+  end
+
+  line_waiters_in_arrival_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wake_overtakes);
 
   // a fill's grant is offered only with its grant-ack entry live for that client
   // and line (E can come only after the last beat, which ends the slot)
@@ -284,6 +326,10 @@ bind pyl2_mshr_unit pyl2_mshr_sva u_mshr_sva (
     .e_entry(e_in.entry),
     .gack_take_any(u_gack.take),
     .gack_take_id(u_gack.free_id_q),
+    .e_err(err_o[0]),
+    .wake(wake),
+    .park_line(park_line),
+    .mshr_older(mshr_older),
     .fill_d_valid(fill_d.valid),
     .fill_d_hdr(fill_d.hdr),
     .fill_line(fill_line),

@@ -1,5 +1,6 @@
-// Bound checker for pyl2_pipe: handshakes, no double booking of tag sub-banks,
-// data cycles or D slots, one outcome per MSHR-holding op, contiguous C messages, scrub.
+// Bound checker for pyl2_pipe: handshakes, C sunk within a bound, no double booking of
+// tag sub-banks, data cycles or D slots, D-pool beats, one outcome per MSHR-holding op,
+// contiguous C messages, scrub.
 
 module pyl2_pipe_sva
   import pyl2_pkg::*;
@@ -15,6 +16,12 @@ module pyl2_pipe_sva
     input beat_data_t c_data,
     input logic       c_corrupt,
     input logic       c_last,
+
+    // C ingress head at S0
+    input logic c_head_valid,
+    input logic c_head_take,
+    input logic c_head_dslot,  // a Release: needs a D slot for its ReleaseAck
+    input logic init_done,
 
     // A candidates and MSHR work
     input logic     [ACAND-1:0] a_valid,
@@ -42,14 +49,22 @@ module pyl2_pipe_sva
     input logic burst_running,
 
     // D pool
-    input logic                  dslot_book,
-    input logic                  dslot_avail,
-    input dpool_id_t             dslot_book_id,
-    input logic      [DPOOL-1:0] dslot_booked,
-    input logic                  dslot_open,
-    input logic                  dslot_release,
-    input dpool_id_t             dslot_s2_id,
-    input logic                  s2_has_dslot,
+    input logic                             dslot_book,
+    input logic                             dslot_avail,
+    input dpool_id_t                        dslot_book_id,
+    input logic      [DPOOL-1:0]            dslot_booked,
+    input logic                             dslot_open,
+    input logic                             dslot_release,
+    input dpool_id_t                        dslot_s2_id,
+    input logic                             s2_has_dslot,
+    input d_hdr_t                           dslot_hdr,
+    input logic                             dslot_dataless,
+    input logic                             dslot_beat,
+    input dpool_id_t                        dslot_beat_id,
+    input beat_t                            dslot_beat_idx,
+    input logic      [DPOOL-1:0]            pool_valid,
+    input logic      [DPOOL-1:0]            pool_done,
+    input logic      [DPOOL-1:0][BEATS-1:0] pool_beat_valid,
 
     // VICTIM pass
     input logic s2_victim_dirty,
@@ -131,6 +146,41 @@ module pyl2_pipe_sva
   ) || (c_beat == beat_t'(BEATS - 1))));
 
   // ---------------------------------------------------------------------------
+  // C is always sunk. The head C message has top priority at S0 and, while it waits,
+  // its reservation holds back every later op that would use its tag sub-bank, the
+  // data port or a D slot. So it waits only for the ops already in S1..S3 on its tag
+  // sub-bank (3 cycles) and for data cycles booked before it waited (BOOK_LEN - 1):
+  // at most BOOK_LEN cycles. Cycles in which a Release finds the D pool full are not
+  // counted: the pool drains through the fabric's D return, not through S0. The
+  // ingress then frees the head's entry at its take (dataless) or once its beats are
+  // read (S2 + BEATS), so C is refused for at most C_WAIT_BOUND + BEATS + 3 cycles.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned C_WAIT_BOUND = BOOK_LEN;
+  localparam int unsigned C_READY_BOUND = C_WAIT_BOUND + BEATS + 3;
+  localparam int unsigned C_COUNT_W = 8;
+  logic [C_COUNT_W-1:0] c_wait;
+  logic [C_COUNT_W-1:0] c_refused;
+  logic c_pool_full;  // the head waits on a full D pool
+  assign c_pool_full = c_head_valid && c_head_dslot && !dslot_avail;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_wait <= '0;
+      c_refused <= '0;
+    end else begin
+      if (!c_head_valid || c_head_take) c_wait <= '0;
+      else if (init_done && !c_pool_full && !(&c_wait)) c_wait <= c_wait + 1'b1;
+      if (!c_valid || c_ready) c_refused <= '0;
+      else if (init_done && !c_pool_full && !(&c_refused)) c_refused <= c_refused + 1'b1;
+    end
+  end
+
+  c_head_taken_in_bound :
+  assert property (c_wait <= C_COUNT_W'(C_WAIT_BOUND));
+  c_accepted_in_bound :
+  assert property (c_refused <= C_COUNT_W'(C_READY_BOUND));
+
+  // ---------------------------------------------------------------------------
   // Resources
   // ---------------------------------------------------------------------------
   tag_read_never_meets_write :
@@ -157,6 +207,43 @@ module pyl2_pipe_sva
   assert property (s2_has_dslot |-> (dslot_open != dslot_release) && dslot_booked[dslot_s2_id]);
   dslot_no_open_without_booking :
   assert property (dslot_open |-> s2_has_dslot);
+
+  // D pool: beats are added to a slot only while its message expects them, each once,
+  // and done comes after the last. Registered copies instead of $past: Verilator
+  // 5.052 reads $past of a generate-block signal from the loop's first iteration.
+  localparam int unsigned BEAT_CNT_W = $clog2(BEATS + 1);
+  logic [DPOOL-1:0][BEAT_CNT_W-1:0] beats_due;
+  logic [DPOOL-1:0][BEATS-1:0] pool_beat_valid_q;
+  logic [DPOOL-1:0] pool_live_q;  // valid and not done last cycle
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      beats_due <= '0;
+      pool_beat_valid_q <= '0;
+      pool_live_q <= '0;
+    end else begin
+      pool_beat_valid_q <= pool_beat_valid;
+      pool_live_q <= pool_valid & ~pool_done;
+      for (int i = 0; i < DPOOL; i++) begin
+        if (dslot_open && (dslot_s2_id == dpool_id_t'(i))) begin
+          beats_due[i] <= dslot_dataless ? '0 : BEAT_CNT_W'(d_beats(dslot_hdr.opcode));
+        end else if (dslot_beat && (dslot_beat_id == dpool_id_t'(i))) begin
+          beats_due[i] <= beats_due[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  dpool_beat_only_while_due :
+  assert property (dslot_beat |-> dslot_booked[dslot_beat_id] && (beats_due[dslot_beat_id] != '0)
+                   && !pool_done[dslot_beat_id] && !pool_beat_valid[dslot_beat_id][dslot_beat_idx]);
+  for (genvar i = 0; i < DPOOL; i++) begin : g_dpool
+    dpool_done_after_all_beats :
+    assert property (pool_done[i] |-> pool_valid[i] && (beats_due[i] == '0));
+    dpool_beats_only_added_until_done :
+    assert property (pool_live_q[i] |-> pool_valid[i] &&
+                     ((pool_beat_valid[i] & pool_beat_valid_q[i]) == pool_beat_valid_q[i]));
+  end
 
   victim_data_booked :
   assert property (s2_victim_dirty |-> s2_line_booked);
@@ -196,6 +283,10 @@ bind pyl2_pipe pyl2_pipe_sva u_pipe_sva (
     .c_data(c_in.data),
     .c_corrupt(c_in.corrupt),
     .c_last(c_in.last),
+    .c_head_valid(cin_valid),
+    .c_head_take(cin_take),
+    .c_head_dslot(u_s0.c_needs.dslot),
+    .init_done(tagdir.init_done),
     .a_valid(acand.valid),
     .a_take(acand.take),
     .work_valid(mshr.work_valid),
@@ -223,6 +314,14 @@ bind pyl2_pipe pyl2_pipe_sva u_pipe_sva (
     .dslot_release(dslot_release),
     .dslot_s2_id(op_s2.dslot),
     .s2_has_dslot(op_s2.valid && op_s2.has_dslot),
+    .dslot_hdr(dslot_hdr),
+    .dslot_dataless(dslot_dataless),
+    .dslot_beat(dslot_beat),
+    .dslot_beat_id(dslot_beat_id),
+    .dslot_beat_idx(dslot_beat_idx),
+    .pool_valid(d_out.valid),
+    .pool_done(d_out.done),
+    .pool_beat_valid(d_out.beat_valid),
     .s2_victim_dirty(op_s2.valid && (op_s2.kind == pyl2_pipe_pkg::OPK_VICTIM) &&
                      u_decide.victim_dirty),
     .s2_line_booked(op_s2.line_booked),
