@@ -97,22 +97,35 @@ Implementation
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).
-- ``checkers``: no bound assertion yet for C and E always being sunk at the
-  bank, or for line waiters served in arrival order; the directory-row
-  single-writer rule is a testbench monitor only, and the port-level
-  single-writer check (an associative array) runs in simulation only;
-  ReleaseAck order per bank is not checked.
-- ``checkers-unproven``: new bound assertions not yet shown firing by a planted
-  fault: ``one_evictor_per_victim``, ``gack_taken_only_when_free``, the bank
-  D-slot rules other than ``grant_holds_its_entry``, the memory R, port, lane
-  and one-burst rules, the A/C/E and DMA handshakes, the FIFO valid/ready
-  rules. A planted fault that issues AR for a line being forwarded from the
-  writeback buffer survived ``read_after_evict`` (no assertion fired, the
-  test passed): a test that counts memory reads of such a line is missing.
-- ``dpool-beats``: a draft assertion that a valid D-pool slot's beats are only
-  added until done fired in min runs with traffic (pipe slots 1 to 3; golden
-  data correct); the cause (a slot reopened in the cycle its done pulses is
-  suspected) is not found, and the property is not in the checker.
+- ``checkers``: the directory-row single-writer rule is a testbench monitor
+  only, and the port-level single-writer check (an associative array) runs in
+  simulation only. ``c_head_taken_in_bound`` and ``c_accepted_in_bound`` (C
+  sunk within BOOK_LEN cycles at S0 and BOOK_LEN + BEATS + 3 at the ingress)
+  do not count cycles in which a Release waits on a full D pool, so that wait,
+  which depends on the fabric's D return, has no bound assertion.
+  ``line_waiters_in_arrival_order`` checks the wake logic's line wakes only: a
+  park decided in the pipe after its holder freed replays at once, and set and
+  retry waiters have no order check.
+- ``checkers-unproven``: bound assertions not yet shown firing by a deliberate
+  test bug (``dv/faults`` has those that are): ``one_evictor_per_victim``,
+  ``release_acks_in_release_order``, the bank D-slot rules other than
+  ``grant_holds_its_entry``, the memory R, port, lane and one-burst rules, the
+  A/C/E and DMA handshakes, the FIFO valid/ready rules. Two deliberate bugs in
+  ``dv/faults`` are not caught, so ``make -C dv/faults`` fails:
+  ``victim_ignores_ahead`` (victim choice blind to the ops one and two stages
+  ahead; every bank unit test passed on min) and ``d_return_youngest`` (each
+  client's D return takes a bank's youngest slot; ``rand_evict`` on min
+  passed): no test makes two misses of one set back to back, or leaves two
+  ReleaseAcks of one client waiting in one bank. A planted fault that issues AR for a line being
+  forwarded from the writeback buffer survived ``read_after_evict`` (no
+  assertion fired, the test passed): a test that counts memory reads of such a
+  line is missing.
+- ``verilator-past``: Verilator 5.052 evaluates ``$past`` of a signal declared
+  inside a generate loop from the loop's first iteration (a draft D-pool
+  assertion fired on slots 1 to 3 for that reason alone). Checkers use
+  registered copies, or ``$past`` of a port indexed by the genvar, which it
+  evaluates correctly; the existing checkers were searched for the pattern and
+  have none.
 - ``s0-fairness``: the starvation pattern of design review R17 did not form
   with this pipe's timing either before or after S0's skip counters; the
   counters are a guard no test has shown to be needed.

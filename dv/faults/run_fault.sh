@@ -31,7 +31,7 @@ esac
 if [ "$kind" = unit ]; then
   make -C "$copy/dv/unit/$folder" CONFIGS="$build_name" > "$copy/run.log" 2>&1
   status=$?
-  logs="$copy/run.log"
+  logs="$copy/run.log $copy/build"
 else
   python3 -u "$copy/dv/run_tests.py" --build-root "$copy/build/t" --jobs 1 --units none \
     --build "$build_name:$spec" --only "$test" > "$copy/run.log" 2>&1
@@ -39,5 +39,5 @@ else
   logs="$copy/run.log $copy/build/t/$build_name/tb/logs"
 fi
 if [ $status -eq 0 ]; then echo "FAIL $name: '$run' passed with the bug in"; exit 1; fi
-if ! grep -rqs "$expect" $logs; then echo "FAIL $name: failed, but $expect did not fire ($copy/run.log)"; exit 1; fi
+if ! grep -rqs --include='*.log' "$expect" $logs; then echo "FAIL $name: failed, but $expect did not fire ($copy/run.log)"; exit 1; fi
 echo "PASS $name: $expect fired"
