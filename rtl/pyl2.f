@@ -9,6 +9,7 @@ if/pyl2_mem_if.sv
 if/pyl2_tagdir_if.sv
 if/pyl2_data_if.sv
 if/pyl2_pipe_mshr_if.sv
+if/pyl2_cmo_if.sv
 common/pyl2_fifo.sv
 common/pyl2_rr_arb.sv
 common/pyl2_sram_1p.sv
@@ -20,5 +21,6 @@ common/pyl2_sram_1r1w.sv
 -F fabric/fabric.f
 -F mem/mem.f
 -F csr/csr.f
+-F cmo/cmo.f
 top/pyl2_dma_stub.sv
 top/pyl2_top.sv

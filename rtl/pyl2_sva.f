@@ -8,4 +8,5 @@ sva/pyl2_fifo_sva.sv
 -F fabric/fabric_sva.f
 -F mem/mem_sva.f
 -F csr/csr_sva.f
+-F cmo/cmo_sva.f
 -F top/top_sva.f

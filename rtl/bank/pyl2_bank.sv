@@ -20,7 +20,16 @@ module pyl2_bank
     output evt_t                         evt_o,
     output err_rpt_t [BANK_ERR_SRCS-1:0] err_o,      // pipe sources, then MSHR unit sources
     output logic                         ready_o,    // tag arrays initialised
-    output logic                         injected_o  // ERR_INJECT flip written this cycle
+    output logic                         injected_o, // ERR_INJECT flip written this cycle
+
+    // CMO engine (pyl2_cmo_if signals; flat so that benches without an engine leave it idle)
+    input  logic                  cmo_valid_i = 1'b0,
+    input  req_t                  cmo_req_i = '0,
+    output logic                  cmo_take_o,
+    output logic [           1:0] cmo_done_o,
+    output logic                  cmo_err_o,
+    output logic [WB_ENTRIES-1:0] wb_await_b_o,
+    output logic [WB_ENTRIES-1:0] wb_b_done_o
 );
   pyl2_tagdir_if tagdir_bus ();
   pyl2_data_if data_bus ();
@@ -30,6 +39,7 @@ module pyl2_bank
 
   err_rpt_t [PIPE_ERR_SRCS-1:0] pipe_err;
   err_rpt_t [MSHR_ERR_SRCS-1:0] mshr_err;
+  logic cmo_pipe_err;
 
   pyl2_pipe u_pipe (
       .clk_i(clk_i),
@@ -42,6 +52,10 @@ module pyl2_bank
       .tagdir(tagdir_bus),
       .data(data_bus),
       .mshr(pipe_mshr),
+      .cmo_valid_i(cmo_valid_i),
+      .cmo_req_i(cmo_req_i),
+      .cmo_take_o(cmo_take_o),
+      .cmo_err_o(cmo_pipe_err),
       .evt_o(evt_o),
       .err_o(pipe_err)
   );
@@ -71,7 +85,10 @@ module pyl2_bank
       .b_out(b_out),
       .fill_d(fill_d),
       .mem(mem),
-      .err_o(mshr_err)
+      .err_o(mshr_err),
+      .cmo_done_o(cmo_done_o),
+      .wb_await_b_o(wb_await_b_o),
+      .wb_b_done_o(wb_b_done_o)
   );
 
   // D slots: pipe pool below, fill queue above
@@ -84,6 +101,9 @@ module pyl2_bank
   assign fill_d.done = d_out.done[DSLOTS-1:DPOOL];
 
   assign err_o = {mshr_err, pipe_err};
+  // A BRESP error on any writeback while a command runs counts against it: DONE covers
+  // every writeback in the buffer, victims of demand misses too
+  assign cmo_err_o = cmo_pipe_err || mshr_err[2+MEM_PORTS].valid;
   assign ready_o = tagdir_bus.init_done;
 
 endmodule

@@ -79,7 +79,14 @@ module pyl2_csr
     input logic     [          BANKS-1:0]                    bank_injected_i, // ERR_INJECT done
 
     output cfg_t cfg_o,
-    output logic irq_o
+    output logic irq_o,
+
+    // Maintenance engine: a CMO_CMD write starts a command (cmd_o valid with start_o);
+    // finish_i ends it, with ERROR when error_i
+    output logic     cmo_start_o,
+    output cmo_cmd_t cmo_cmd_o,
+    input  logic     cmo_finish_i = 1'b0,
+    input  logic     cmo_error_i = 1'b0
 );
   localparam int unsigned BANK_SRCS = BANKS * BANK_ERR_SRCS;
   localparam int unsigned ERR_SRCS = BANK_SRCS + FABRIC_ERR_SRCS + MEM_ERR_SRCS + 1;
@@ -537,9 +544,20 @@ module pyl2_csr
   end
 
   // ---------------------------------------------------------------------------
-  // Maintenance status and interrupts. The CMO engine is not built yet: a command
-  // ends at once with the error bit set.
+  // Maintenance command, status and interrupts. BUSY from the CMO_CMD write until the
+  // engine finishes (a finish in the same cycle wins); CMO_CMD is not writable while BUSY.
   // ---------------------------------------------------------------------------
+  assign cmo_start_o = wr_cmo_cmd;
+  always_comb begin
+    cmo_cmd_o = '0;
+    cmo_cmd_o.op = cmo_cmd_new[1:0];
+    cmo_cmd_o.scope = cmo_cmd_new[3:2];
+    cmo_cmd_o.line = cmo_line_q;
+    cmo_cmd_o.set = set_t'(cmo_setway_q[14:0]);
+    cmo_cmd_o.way = cmo_setway_q[19:16];
+    cmo_cmd_o.bank = bank_t'(cmo_setway_q[26:24] & 3'(BANKS - 1));  // bits >= BANK_BITS ignored
+  end
+
   logic [IRQ_BITS-1:0] irq_set;
   logic [IRQ_BITS-1:0] irq_clear;
   logic [2:0] cmo_status_set;
@@ -550,12 +568,15 @@ module pyl2_csr
     irq_set[IRQ_CE] = |is_ce;
     irq_set[IRQ_UE] = |(is_ue & ~is_protocol);
     irq_set[IRQ_PROTOCOL] = |is_protocol;
-    irq_set[IRQ_CMO_DONE] = 1'b0;
-    irq_set[IRQ_CMO_ERROR] = wr_cmo_cmd;
+    irq_set[IRQ_CMO_DONE] = cmo_finish_i && !cmo_error_i;
+    irq_set[IRQ_CMO_ERROR] = cmo_finish_i && cmo_error_i;
     irq_clear = wr_irq_status ? wdata_masked[IRQ_BITS-1:0] : '0;
     cmo_status_set = '0;
-    cmo_status_set[CMO_ERROR_BIT] = wr_cmo_cmd;
+    cmo_status_set[CMO_BUSY_BIT] = wr_cmo_cmd && !cmo_finish_i;
+    cmo_status_set[CMO_DONE_BIT] = cmo_finish_i && !cmo_error_i;
+    cmo_status_set[CMO_ERROR_BIT] = cmo_finish_i && cmo_error_i;
     cmo_status_clear = '0;
+    cmo_status_clear[CMO_BUSY_BIT] = cmo_finish_i;
     if (wr_cmo_status) begin
       cmo_status_clear[CMO_DONE_BIT]  = wdata_masked[CMO_DONE_BIT];
       cmo_status_clear[CMO_ERROR_BIT] = wdata_masked[CMO_ERROR_BIT];

@@ -1,5 +1,6 @@
 // MSHR file of one bank: MSHRS entries reserved at S0, sequenced by their S2
-// outcome (park, retry, probe then replay, miss with AR and victim eviction),
+// outcome (park, retry, probe then replay, miss with AR and victim eviction, CMO
+// writeback),
 // with an allocation age matrix for waiter order and the memory read queue.
 
 module pyl2_mshr_file
@@ -83,7 +84,10 @@ module pyl2_mshr_file
     output logic  ev_done_valid_o,
     output line_t ev_done_line_o,
     output logic  ev_victim_valid_o,
-    output line_t ev_victim_line_o
+    output line_t ev_victim_line_o,
+
+    // CMO line operations ended: [0] at an S2 outcome, [1] with a writeback's VICTIM pass
+    output logic [1:0] cmo_done_o
 );
   typedef enum logic [3:0] {
     M_FREE      = 4'd0,
@@ -94,7 +98,8 @@ module pyl2_mshr_file
     M_READY     = 4'd5,  // replay wanted
     M_PROBE     = 4'd6,  // probes out, replay when all acks are in
     M_MISS      = 4'd7,  // AR sent, victim evicting, fill arriving
-    M_FILLWAIT  = 4'd8   // fill handed over; replay once it is written
+    M_FILLWAIT  = 4'd8,  // fill handed over; replay once it is written
+    M_CMO_WB    = 4'd9   // CMO: VICTIM pass of its Dirty line, done when it is issued
   } mshr_state_e;
 
   typedef enum logic [1:0] {
@@ -322,7 +327,7 @@ module pyl2_mshr_file
               holds_q[i] <= 1'b0;
               waits_q[i] <= 1'b0;
               waylock_q[i] <= (outcome_i.kind == OUT_PROBE) || (outcome_i.kind == OUT_MISS) ||
-                  (outcome_i.kind == OUT_RETRY);
+                  (outcome_i.kind == OUT_RETRY) || (outcome_i.kind == OUT_CMO_WB);
               unique case (outcome_i.kind)
                 OUT_DONE: state_q[i] <= M_FREE;
                 OUT_PARK: begin
@@ -355,7 +360,15 @@ module pyl2_mshr_file
                   else if (outcome_i.probe_mask != '0) vstate_q[i] <= V_PROBE;
                   else vstate_q[i] <= V_READY;
                 end
-                default:  state_q[i] <= M_FREE;
+                OUT_RELINE: state_q[i] <= M_READY;  // by address now (req_q below)
+                OUT_CMO_WB: begin
+                  state_q[i] <= M_CMO_WB;
+                  vstate_q[i] <= V_READY;
+                  holds_q[i] <= 1'b1;
+                  way_q[i] <= outcome_i.way;
+                  vline_q[i] <= outcome_i.line;
+                end
+                default: state_q[i] <= M_FREE;
               endcase
             end
           end
@@ -397,6 +410,20 @@ module pyl2_mshr_file
           M_FILLWAIT: begin
             if (written_i[i]) state_q[i] <= M_READY;
           end
+          M_CMO_WB: begin
+            unique case (vstate_q[i])
+              V_READY: if (victim_load_i[i]) vstate_q[i] <= V_PASS;
+              V_PASS: begin
+                if (vdone_onehot[i]) begin
+                  state_q[i]   <= M_FREE;
+                  vstate_q[i]  <= V_NONE;
+                  holds_q[i]   <= 1'b0;
+                  waylock_q[i] <= 1'b0;
+                end
+              end
+              default: ;
+            endcase
+          end
           default: state_q[i] <= M_FREE;
         endcase
 
@@ -421,6 +448,10 @@ module pyl2_mshr_file
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) req_q[alloc_id_q] <= alloc_req_i;
+    if (out_valid_i && (outcome_i.kind == OUT_RELINE)) begin
+      req_q[outcome_i.mshr].line <= outcome_i.line;
+      req_q[outcome_i.mshr].cmo_by_way <= 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -432,8 +463,9 @@ module pyl2_mshr_file
       park_set_o[i] = (state_q[i] == M_PARK_SET);
       retry_o[i] = (state_q[i] == M_RETRY);
       replay_ready_o[i] = (state_q[i] == M_READY);
-      victim_ready_o[i] = (state_q[i] == M_MISS) && (vstate_q[i] == V_READY);
-      vheld_o[i] = (state_q[i] == M_MISS) && (vstate_q[i] != V_NONE);
+      victim_ready_o[i] = ((state_q[i] == M_MISS) || (state_q[i] == M_CMO_WB)) &&
+          (vstate_q[i] == V_READY);
+      vheld_o[i] = ((state_q[i] == M_MISS) || (state_q[i] == M_CMO_WB)) && (vstate_q[i] != V_NONE);
       probing_o[i] = (state_q[i] == M_PROBE);
       vprobing_o[i] = (state_q[i] == M_MISS) && (vstate_q[i] == V_PROBE);
     end
@@ -452,12 +484,18 @@ module pyl2_mshr_file
   assign older_o = older_q;
 
   // also when a retrying hit parks and so gives up its way (set waiters may use it)
+  // (a set/way CMO that found its way invalid held no line)
   assign ev_done_valid_o = out_valid_i &&
-      (((outcome_i.kind == OUT_DONE) && !gack_take_i) ||
+      (((outcome_i.kind == OUT_DONE) && !gack_take_i && !req_q[outcome_i.mshr].cmo_by_way) ||
        (waylock_q[outcome_i.mshr] && ((outcome_i.kind == OUT_PARK) ||
                                       (outcome_i.kind == OUT_PARK_SET))));
   assign ev_done_line_o = req_q[outcome_i.mshr].line;
   assign ev_victim_valid_o = vdone_valid_i && (vstate_q[vdone_mshr_i] == V_PASS);
   assign ev_victim_line_o = vline_q[vdone_mshr_i];
+
+  assign cmo_done_o[0] = out_valid_i && (outcome_i.kind == OUT_DONE) && is_cmo(
+      req_q[outcome_i.mshr].kind
+  );
+  assign cmo_done_o[1] = vdone_valid_i && (state_q[vdone_mshr_i] == M_CMO_WB);
 
 endmodule

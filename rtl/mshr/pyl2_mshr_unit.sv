@@ -16,7 +16,12 @@ module pyl2_mshr_unit
     pyl2_dslot_if.bank     fill_d,
     pyl2_mem_if.bank       mem,
 
-    output err_rpt_t [MSHR_ERR_SRCS-1:0] err_o  // E, probe ack, fill per memory lane, writeback
+    output err_rpt_t [MSHR_ERR_SRCS-1:0] err_o,  // E, probe ack, fill per memory lane, writeback
+
+    // CMO engine: line operations ended, writeback entries awaiting and getting their B
+    output logic [           1:0] cmo_done_o,
+    output logic [WB_ENTRIES-1:0] wb_await_b_o,
+    output logic [WB_ENTRIES-1:0] wb_b_done_o
 );
   localparam int unsigned EVENTS = 4;  // OUT_DONE free, victim done, fill freed, E
 
@@ -193,7 +198,8 @@ module pyl2_mshr_unit
       .ev_done_valid_o(ev_valid[0]),
       .ev_done_line_o(ev_line[0]),
       .ev_victim_valid_o(ev_valid[1]),
-      .ev_victim_line_o(ev_line[1])
+      .ev_victim_line_o(ev_line[1]),
+      .cmo_done_o(cmo_done_o)
   );
 
   // A line's holders hand over MSHR -> fill entry -> grant-ack entry; only the last
@@ -438,7 +444,9 @@ module pyl2_mshr_unit
       .b_tag_i(mem.b_tag),
       .b_error_i(mem.b_error),
       .err_valid_o(wb_err_valid),
-      .err_line_o(wb_err_line)
+      .err_line_o(wb_err_line),
+      .await_b_o(wb_await_b_o),
+      .b_done_o(wb_b_done_o)
   );
 
   // ---------------------------------------------------------------------------

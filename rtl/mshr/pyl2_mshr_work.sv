@@ -78,9 +78,9 @@ module pyl2_mshr_work
       if (grant[FILLQ+i]) begin
         pick.mshr = mshr_id_t'(i);
         pick.way  = way_i[i];
+        pick.req  = req_i[i];  // VICTIM: a CMO clean keeps the line
         if (replay_ready_i[i]) begin
           pick.kind = WORK_REPLAY;
-          pick.req  = req_i[i];
           pick.line = req_i[i].line;
         end else begin
           pick.kind  = WORK_VICTIM;

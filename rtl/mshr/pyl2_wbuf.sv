@@ -59,7 +59,12 @@ module pyl2_wbuf
     input  logic       [MEM_PORTS-1:0]                b_error_i,
 
     output logic  err_valid_o,  // BRESP error: the written line is lost
-    output line_t err_line_o
+    output line_t err_line_o,
+
+    // CMO completion: entries still waiting for their B, and entries whose B came or that
+    // freed unused this cycle
+    output logic [WB_ENTRIES-1:0] await_b_o,
+    output logic [WB_ENTRIES-1:0] b_done_o
 );
   localparam int unsigned COUNT_W = $clog2(BEATS + 1);
   localparam int unsigned RAM_DEPTH = WB_ENTRIES * BEATS;
@@ -117,6 +122,8 @@ module pyl2_wbuf
     end
   end
   assign line_o = line_q;
+  assign await_b_o = live_q & ~b_seen_q;
+  assign b_done_o = b_onehot | unused_onehot;
 
   always_comb begin
     rsv_onehot = '0;

@@ -18,6 +18,12 @@ module pyl2_pipe
     pyl2_data_if.pipe data,
     pyl2_pipe_mshr_if.pipe mshr,
 
+    // CMO engine line operations (idle where no engine is connected)
+    input logic cmo_valid_i = 1'b0,
+    input req_t cmo_req_i = '0,
+    output logic cmo_take_o,
+    output logic cmo_err_o,  // registered: a CMO op met a tag parity error
+
     output evt_t                         evt_o,
     output err_rpt_t [PIPE_ERR_SRCS-1:0] err_o   // decision, data read, poison in
 );
@@ -159,6 +165,9 @@ module pyl2_pipe
       .alloc_valid_o(mshr.alloc_valid),
       .alloc_req_o(mshr.alloc_req),
       .acand(acand),
+      .cmo_valid_i(cmo_valid_i),
+      .cmo_req_i(cmo_req_i),
+      .cmo_take_o(cmo_take_o),
       .scrub_valid_i(scrub_valid),
       .scrub_due_i(scrub_due),
       .scrub_pos_i(scrub_pos),
@@ -268,6 +277,7 @@ module pyl2_pipe
   burst_t burst_s2;
   err_rpt_t err_s2;
   evt_t evt_s2;
+  logic cmo_err_s2;
 
   pyl2_pipe_decide u_decide (
       .bank_id_i(bank_id_i),
@@ -299,6 +309,7 @@ module pyl2_pipe
       .c_dirty_mshr_o(c_dirty_mshr),
       .scrub_retry_o(scrub_retry),
       .scrub_issue_o(scrub_issue),
+      .cmo_err_o(cmo_err_s2),
       .lock_o(lock_s2),
       .err_o(err_s2),
       .evt_o(evt_s2)
@@ -312,7 +323,8 @@ module pyl2_pipe
     if (!rst_ni) begin
       victim_dirty_q <= '0;
     end else if (op_s2.valid) begin
-      if (mshr.out_valid && (mshr.outcome.kind == OUT_MISS)) begin
+      if (mshr.out_valid && ((mshr.outcome.kind == OUT_MISS) ||
+                             (mshr.outcome.kind == OUT_CMO_WB))) begin
         victim_dirty_q[mshr.outcome.mshr] <= miss_dirty;
       end
       if (c_dirty_mshr) victim_dirty_q[mshr.cam_result.probe_mshr] <= 1'b1;
@@ -450,8 +462,10 @@ module pyl2_pipe
     if (!rst_ni) begin
       evt_o <= '0;
       err_o <= '0;
+      cmo_err_o <= 1'b0;
     end else begin
       evt_o <= op_s2.valid ? evt_s2 : '0;
+      cmo_err_o <= op_s2.valid && cmo_err_s2;
       err_o[0] <= op_s2.valid ? err_s2 : '0;
       err_o[1] <= err_s5;
       err_o[2] <= err_poison;

@@ -45,6 +45,7 @@ module pyl2_pipe_decide
     output logic c_dirty_mshr_o,  // a C data message landed in a line cam_i.probe_mshr evicts
     output logic scrub_retry_o,  // SCRUB: the way is valid but locked now; a queued beat waits
     output logic scrub_issue_o,  // SCRUB: DATA_SCRUB issued (checker)
+    output logic cmo_err_o,  // a CMO line operation or its VICTIM pass met a tag parity error
     output ahead_lock_t lock_o,
     output err_rpt_t err_o,
     output evt_t evt_o
@@ -203,6 +204,16 @@ module pyl2_pipe_decide
   assign scrub_way_ok = scrub_way_valid && !cam_i.set_locked_ways[op_i.scrub.way] &&
       !ahead_ways[op_i.scrub.way];
 
+  // CMO: the way named by a set/way op, and whom an op by address probes (an owner for
+  // clean, every holder for invalidate and flush)
+  dir_entry_t cmo_way_entry;
+  client_mask_t cmo_probe_mask;
+  logic cmo_keeps_line;
+  assign cmo_way_entry = row_i.ways[op_i.req.way];
+  assign cmo_keeps_line = (op_i.req.kind == REQ_CMO_CLEAN);
+  assign cmo_probe_mask = cmo_keeps_line ? (hit_entry.owned ? hit_entry.sharers : '0) :
+      hit_entry.sharers;
+
   // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
@@ -269,6 +280,7 @@ module pyl2_pipe_decide
     err_o.line = op_i.line;
     evt_o = '0;
     touch_way = hit_way;
+    cmo_err_o = 1'b0;
 
     if (op_i.valid) begin
       case (op_i.kind)
@@ -393,6 +405,50 @@ module pyl2_pipe_decide
         end
 
         // -------------------------------------------------------------------
+        OPK_CMO: begin
+          if (op_i.req.cmo_by_way) begin
+            // The cam saw only the set: a valid way goes on by address on its line
+            err_o.way = op_i.req.way;
+            if (parity_err_i[op_i.req.way]) begin
+              err_o.valid = 1'b1;
+              err_o.kind  = ERR_TAG_PARITY;
+              cmo_err_o   = 1'b1;
+            end else if (cmo_way_entry.state != L2_INVALID) begin
+              outcome_o.kind = OUT_RELINE;
+              outcome_o.line = line_of_tag(bank_id_i, cmo_way_entry.tag, op_set);
+              outcome_o.way  = op_i.req.way;
+            end
+          end else if (hit ? hit_parity_err : any_parity_err) begin
+            err_o.valid = 1'b1;
+            err_o.kind  = ERR_TAG_PARITY;
+            cmo_err_o   = 1'b1;
+          end else if (locked) begin
+            outcome_o.kind = OUT_PARK;
+            lock_o.line_valid = 1'b1;
+            lock_o.line_waits = 1'b1;
+          end else if (hit) begin
+            if (cmo_probe_mask != '0) begin
+              outcome_o.kind = OUT_PROBE;
+              outcome_o.way = hit_way;
+              outcome_o.probe_op = cmo_keeps_line ? B_PROBE_S : B_PROBE_I;
+              outcome_o.probe_mask = cmo_probe_mask;
+              lock_o.line_valid = 1'b1;
+              lock_o.way_valid = 1'b1;
+              evt_o.probe = 1'b1;
+            end else if ((hit_entry.state == L2_DIRTY) && (op_i.req.kind != REQ_CMO_INVAL)) begin
+              // Written back by a VICTIM pass into a writeback entry
+              outcome_o.kind = OUT_CMO_WB;
+              outcome_o.way = hit_way;
+              lock_o.line_valid = 1'b1;
+              lock_o.way_valid = 1'b1;
+            end else if (!cmo_keeps_line) begin
+              row_wr_o = 1'b1;
+              row_o.ways[hit_way] = '0;  // invalidate discards dirty data
+            end
+          end
+        end
+
+        // -------------------------------------------------------------------
         OPK_C: begin
           burst_o.client = sender;
           err_o.client = sender;
@@ -477,9 +533,14 @@ module pyl2_pipe_decide
           if (parity_err_i[op_i.work.way]) begin
             err_o.valid = 1'b1;
             err_o.kind  = ERR_TAG_PARITY;
+            cmo_err_o   = is_cmo(op_i.work.req.kind);
           end
           row_wr_o = 1'b1;
-          row_o.ways[op_i.work.way] = '0;
+          if (op_i.work.req.kind == REQ_CMO_CLEAN) begin
+            if (victim_dirty) row_o.ways[op_i.work.way].state = L2_CLEAN;  // the line stays
+          end else begin
+            row_o.ways[op_i.work.way] = '0;
+          end
           burst_o.way = op_i.work.way;
           if (victim_dirty && op_i.line_booked) begin
             burst_o.valid = 1'b1;
@@ -532,7 +593,7 @@ module pyl2_pipe_decide
   assign dslot_release_o = op_i.valid && op_i.has_dslot && !dslot_open_o;
 
   // Per-MSHR "victim may be Dirty" for the S0 booking of its VICTIM pass
-  assign miss_dirty_o = (victim_entry.state == L2_DIRTY);
+  assign miss_dirty_o = (outcome_o.kind == OUT_CMO_WB) || (victim_entry.state == L2_DIRTY);
   assign hit_o = hit;
   assign c_dirty_mshr_o = op_i.valid && (op_i.kind == OPK_C) && op_i.c_data && cam_i.probe_match &&
       (burst_o.op == BURST_WRITE) && burst_o.valid;
@@ -550,6 +611,6 @@ module pyl2_pipe_decide
   logic unused_decide;
   assign unused_decide = ^{plru_any, plru_onehot, op_i.reads_tag, victim_entry.owned,
                            work_entry.owned, work_entry.sharers, scrub_entry.owned,
-                           scrub_entry.sharers};
+                           scrub_entry.sharers, cmo_way_entry.owned, cmo_way_entry.sharers};
 
 endmodule

@@ -21,7 +21,8 @@ package pyl2_pipe_pkg;
     OPK_C       = 3'd3,  // ProbeAck(Data), Release(Data)
     OPK_VICTIM  = 3'd4,  // MSHR victim pass
     OPK_FILL    = 3'd5,  // fill-queue write pass
-    OPK_SCRUB   = 3'd6   // reread and rewrite one beat if it has a correctable error
+    OPK_SCRUB   = 3'd6,  // reread and rewrite one beat if it has a correctable error
+    OPK_CMO     = 3'd7   // maintenance line operation, new or replayed
   } op_kind_e;
 
   typedef enum logic [1:0] {

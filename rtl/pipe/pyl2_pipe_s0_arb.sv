@@ -1,5 +1,5 @@
-// S0: pick one op (C > MSHR work > round-robin A candidates > scrub, with a forced scrub
-// slot above A once per interval), only where its tag sub-bank, data port cycles, data
+// S0: pick one op (C > MSHR work > round-robin over A candidates and the CMO port > scrub,
+// with a forced scrub slot above A once per interval), only where its tag sub-bank, data port cycles, data
 // sub-bank and D slot are free; book them.
 // No structural replays: nothing leaves S0 that can meet a busy resource.
 
@@ -30,8 +30,11 @@ module pyl2_pipe_s0_arb
     output logic alloc_valid_o,
     output req_t alloc_req_o,
 
-    // A candidates
+    // A candidates, and the CMO engine's next line operation (one more candidate)
     pyl2_acand_if.bank acand,
+    input logic cmo_valid_i,
+    input req_t cmo_req_i,
+    output logic cmo_take_o,
 
     // Scrub: lowest priority, or above A when a forced slot is due
     input  logic       scrub_valid_i,
@@ -122,21 +125,22 @@ module pyl2_pipe_s0_arb
     needs.line_data = (kind == REQ_ACQUIRE_S) || (kind == REQ_ACQUIRE_M);
     needs.early = 1'b0;
     needs.rmw = (kind == REQ_ATOMIC);
-    needs.dslot = 1'b1;
+    needs.dslot = !is_cmo(kind);  // a CMO answers no client
     needs.subbank = subbank_of_line(line);
     return needs;
   endfunction
 
-  // Kinds S0 takes from the A side now (DMA, CMO and prefetch ops join later)
+  // Kinds S0 takes from the A side now (DMA and prefetch ops join later)
   function automatic logic req_supported(input req_kind_e kind);
     return (kind == REQ_ACQUIRE_S) || (kind == REQ_ACQUIRE_M) || (kind == REQ_ATOMIC) ||
-        (kind == REQ_BAD);
+        (kind == REQ_BAD) || is_cmo(kind);
   endfunction
 
   function automatic op_kind_e req_op_kind(input req_kind_e kind);
     case (kind)
       REQ_ATOMIC: return OPK_ATOMIC;
       REQ_BAD: return OPK_BAD;
+      REQ_CMO_CLEAN, REQ_CMO_INVAL, REQ_CMO_FLUSH: return OPK_CMO;
       default: return OPK_ACQUIRE;
     endcase
   endfunction
@@ -238,21 +242,27 @@ module pyl2_pipe_s0_arb
   assign work_reserve = reserve_of(work_valid_i && !work_ok && !work_held, work_needs) | c_reserve;
 
   // ---------------------------------------------------------------------------
-  // A candidates, round-robin over those that can go
+  // A candidates and the CMO port (last), round-robin over those that can go
   // ---------------------------------------------------------------------------
-  needs_t [ACAND-1:0] a_needs;
-  logic [ACAND-1:0] a_want;  // offered, of a kind S0 takes, and an MSHR is free
-  logic [ACAND-1:0] a_free;  // ... and its slots are free
-  logic [ACAND-1:0] a_ok;
-  logic [ACAND-1:0] a_grant;
-  logic [(ACAND > 1 ? $clog2(ACAND) : 1)-1:0] a_grant_index;
+  localparam int unsigned CANDS = ACAND + 1;
+  logic [CANDS-1:0] cand_valid;
+  req_t [CANDS-1:0] cand_req;
+  needs_t [CANDS-1:0] a_needs;
+  logic [CANDS-1:0] a_want;  // offered, of a kind S0 takes, and an MSHR is free
+  logic [CANDS-1:0] a_free;  // ... and its slots are free
+  logic [CANDS-1:0] a_ok;
+  logic [CANDS-1:0] a_grant;
+  logic [$clog2(CANDS)-1:0] a_grant_index;
   logic a_pick;
   req_t a_req;
 
+  assign cand_valid = {cmo_valid_i, acand.valid};
+  assign cand_req   = {cmo_req_i, acand.req};
+
   always_comb begin
-    for (int i = 0; i < ACAND; i++) begin
-      a_needs[i] = req_needs(acand.req[i].kind, acand.req[i].line);
-      a_want[i] = init_done_i && acand.valid[i] && req_supported(acand.req[i].kind) && can_alloc_i;
+    for (int i = 0; i < CANDS; i++) begin
+      a_needs[i] = req_needs(cand_req[i].kind, cand_req[i].line);
+      a_want[i] = init_done_i && cand_valid[i] && req_supported(cand_req[i].kind) && can_alloc_i;
       a_free[i] = clear_of(work_reserve, a_needs[i]) && resources_free(
           a_needs[i], port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i);
     end
@@ -264,13 +274,13 @@ module pyl2_pipe_s0_arb
   // their priority.
   localparam int unsigned SKIP_LIMIT = 2;
   localparam int unsigned SKIP_W = $clog2(SKIP_LIMIT + 1);
-  logic [ACAND-1:0][SKIP_W-1:0] skip_count;
-  logic [ACAND-1:0] a_urgent;
+  logic [CANDS-1:0][SKIP_W-1:0] skip_count;
+  logic [CANDS-1:0] a_urgent;
   logic any_urgent;
   logic a_class_issue;
 
   always_comb begin
-    for (int i = 0; i < ACAND; i++) a_urgent[i] = (skip_count[i] == SKIP_W'(SKIP_LIMIT));
+    for (int i = 0; i < CANDS; i++) a_urgent[i] = (skip_count[i] == SKIP_W'(SKIP_LIMIT));
   end
   assign any_urgent = (a_urgent & a_want) != '0;
   // Scrub: one RMW-slot beat; idle slots (no A candidate wants to go), or above A when due
@@ -302,7 +312,7 @@ module pyl2_pipe_s0_arb
     if (!rst_ni) begin
       skip_count <= '0;
     end else begin
-      for (int i = 0; i < ACAND; i++) begin
+      for (int i = 0; i < CANDS; i++) begin
         if (a_pick && a_grant[i]) begin
           skip_count[i] <= '0;
         end else if (a_class_issue && a_want[i] && !a_free[i] && !a_urgent[i]) begin
@@ -313,7 +323,7 @@ module pyl2_pipe_s0_arb
   end
 
   pyl2_rr_arb #(
-      .N(ACAND)
+      .N(CANDS)
   ) u_a_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -326,12 +336,13 @@ module pyl2_pipe_s0_arb
   // One-hot select of the granted request
   always_comb begin
     a_req = '0;
-    for (int i = 0; i < ACAND; i++) begin
-      a_req = a_req | (a_grant[i] ? acand.req[i] : '0);
+    for (int i = 0; i < CANDS; i++) begin
+      a_req = a_req | (a_grant[i] ? cand_req[i] : '0);
     end
   end
 
-  assign acand.take = a_pick ? a_grant : '0;
+  assign acand.take = a_pick ? a_grant[ACAND-1:0] : '0;
+  assign cmo_take_o = a_pick && a_grant[CANDS-1];
 
   // Prefetch joins below the A candidates like scrub: taken only when !c_ok && !work_ok
   // && !a_pick, checked against the waiting ops' reservations (and can_alloc_pf).

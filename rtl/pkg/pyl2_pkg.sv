@@ -366,7 +366,9 @@ package pyl2_pkg;
     OUT_PARK_SET = 3'd2,  // every candidate way is locked: wait on the set
     OUT_MISS     = 3'd3,  // AR now; evict the victim; fill queue grants
     OUT_PROBE    = 3'd4,  // probe the mask, then replay
-    OUT_RETRY    = 3'd5   // resource short (grant-ack entry): replay when one frees
+    OUT_RETRY    = 3'd5,  // resource short (grant-ack entry): replay when one frees
+    OUT_RELINE   = 3'd6,  // CMO by set/way found a valid way: replay by address on line
+    OUT_CMO_WB   = 3'd7   // CMO: VICTIM pass of the Dirty line in way (kept Clean for clean)
   } outcome_e;
 
   typedef struct packed {
@@ -527,5 +529,31 @@ package pyl2_pkg;
   parameter int unsigned CSR_COUNTERS = 8;  // order of evt_t, MSB first: hit .. dma_write
   parameter logic [31:0] CSR_ID_VALUE = 32'h5059_4C32;  // "PYL2"
   parameter logic [31:0] CSR_VERSION_VALUE = 32'h0001_0000;
+
+  // CMO_CMD fields
+  typedef enum logic [1:0] {
+    CMO_OP_CLEAN = 2'd0,
+    CMO_OP_INVAL = 2'd1,
+    CMO_OP_FLUSH = 2'd2
+  } cmo_op_e;
+
+  typedef enum logic [1:0] {
+    CMO_SCOPE_ADDR   = 2'd0,
+    CMO_SCOPE_SETWAY = 2'd1,
+    CMO_SCOPE_ALL    = 2'd2
+  } cmo_scope_e;
+
+  typedef struct packed {
+    logic [1:0] op;  // cmo_op_e, 3 reserved
+    logic [1:0] scope;  // cmo_scope_e, 3 reserved
+    line_t line;  // by address
+    bank_t bank;  // by set/way
+    set_t set;
+    logic [3:0] way;  // as written; WAY >= WAYS is an error
+  } cmo_cmd_t;
+
+  function automatic logic is_cmo(input req_kind_e kind);
+    return (kind == REQ_CMO_CLEAN) || (kind == REQ_CMO_INVAL) || (kind == REQ_CMO_FLUSH);
+  endfunction
 
 endpackage

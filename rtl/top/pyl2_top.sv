@@ -179,6 +179,7 @@ module pyl2_top
   pyl2_b_if b_bus[BANKS] ();
   pyl2_dslot_if #(.SLOTS(DSLOTS)) d_bus[BANKS] ();
   pyl2_mem_if mem_bus[BANKS] ();
+  pyl2_cmo_if cmo_bus[BANKS] ();
 
   localparam int unsigned MEM_ERR_SRCS = 2 * MEM_PORTS;
 
@@ -190,6 +191,10 @@ module pyl2_top
   err_rpt_t [CLIENTS-1:0] fabric_err;  // one source per client
   err_rpt_t [MEM_ERR_SRCS-1:0] mem_err;
   err_rpt_t dma_err;
+  logic cmo_start;
+  cmo_cmd_t cmo_cmd;
+  logic cmo_finish;
+  logic cmo_error;
 
   pyl2_fabric u_fabric (
       .clk_i(clk_i),
@@ -249,7 +254,14 @@ module pyl2_top
         .evt_o(bank_evt[b]),
         .err_o(bank_err[b]),
         .ready_o(bank_ready[b]),
-        .injected_o(bank_injected[b])
+        .injected_o(bank_injected[b]),
+        .cmo_valid_i(cmo_bus[b].req_valid),
+        .cmo_req_i(cmo_bus[b].req),
+        .cmo_take_o(cmo_bus[b].take),
+        .cmo_done_o(cmo_bus[b].done),
+        .cmo_err_o(cmo_bus[b].error),
+        .wb_await_b_o(cmo_bus[b].wb_await_b),
+        .wb_b_done_o(cmo_bus[b].wb_b_done)
     );
   end
 
@@ -322,7 +334,21 @@ module pyl2_top
       .dma_err_i(dma_err),
       .bank_injected_i(bank_injected),
       .cfg_o(cfg),
-      .irq_o(irq_o)
+      .irq_o(irq_o),
+      .cmo_start_o(cmo_start),
+      .cmo_cmd_o(cmo_cmd),
+      .cmo_finish_i(cmo_finish),
+      .cmo_error_i(cmo_error)
+  );
+
+  pyl2_cmo u_cmo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(cmo_start),
+      .cmd_i(cmo_cmd),
+      .finish_o(cmo_finish),
+      .error_o(cmo_error),
+      .bank_cmo(cmo_bus)
   );
 
   // I/O port placeholder until the DMA adapter is built

@@ -31,6 +31,7 @@ module tb_csr;
   logic [BANKS-1:0] bank_injected_i = '0;
   cfg_t cfg_o;
   logic irq_o;
+  logic cmo_start;  // stand-in engine: every command ends in its own cycle with ERROR
 
   pyl2_csr #(
       .FABRIC_ERR_SRCS(FABRIC_ERR_SRCS),
@@ -55,7 +56,11 @@ module tb_csr;
       .dma_err_i(dma_err_i),
       .bank_injected_i(bank_injected_i),
       .cfg_o(cfg_o),
-      .irq_o(irq_o)
+      .irq_o(irq_o),
+      .cmo_start_o(cmo_start),
+      .cmo_cmd_o(),
+      .cmo_finish_i(cmo_start),
+      .cmo_error_i(1'b1)
   );
 
   // ---------------------------------------------------------------------------
@@ -208,7 +213,7 @@ module tb_csr;
       'h024:   m_irq_enable = 5'(merge(32'(m_irq_enable), value, strb));
       'h040: begin
         m_cmo_cmd = 4'(merge(32'(m_cmo_cmd), value, strb));
-        // No maintenance engine yet: every command ends at once with ERROR
+        // The stand-in engine ends every command at once with ERROR
         m_cmo_status[2] = 1'b1;
         m_irq_status[4] = 1'b1;
       end

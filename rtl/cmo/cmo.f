@@ -1,0 +1,2 @@
+// cmo unit sources
+pyl2_cmo.sv

@@ -1,0 +1,2 @@
+// cmo unit bound checkers
+pyl2_cmo_sva.sv
