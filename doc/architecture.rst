@@ -69,7 +69,8 @@ pyl2_bank       rtl/bank        joins the above; merges D slots and error report
 pyl2_mem        rtl/mem         two AXI4 masters: port by ``mem_port_of``, round-robin
                                 over banks, ID pools and tables, register slices
 pyl2_csr        rtl/csr         APB registers, interrupt, error logs, counters
-pyl2_cmo        (not built)     maintenance walks and line operations
+pyl2_cmo        rtl/cmo         maintenance commands: per-bank line operations and walks,
+                                completion count, writeback drain before DONE
 pyl2_pf         (not built)     per-bank stride prefetcher
 ==============  ==============  ==========================================================
 
@@ -508,7 +509,8 @@ miss, and do one RMW pass; the line ends L2 Dirty with no sharers.
 - pyl2_cmo: line operations each take an MSHR and the line lock, probe
   holders (ProbeS for clean, ProbeI otherwise) and write back dirty data
   unless invalidating; whole-cache walks run in all banks in parallel at CMO
-  priority under traffic.
+  priority under traffic. Detail below.
+
 - pyl2_pf: per bank a few streams keyed by client over bank-local indices of
   demand misses; a confirmed stride issues prefetches in the same 4 KiB page;
   a prefetch takes an MSHR only while free MSHRs exceed PF_THRESHOLD, fills
@@ -520,6 +522,35 @@ miss, and do one RMW pass; the line ends L2 Dirty with no sharers.
 Error paths: pipe reports DATA_CE, DATA_UE, TAG_PARITY, PROTOCOL; the MSHR
 unit MEM_READ, MEM_WRITE, POISON_IN, PROTOCOL (E, ack mismatch); the fabric
 malformed A messages; pyl2_mem stray R and B.
+
+Maintenance (``pyl2_cmo``, ``pyl2_cmo_if`` per bank):
+
+::
+
+   CMO_CMD write -> pyl2_csr: BUSY, start ---> pyl2_cmo
+                                                 | per bank: req (valid/take), at most
+                                                 | MSHRS/2 in flight, walk set-fastest
+                      S0: one more A candidate  <+  (round-robin, MSHR reserved)
+                      S2: by set/way -> OUT_RELINE (replay by address on the way's line)
+                          by address: absent -> done; locked -> park; holders -> OUT_PROBE
+                          (ProbeS to an owner for clean, ProbeI to all otherwise), replay;
+                          Dirty and not invalidate -> OUT_CMO_WB; else invalid (or Clean kept)
+                      MSHR M_CMO_WB: VICTIM pass reads the line into a writeback entry and
+                          sets it Clean (clean) or invalid (flush); done with the pass
+   ends (2 per bank per cycle) ---------------> count; all banks idle: snapshot of the
+                                                 writeback entries awaiting B; DONE/ERROR
+                                                 when the snapshot has drained
+
+=============================  ==================================================
+case                           result
+=============================  ==================================================
+op or scope 3; WAY >= WAYS     ERROR at once, no operation
+tag parity error               logged (TAG_PARITY), row left as is; the command
+                               runs to its end and ends with ERROR
+BRESP error                    on any writeback while the command runs: ERROR
+                               (DONE covers every writeback in the buffer,
+                               victims of demand misses too)
+=============================  ==================================================
 
 
 9. Budgets (default build)
@@ -603,4 +634,21 @@ ports and registers have unit tests in ``dv/unit/<unit>``.
      - the AMO ALU (pyl2_amo_alu) sits in the data arrays' read-modify-write
        path
      - the RMW pass already reads, corrects and re-encodes the word there
+   * - CMO by set/way (section 8)
+     - a first pass reads the way and, if valid, replays as an operation by
+       address on its line (OUT_RELINE)
+     - the S1 lock cam needs the line address, known only after the tag read
+   * - whole-cache walk (section 8)
+     - one operation per (set, way) of each bank, valid or not; an invalid way
+       ends at its first S2 pass without taking the line lock
+     - issuing only valid lines needs a search of the tag row; the walk costs
+       SETS x WAYS S0 slots per bank (8,192 in the default build)
+   * - CMO in flight
+     - at most MSHRS/2 line operations per bank
+     - leaves MSHRs to demand traffic while a walk runs
+   * - bank CMO port
+     - flat ports on pyl2_bank and pyl2_pipe (idle by default);
+       ``pyl2_cmo_if`` joins them to the engine in pyl2_top
+     - the bank and pipe benches and the formal harness instantiate the bank
+       without an engine
 

@@ -171,8 +171,9 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - DONE waits for the memory B of every writeback that was in the
        writeback buffer when the command's last line operation finished
        (interface specification, section 6, maintenance commands).
-     - none yet: the maintenance engine is not built; the case is in the
-       test plan (doc/test_plan.rst)
+     - cmo unit: ``whole_cache_slow_b`` (stand-in banks whose writebacks
+       outlive the walk; a copy of the engine that skips the drain fails it);
+       top: planned in the test plan
    * - R17
      - One bank, 256-bit data: clients 0 and 1 hit sets of tag sub-bank 0,
        client 2 sets of sub-bank 1; S0 skips client 1 whenever its tag read

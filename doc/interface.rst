@@ -605,8 +605,10 @@ writeback buffer when its last line operation finished (its own, and victims
 of demand misses, which may hold lines the walk found already gone) has its
 memory B; a BRESP error or a tag parity error ends it with ERROR.
 
-*Current RTL: the maintenance engine is not built; every CMO_CMD write ends
-at once with ERROR and IRQ CMO_ERR.*
+DONE and ERROR stay set until cleared (W1C); a tag parity error found by a
+line operation does not stop the command. A whole-cache walk takes one pipe
+slot per set and way of each bank and keeps at most MSHRS/2 line operations
+per bank in flight, so demand traffic keeps running.
 
 
 7. Interrupt

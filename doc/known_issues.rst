@@ -54,10 +54,6 @@ Features not built
 - ``dma-port``: the I/O adapter is not built; the DMA port answers SLVERR to
   every burst (one burst at a time) and logs bursts that break the port's
   burst rules. The MSHR unit has no DMA line operations.
-- ``cmo``: the maintenance engine is not built; every CMO_CMD write ends at
-  once with CMO_STATUS.ERROR and IRQ CMO_ERR. The rule that DONE waits for
-  earlier victims' writebacks (design review R16) is specified and in the
-  test plan only.
 - ``prefetch``: the stride prefetcher is not built; CTRL.PF_EN has no effect
   and the prefetch counters stay 0.
 - ``coverage``: the coverage target and its merged report do not exist yet.
@@ -74,6 +70,19 @@ Features not built
 
 Implementation
 --------------
+
+- ``cmo-top``: no top-level test runs a maintenance command through the APB
+  port yet. The engine is tested with stand-in banks (``dv/unit/cmo``,
+  including the rule that DONE waits for earlier writebacks, design review
+  R16) and the bank side in the bank bench (``cmo_*`` tests, min and default
+  builds).
+- ``cmo-untested``: no test reaches invalidate of a line dirty in an L1 or in
+  L2 (the bank bench's golden versions have no discard), a tag parity error
+  on a CMO operation, or ERROR from a BRESP error other than at the engine's
+  unit level.
+- ``cmo-walk-time``: the whole-cache walk takes one pipe slot per set and way
+  of each bank, plus a second pass and any probes per valid line; its time
+  under traffic has not been measured.
 
 - ``synth``: ``make synth`` synthesizes the full default build hierarchically
   (one bank module mapped once, syn/README.rst): 1,181,992 cells, 424 macros,
@@ -112,7 +121,8 @@ Implementation
   single-writer check (an associative array) runs in simulation only;
   ReleaseAck order per bank is not checked.
 - ``checkers-unproven``: new bound assertions not yet shown firing by a planted
-  fault: ``one_evictor_per_victim``, ``gack_taken_only_when_free``, the bank
+  fault: ``one_evictor_per_victim``, ``gack_taken_only_when_free``, the CMO
+  engine's rules other than ``no_end_without_op``, the bank
   D-slot rules other than ``grant_holds_its_entry``, the memory R, port, lane
   and one-burst rules, the A/C/E and DMA handshakes, the FIFO valid/ready
   rules. A planted fault that issues AR for a line being forwarded from the

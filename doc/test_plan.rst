@@ -59,7 +59,7 @@ clients column).
    * - Flush done while a dirty line is still on its way to memory: a
        whole-cache or set/way flush reports DONE only when every writeback
        live when its last line operation finished has its memory B
-     - none yet: planned as a top-level test with a slow memory B and a
-       flush of lines dirty in the L2 and in L1s, checking that memory
-       holds every flushed line when DONE is read
-     - maintenance engine not built
+     - top: none yet, planned with a slow memory B and a flush of lines
+       dirty in the L2 and in L1s, checking that memory holds every flushed
+       line when DONE is read; cmo unit: ``whole_cache_slow_b``
+     - cmo unit: pass on min, odd and default (engine with stand-in banks)

@@ -19,7 +19,8 @@ DIRECTED := smoke hit_after_miss read_shared read_owned write_shared upgrade rel
   release_after_fill miss_burst wb_forward
 RANDOM := random:1 random:2 random:3 random:4 random_hot:1 random_hot:2 random_hot:3 random_stress:1 \
   random_stress:2 random_stress:3 random_fast:1 random_fast:2 random_errors:1 random_errors:2
-TESTS ?= $(DIRECTED) $(RANDOM)
+CMO := cmo_by_address cmo_setway_all cmo_random:1 cmo_random:2 cmo_random_stress:1
+TESTS ?= $(DIRECTED) $(RANDOM) $(CMO)
 
 RTL_SOURCES := $(RTL)/pkg/pyl2_pkg.sv $(wildcard $(RTL)/if/*.sv) $(RTL)/common/pyl2_fifo.sv \
   $(RTL)/common/pyl2_rr_arb.sv $(RTL)/common/pyl2_sram_1p.sv $(RTL)/common/pyl2_sram_1r1w.sv \

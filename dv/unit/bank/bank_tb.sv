@@ -35,6 +35,20 @@ module bank_tb;
   err_rpt_t [BANK_ERR_SRCS-1:0] err;
   logic bank_ready;
 
+  // CMO line operations (bank_cmo_tests.svh); the reference bank has no CMO port
+  logic cmo_valid = 1'b0;
+  req_t cmo_req = '0;
+  logic cmo_take;
+  logic [1:0] cmo_done;
+  logic cmo_err;
+  logic [WB_ENTRIES-1:0] wb_await_b;
+  logic [WB_ENTRIES-1:0] wb_b_done;
+`ifdef BANK_MODEL
+  assign cmo_take = 1'b0;
+  assign cmo_done = '0;
+  assign cmo_err  = 1'b0;
+`endif
+
 `ifdef BANK_MODEL
   bank_ref_model u_bank (
 `else
@@ -52,6 +66,15 @@ module bank_tb;
       .mem(mem),
       .evt_o(evt),
       .err_o(err),
+`ifndef BANK_MODEL
+      .cmo_valid_i(cmo_valid),
+      .cmo_req_i(cmo_req),
+      .cmo_take_o(cmo_take),
+      .cmo_done_o(cmo_done),
+      .cmo_err_o(cmo_err),
+      .wb_await_b_o(wb_await_b),
+      .wb_b_done_o(wb_b_done),
+`endif
       .ready_o(bank_ready)
   );
 
@@ -1148,6 +1171,7 @@ module bank_tb;
   endtask
 
   `include "bank_tests.svh"
+  `include "bank_cmo_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test sequence
@@ -1156,6 +1180,7 @@ module bank_tb;
 
   initial begin
     int bank_arg;
+    bit cmo_test_found;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
@@ -1198,7 +1223,8 @@ module bank_tb;
         finish_test();
       end
     end
-    run_test(test_name);
+    run_cmo_test(test_name, cmo_test_found);
+    if (!cmo_test_found) run_test(test_name);
     final_check();
     finish_test();
   end
