@@ -173,7 +173,7 @@ module tb_axi_mem
     mem_rerr[aw.line] = rerr;
     b.id = aw.id;
     b.line = aw.line;
-    b.due = cycle + (mem_fixed ? 8 : longint'($urandom_range(mem_lat_max / 2, 1)));
+    b.due = cycle + (mem_fixed ? 8 : longint'($urandom_range(mem_lat_max / 2, 1))) + longint'(mem_b_extra);
     b.resp = ($urandom_range(99) < mem_bresp_err_pct) ? RESP_SLVERR : RESP_OKAY;
     bq.push_back(b);
   endfunction
@@ -192,6 +192,7 @@ module tb_axi_mem
       wq.delete();
       bq.delete();
       mem_outstanding.delete();
+      mem_writes_open.delete();
       wbeat = 0;
       wcur = '0;
       r_cur = -1;
@@ -230,6 +231,7 @@ module tb_axi_mem
         r.seq = seq++;
         rq.push_back(r);
         touch(r.line);
+        mem_event(MEV_AR, r.line);
         if (debug) $display("%0d MEM %0d AR id %0d line %h", cycle, PORT, arid, r.line);
       end
       if (awvalid && awready) begin
@@ -239,6 +241,7 @@ module tb_axi_mem
         a.line = u64'(awaddr) >> 6;
         awq.push_back(a);
         touch(a.line);
+        mem_event(MEV_AW, a.line);
       end
       if (wvalid && wready) begin
         wcur.data[DBITS*wbeat+:DBITS] = wdata;
@@ -276,6 +279,7 @@ module tb_axi_mem
         if (debug) $display("%0d MEM %0d B id %0d line %h", cycle, PORT, bq[k].id, bq[k].line);
         line_done(bq[k].line);
         touch(bq[k].line);
+        mem_event(MEV_B, bq[k].line);
         bq.delete(k);
       end
 

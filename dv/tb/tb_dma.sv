@@ -1,6 +1,6 @@
 // DMA master on the AXI4 slave port (128 bits): INCR, WRAP and FIXED bursts, narrow and
-// unaligned transfers, random strobes, several IDs. Reads are checked against the golden
-// memory's recent versions; writes enter the golden order as remote writes.
+// unaligned transfers, random strobes, several IDs. Reads are checked against the versions
+// of the golden memory since their AR; writes enter the golden order as remote writes.
 
 module tb_dma
   import tb_pkg::*;
@@ -59,41 +59,26 @@ module tb_dma
   int rop_ids[int][$];  // opid -> remote write records (one per line)
   int w_beat;
 
-  // byte address of beat i of a burst (AXI4 burst rules)
+  // the burst rules, data and strobes are the package's dma_* functions
   function automatic u64 beat_addr(input dma_cmd_t c, input int i);
-    u64 nbytes = u64'(1) << c.size;
-    u64 aligned = c.addr & ~(nbytes - 1);
-    case (c.burst)
-      2'b00: return c.addr;
-      2'b10: begin
-        u64 wrap = nbytes * (u64'(c.len) + 1);
-        u64 lower = c.addr & ~(wrap - 1);
-        return lower + ((c.addr - lower + u64'(i) * nbytes) % wrap);
-      end
-      default: return (i == 0) ? c.addr : aligned + u64'(i) * nbytes;
-    endcase
+    return dma_beat_addr(c, i);
   endfunction
 
   function automatic logic [15:0] lanes_of(input dma_cmd_t c, input int i);
-    u64 a = beat_addr(c, i);
-    u64 nbytes = u64'(1) << c.size;
-    int lo = int'(a % 16);
-    int hi = int'(((a & ~(nbytes - 1)) % 16) + nbytes - 1);
-    logic [15:0] m = '0;
-    for (int k = lo; k <= hi; k++) m[k] = 1'b1;
-    return m;
+    return dma_lanes(c, i);
   endfunction
 
   function automatic logic [127:0] beat_data(input dma_cmd_t c, input int i);
-    logic [127:0] d;
-    for (int w = 0; w < 4; w++) d[32*w+:32] = 32'(c.data_seed * 32'h9E3779B1 + i * 32'h85EBCA6B + w * 32'hC2B2AE35);
-    return d;
+    return dma_wdata(c, i);
   endfunction
 
   function automatic logic [15:0] beat_strb(input dma_cmd_t c, input int i);
-    logic [15:0] m = lanes_of(c, i);
-    if (c.random_strobes) m &= 16'(c.data_seed * 32'h2545F491 + i * 32'h6C8E9CF5);
-    return m;
+    return dma_wstrb(c, i);
+  endfunction
+
+  // SLVERR expected on every response: the placeholder port, or a burst the specification refuses
+  function automatic logic refused(input dma_cmd_t c);
+    return dma_expect_slverr || !dma_legal(c);
   endfunction
 
   // A write burst enters each line's order as a remote write, placed when observed or at B
@@ -150,7 +135,7 @@ module tb_dma
       t.slverr_beats++;
       return;
     end
-    if (dma_expect_slverr) return;
+    if (refused(t.cmd)) return;
     begin
       line_data_t obs = '0;
       logic [63:0] mask = '0;
@@ -162,9 +147,10 @@ module tb_dma
       end
       why = ref_observe(line, obs, '0, mask);
       if (why != "") begin
-        logic seen = 1'b0;
-        foreach (hist[line][h]) if (compare_line(hist[line][h], obs, '0, mask) == "") seen = 1'b1;
-        if (!seen) tb_error($sformatf("DMA read id %0d addr %h beat %0d: %s", t.cmd.id, a, t.beat, why));
+        // a version that was the latest at some time since the AR (later writes may have passed it)
+        int m = hist_window_match(line, t.issued, obs, '0, mask);
+        if (m == 0) tb_error($sformatf("DMA read id %0d addr %h beat %0d: %s", t.cmd.id, a, t.beat, why));
+        if (m < 0) dma_reads_undecided++;
       end
     end
   endfunction
@@ -183,6 +169,8 @@ module tb_dma
     if (!rst_n) begin
       rd_out.delete();
       wr_out.delete();
+      dma_rbeats.delete();
+      dma_rresps.delete();
       w_pending.delete();
       w_beat = 0;
       arvalid <= 1'b0;
@@ -201,7 +189,7 @@ module tb_dma
         automatic track_t t = '0;
         t.cmd = dma_q.pop_front();
         t.issued = cycle;
-        if (!dma_expect_slverr) add_write(t.cmd);
+        if (!refused(t.cmd)) add_write(t.cmd);
         wr_out.push_back(t);
         w_pending.push_back(t);
       end
@@ -222,8 +210,21 @@ module tb_dma
         else begin
           automatic track_t t = rd_out[k];
           read_beat(t, rdata, rresp);
-          if (dma_expect_slverr && rresp != RESP_SLVERR)
+          if (t.cmd.opid != 0) begin
+            if (!dma_rbeats.exists(t.cmd.opid)) begin
+              dma_rbeats[t.cmd.opid] = {};
+              dma_rresps[t.cmd.opid] = {};
+            end
+            dma_rbeats[t.cmd.opid].push_back(rdata);
+            dma_rresps[t.cmd.opid].push_back(rresp);
+          end
+          if (refused(t.cmd) && rresp != RESP_SLVERR)
             tb_error($sformatf("DMA read id %0d beat %0d RRESP %0d, expected SLVERR", rid, t.beat, rresp));
+          if (!refused(t.cmd) && rresp != RESP_OKAY) begin
+            dma_slverr_seen++;
+            tb_error($sformatf("DMA read id %0d addr %h beat %0d RRESP %0d, expected OKAY", rid, beat_addr(t.cmd, t.beat),
+                               t.beat, rresp));
+          end
           if (rlast != (t.beat == int'(t.cmd.len)))
             tb_error($sformatf("DMA read id %0d RLAST %0d on beat %0d of %0d", rid, rlast, t.beat, t.cmd.len + 1));
           t.beat++;
@@ -238,9 +239,15 @@ module tb_dma
         foreach (wr_out[i]) if (k < 0 && wr_out[i].cmd.id == bid) k = i;
         if (k < 0) tb_error($sformatf("DMA B with id %0d and no write outstanding", bid));
         else begin
-          if (dma_expect_slverr && bresp != RESP_SLVERR)
+          if (refused(wr_out[k].cmd) && bresp != RESP_SLVERR)
             tb_error($sformatf("DMA write id %0d BRESP %0d, expected SLVERR", bid, bresp));
-          if (!dma_expect_slverr) write_done(wr_out[k].cmd, bresp);
+          if (!refused(wr_out[k].cmd)) begin
+            if (bresp != RESP_OKAY) begin
+              dma_slverr_seen++;
+              tb_error($sformatf("DMA write id %0d addr %h BRESP %0d, expected OKAY", bid, wr_out[k].cmd.addr, bresp));
+            end
+            write_done(wr_out[k].cmd, bresp);
+          end
           finish(wr_out[k], bresp);
           wr_out.delete(k);
         end

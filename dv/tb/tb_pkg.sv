@@ -170,6 +170,51 @@ package tb_pkg;
   logic [7:0] mem_rerr[u64];  // per beat, returned as RRESP SLVERR until the line is written
   int mem_outstanding[u64];  // bursts in flight per line over both ports
 
+  // Memory traffic per line, for tests that count or order accesses
+  typedef enum logic [1:0] {
+    MEV_AR,
+    MEV_AW,
+    MEV_B
+  } mem_ev_kind_e;
+  typedef struct packed {
+    mem_ev_kind_e kind;
+    u64 line;
+    longint at;
+  } mem_ev_t;
+  mem_ev_t mem_events[$];
+  int mem_writes_open[u64];  // AW accepted, B not yet sent
+  longint mem_last_b[u64];  // cycle of the line's last B handshake
+  int mem_b_extra = 0;  // added to every write response latency
+
+  function automatic void mem_event(input mem_ev_kind_e kind, input u64 line);
+    mem_ev_t e;
+    e.kind = kind;
+    e.line = line;
+    e.at = cycle;
+    mem_events.push_back(e);
+    if (kind == MEV_AW) mem_writes_open[line] = mem_writes_open.exists(line) ? mem_writes_open[line] + 1 : 1;
+    if (kind == MEV_B) begin
+      mem_last_b[line] = cycle;
+      if (mem_writes_open.exists(line)) begin
+        if (mem_writes_open[line] <= 1) mem_writes_open.delete(line);
+        else mem_writes_open[line] = mem_writes_open[line] - 1;
+      end
+    end
+  endfunction
+
+  // Accesses of one kind to a line at or after a cycle
+  function automatic int mem_count(input mem_ev_kind_e kind, input u64 line, input longint since = 0);
+    int n = 0;
+    foreach (mem_events[i]) if (mem_events[i].kind == kind && mem_events[i].line == line && mem_events[i].at >= since) n++;
+    return n;
+  endfunction
+
+  function automatic longint mem_first(input mem_ev_kind_e kind, input u64 line, input longint since = 0);
+    foreach (mem_events[i]) if (mem_events[i].kind == kind && mem_events[i].line == line && mem_events[i].at >= since)
+      return mem_events[i].at;
+    return -1;
+  endfunction
+
   function automatic line_data_t init_pattern(input u64 line);
     line_data_t d;
     for (int w = 0; w < 8; w++) begin
@@ -207,6 +252,7 @@ package tb_pkg;
 
   gline_t gold[u64];
   gline_t hist[u64][$];
+  longint hist_since[u64][$];  // cycle from which each kept version was the latest
   localparam int HIST_DEPTH = 8;
   logic [31:0] holders[u64];  // 2 bits per client
   longint last_activity[u64];
@@ -241,14 +287,38 @@ package tb_pkg;
     gold[line] = g;
     hist[line] = {};
     hist[line].push_back(g);
+    hist_since[line] = {};
+    hist_since[line].push_back(0);
     return g;
   endfunction
 
   function automatic void gold_put(input u64 line, input gline_t g);
     gold[line] = g;
-    if (!hist.exists(line)) hist[line] = {};
+    if (!hist.exists(line)) begin
+      hist[line] = {};
+      hist_since[line] = {};
+    end
     hist[line].push_back(g);
-    if (hist[line].size() > HIST_DEPTH) void'(hist[line].pop_front());
+    hist_since[line].push_back(cycle);
+    if (hist[line].size() > HIST_DEPTH) begin
+      void'(hist[line].pop_front());
+      void'(hist_since[line].pop_front());
+    end
+  endfunction
+
+  // Does some version that was the latest at a time in [from, now] match the observation?
+  // 1: yes, 0: no, -1: undecided (the versions of the window's start were dropped)
+  function automatic int hist_window_match(input u64 line, input longint from, input line_data_t obs,
+                                           input logic [7:0] corrupt_beats, input logic [63:0] byte_mask);
+    int n;
+    if (!hist.exists(line)) return 0;
+    n = hist[line].size();
+    for (int h = 0; h < n; h++) begin
+      if (h + 1 < n && hist_since[line][h+1] <= from) continue;  // replaced before the window opened
+      if (compare_line(hist[line][h], obs, corrupt_beats, byte_mask) == "") return 1;
+    end
+    if (hist_since[line][0] > from) return -1;
+    return 0;
   endfunction
 
   function automatic void touch(input u64 line);
@@ -259,6 +329,7 @@ package tb_pkg;
   function automatic void ref_reset();
     gold.delete();
     hist.delete();
+    hist_since.delete();
     holders.delete();
     rops.delete();
     last_activity.delete();
@@ -709,11 +780,101 @@ package tb_pkg;
     logic [1:0] burst;
     int data_seed;
     logic random_strobes;
+    logic odd_beats_empty;  // beats 1, 3, ... carry no strobes
     int opid;
   } dma_cmd_t;
   dma_cmd_t dma_q[$];
+  dma_cmd_t dma_cmds[int];  // every queued command by operation id
   logic dma_expect_slverr = '0;  // the I/O adapter is not built: every burst answers SLVERR
   logic dma_idle = '0;
+  logic [127:0] dma_rbeats[int][$];  // read data per command (opid), in beat order
+  logic [1:0] dma_rresps[int][$];
+  longint dma_slverr_seen = '0;  // SLVERR responses on legal bursts (checked bursts only)
+  longint dma_reads_undecided = '0;  // read beats whose window fell outside the kept versions
+
+  // AXI4 burst rules on the 128-bit DMA port: byte address of beat i, its byte lanes, the
+  // model's data and strobes for it
+  function automatic u64 dma_beat_addr(input dma_cmd_t c, input int i);
+    u64 nbytes = u64'(1) << c.size;
+    u64 aligned = c.addr & ~(nbytes - 1);
+    case (c.burst)
+      2'b00: return c.addr;
+      2'b10: begin
+        u64 wrap = nbytes * (u64'(c.len) + 1);
+        u64 lower = c.addr & ~(wrap - 1);
+        return lower + ((c.addr - lower + u64'(i) * nbytes) % wrap);
+      end
+      default: return (i == 0) ? c.addr : aligned + u64'(i) * nbytes;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] dma_lanes(input dma_cmd_t c, input int i);
+    u64 a = dma_beat_addr(c, i);
+    u64 nbytes = u64'(1) << c.size;
+    int lo = int'(a % 16);
+    int hi = int'(((a & ~(nbytes - 1)) % 16) + nbytes - 1);
+    logic [15:0] m = '0;
+    for (int k = lo; k <= hi; k++) m[k] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic logic [127:0] dma_wdata(input dma_cmd_t c, input int i);
+    logic [127:0] d;
+    for (int w = 0; w < 4; w++) d[32*w+:32] = 32'(c.data_seed * 32'h9E3779B1 + i * 32'h85EBCA6B + w * 32'hC2B2AE35);
+    return d;
+  endfunction
+
+  function automatic logic [15:0] dma_wstrb(input dma_cmd_t c, input int i);
+    logic [15:0] m = dma_lanes(c, i);
+    if (c.random_strobes) m &= 16'(c.data_seed * 32'h2545F491 + i * 32'h6C8E9CF5);
+    if (c.odd_beats_empty && i % 2 == 1) m = '0;
+    return m;
+  endfunction
+
+  // Interface specification, DMA port: the bursts answered SLVERR with no access
+  function automatic logic dma_legal(input dma_cmd_t c);
+    u64 nbytes = u64'(1) << c.size;
+    int beats = int'(c.len) + 1;
+    if (c.size > 3'd4 || c.burst == 2'b11) return 1'b0;
+    if (c.burst == 2'b00) return beats <= 16;
+    if (c.burst == 2'b10) return (beats == 2 || beats == 4 || beats == 8 || beats == 16) && (c.addr % nbytes) == 0;
+    return ((c.addr & ~(nbytes - 1)) >> 12) == (((c.addr & ~(nbytes - 1)) + u64'(beats) * nbytes - 1) >> 12);
+  endfunction
+
+  // Lines a burst touches
+  function automatic void dma_lines(input dma_cmd_t c, ref u64 lines[$]);
+    lines = {};
+    for (int i = 0; i <= int'(c.len); i++) begin
+      u64 line = dma_beat_addr(c, i) >> 6;
+      logic seen = 1'b0;
+      foreach (lines[k]) if (lines[k] == line) seen = 1'b1;
+      if (!seen) lines.push_back(line);
+    end
+  endfunction
+
+  // Queue one burst; returns its operation id (result: value[1:0] last response,
+  // value[63:32] SLVERR beats of a read)
+  function automatic int dma_push(input logic write, input int id, input u64 addr, input int beats, input int size,
+                                  input int burst, input int data_seed = 0, input logic random_strobes = 1'b0);
+    dma_cmd_t c = '0;
+    c.write = write;
+    c.id = DMA_ID_BITS'(id);
+    c.addr = addr;
+    c.len = 8'(beats - 1);
+    c.size = 3'(size);
+    c.burst = 2'(burst);
+    c.data_seed = data_seed;
+    c.random_strobes = random_strobes;
+    return dma_push_cmd(c);
+  endfunction
+
+  function automatic int dma_push_cmd(input dma_cmd_t c);
+    c.opid = ++next_op_id;
+    results[c.opid] = '0;
+    dma_cmds[c.opid] = c;
+    dma_q.push_back(c);
+    return c.opid;
+  endfunction
 
   function automatic int op_push(input int client, input op_t op);
     op.id = ++next_op_id;

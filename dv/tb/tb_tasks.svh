@@ -51,6 +51,8 @@ function void init_knobs();
   mem_partial_max[0] = 0;
   mem_partial_max[1] = 0;
   lat_on = 1'b0;
+  mem_b_extra = 0;
+  mem_events = {};
 endfunction
 
 // Backpressure and random latency on every channel
@@ -267,5 +269,8 @@ task run_test(input string name);
   if (!found) run_bench(name, found);
   if (!found) run_review(name, found);
   if (!found) run_error_test(name, found);
+  if (!found) run_dma_test(name, found);
+  if (!found) run_cmo_test(name, found);
+  if (!found) run_pf_test(name, found);
   if (!found) tb_error($sformatf("unknown test %s", name));
 endtask

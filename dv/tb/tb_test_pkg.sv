@@ -11,6 +11,9 @@ package tb_test_pkg;
 `include "tests_errors.svh"
 `include "tests_bench.svh"
 `include "tests_review.svh"
+`include "tests_dma.svh"
+`include "tests_cmo.svh"
+`include "tests_pf.svh"
   endclass
 
 endpackage

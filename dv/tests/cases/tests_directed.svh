@@ -265,6 +265,49 @@ task t_read_after_evict();
   end_check();
 endtask
 
+// A read of a line waiting in the writeback buffer takes the line from there: a dirty
+// victim's memory write waits long for its B, and another client's AcquireS or AcquireM of it
+// in that time must get the data with no memory read of the line
+task t_wb_forward();
+  int reader = NCL - 1;
+  int rounds = (NBANKS > 2) ? 2 * NBANKS : 4;
+  int formed = 0;
+  l1_capacity = 64;
+  mem_b_extra = 3000;
+  csr_write_ok(12'h100, 32'h1);  // client 0 allocates only into way 0
+  for (int k = 0; k < rounds; k++) begin
+    int bank = k % NBANKS, set = 60 + k;
+    u64 line = line_in_set(bank, set, 0), evictor = line_in_set(bank, set, 1);
+    logic [63:0] value = 64'hF0E0_0000_0000_0000 + u64'(k);
+    longint t0, t_aw;
+    int id;
+    store(0, line, 8 * (k % 8), value);
+    wait_all_idle();
+    t0 = cycle;
+    id = push(0, OP_LOAD, evictor);  // way 0 again: the M line is back-invalidated and written back
+    while (mem_first(MEV_AW, line, t0) < 0 && cycle - t0 < 3000) tick(1);
+    t_aw = mem_first(MEV_AW, line, t0);
+    if (t_aw < 0) begin
+      tb_error($sformatf("round %0d: the victim's writeback never started", k));
+      continue;
+    end
+    if (k % 2 == 0) id = push(reader, OP_LOAD, line, 8 * (k % 8));
+    else id = push(reader, OP_STORE, line, 8 * ((k + 1) % 8), 8, value + 1);
+    wait_op(id);
+    if (mem_count(MEV_AR, line, t0) != 0)
+      tb_error($sformatf("round %0d: line %h read from memory while its writeback was buffered", k, line));
+    if (k % 2 == 0 && results[id].value != value)
+      tb_error($sformatf("round %0d: read %h from the writeback buffer, expected %h", k, results[id].value, value));
+    if (mem_writes_open.exists(line)) formed++;
+    else tb_error($sformatf("round %0d: case not formed: the writeback's B came before the grant", k));
+    wait_all_idle();
+  end
+  csr_write_ok(12'h100, 32'((1 << NWAYS) - 1));
+  mem_b_extra = 0;
+  details = {details, $sformatf("formed=%0d ", formed)};
+  end_check();
+endtask
+
 // ---- data-array error injection and scrub (interface specification, registers and errors)
 localparam logic [11:0] REG_CTRL = 12'h010;
 localparam logic [11:0] REG_SCRUB_INTERVAL = 12'h018;
@@ -745,6 +788,7 @@ task run_directed(input string name, output logic found);
     "evict_modified": t_evict_modified();
     "writeback_reread": t_writeback_reread();
     "read_after_evict": t_read_after_evict();
+    "wb_forward": t_wb_forward();
     "ecc_single_bit": t_ecc_dirty_victim(1'b0);
     "ecc_double_bit_victim": t_ecc_dirty_victim(1'b1);
     "scrub_queue": t_scrub_queue();
