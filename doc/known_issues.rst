@@ -24,6 +24,18 @@ Failing tests
 - ``test:err_burst@max``: the same.
 - ``test:err_burst@solo``: the same.
 - ``test:err_bad_inputs@solo``: the same.
+- ``test:dma_read_hit_miss@all``, ``test:dma_write_hit_miss@all``,
+  ``test:dma_narrow@all``, ``test:dma_id_order@all``,
+  ``test:dma_read_dirty_l1@all``, ``test:dma_write_dirty_l1@all``,
+  ``test:dma_write_miss_acquire@all``, ``test:dma_refused@all``,
+  ``test:dma_random@all``: the DMA port is not built yet (``dma-port``):
+  every legal burst is answered SLVERR.
+- ``test:cmo_addr@all``, ``test:cmo_setway@all``, ``test:cmo_all@all``,
+  ``test:cmo_all_traffic@all``, ``test:cmo_setway_mask@all``,
+  ``test:cmo_done_after_b@all``, ``test:cmo_busy@all``: the maintenance
+  engine is not built yet (``cmo``): every command ends at once with ERROR.
+- ``test:pf_stream@all``, ``test:pf_random@all``: the prefetcher is not
+  built yet (``prefetch``): PF_ISSUED stays 0.
 - ``unit:pipe/s0_fairness@min``: in the pipe unit bench's min build (four
   MSHRs), candidate 1 has 36 of its 40 hits issued when the other two streams
   are done and 50 more cycles have passed (its worst wait, 10 cycles and 4

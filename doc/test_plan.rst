@@ -1,5 +1,8 @@
-Test plan: review cases, error injection and scrub
-==================================================
+Test plan
+=========
+
+Review cases, error injection and scrub
+---------------------------------------
 
 Top-level tests (``dv/tests/cases``) written for the design-review cases and
 the error-injection and scrub behaviour of the interface specification
@@ -63,3 +66,113 @@ clients column).
        flush of lines dirty in the L2 and in L1s, checking that memory
        holds every flushed line when DONE is read
      - maintenance engine not built
+
+
+DMA port, maintenance commands, prefetcher
+------------------------------------------
+
+Top-level tests written from the interface specification (DMA port; registers:
+maintenance commands, CTRL, PF_THRESHOLD, counters) before the three features
+were built. Expected data is the golden memory's or is computed in the test
+from the written bytes; memory accesses are counted per line by the memory
+model (AR, AW, B with cycles). Status: min build, on the branch these tests
+were written on, where the DMA port answers SLVERR, every command ends with
+ERROR and the prefetcher does nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - case
+     - test
+     - status
+   * - DMA read miss reads memory once and does not allocate (next acquire
+       reads memory); hit reads no memory; a four-line INCR half present;
+       DMA_READS counts line operations
+     - ``dma_read_hit_miss``
+     - fails: DMA port not built
+   * - DMA write miss: full line written to memory with no read, partial
+       line with strobes; B after the memory B; no allocation; write hit
+       merges into L2 with no memory write; DMA_WRITES
+     - ``dma_write_hit_miss``
+     - fails: DMA port not built
+   * - Narrow (sizes 0..4), unaligned, line-crossing INCR, WRAP 2/4/8/16,
+       FIXED, random and empty strobes; absent and present lines; reads of
+       every burst kind against per-byte expected data, then acquires
+     - ``dma_narrow``
+     - fails: DMA port not built
+   * - Order per ID with slow memory: a same-ID hit after a miss is answered
+       after it (writes and reads); different IDs complete
+     - ``dma_id_order``
+     - fails: DMA port not built
+   * - Read of a line M (and E) in an L1 returns the L1's data; owner to S;
+       a later store is seen by the next read
+     - ``dma_read_dirty_l1``
+     - fails: DMA port not built
+   * - Partial DMA write to a line dirty in an L1 (requirements corner case):
+       merged over the L1's data, owner invalidated, no memory write
+     - ``dma_write_dirty_l1``
+     - fails: DMA port not built
+   * - Partial DMA write miss, then AcquireS or AcquireM of the line before
+       its memory B: merged bytes over old memory data, no AR before that B
+     - ``dma_write_miss_acquire``
+     - fails: DMA port not built
+   * - Refused bursts (4 KiB-crossing INCR, WRAP of 3 or unaligned, FIXED of
+       17, AxBURST 3, AxSIZE 5 and 7) between legal ones: SLVERR, no probe, no
+       memory access, no change, one DMA protocol error each, counters count
+       legal line operations only
+     - ``dma_refused``
+     - fails: DMA port not built (legal bursts answered SLVERR)
+   * - Random legal bursts beside random client traffic on the same lines;
+       DMA writes placed in each line's golden order; reads checked against
+       the versions since their AR; counters against line operations
+     - ``dma_random`` (two seeds)
+     - fails: DMA port not built
+   * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
+       only, E, shared and absent: memory contents, L1 states, memory writes
+       per line, reread hit or miss, WRITEBACKS
+     - ``cmo_addr``
+     - fails: maintenance engine not built
+   * - By set/way with lines placed by partition mask; empty way; SET and BANK
+       bits above the build ignored; WAY >= WAYS and reserved OP or SCOPE end
+       with ERROR and no probe, write or state change
+     - ``cmo_setway`` (WAY >= WAYS not expressible with 16 ways)
+     - fails: maintenance engine not built
+   * - Whole-cache flush, clean, invalidate over lines in every bank
+     - ``cmo_all``
+     - fails: maintenance engine not built
+   * - Whole-cache flush and clean under random traffic: lines outside the
+       traffic written back (and gone) at DONE
+     - ``cmo_all_traffic``
+     - fails: maintenance engine not built
+   * - Set/way flushes under traffic in one set while partition masks change
+       (requirements corner case); a dirty line pinned in way 0 flushed at the
+       end
+     - ``cmo_setway_mask``
+     - fails: maintenance engine not built
+   * - DONE only after the B of every writeback (memory B delayed 1,500
+       cycles): by address, set/way, whole cache, and a demand victim's
+       writeback started just before the command
+     - ``cmo_done_after_b``
+     - fails: maintenance engine not built
+   * - CMO_CMD written while BUSY: PSLVERR, CMO_CMD keeps the running
+       command, neither refused invalidate runs
+     - ``cmo_busy``
+     - fails: maintenance engine not built
+   * - Stride 1 and 2 read streams with PF_EN and PF_THRESHOLD 1: PF_ISSUED
+       and PF_USEFUL above 0; HITS + MISSES = acquires; memory reads =
+       MISSES + PF_ISSUED; no read outside the stream's pages
+     - ``pf_stream``
+     - fails: prefetcher not built
+   * - PF_THRESHOLD = MSHRS and 63, and PF_EN off: no prefetch; register reset
+       and width
+     - ``pf_threshold``
+     - pass on min
+   * - Random traffic with PF_EN and a streaming client over shared lines:
+       golden data, PF_ISSUED above 0
+     - ``pf_random``
+     - fails: prefetcher not built
+   * - Read of a line in the writeback buffer (memory B delayed 3,000
+       cycles): AcquireS and AcquireM get the data with no memory read
+     - ``wb_forward``
+     - pass on min
