@@ -1,6 +1,6 @@
-// Sequential behavioral L2 with pyl2_top's client and memory ports, one transaction at a
-// time and no evictions: a second implementation of the client protocol used to check the
-// testbench models against each other (tb_top built with TB_STUB).
+// Sequential behavioral L2 with pyl2_top's client, memory-read and DMA ports, one transaction
+// at a time and no evictions (DMA misses allocate; memory is never written): a second
+// implementation of the protocols used to check the testbench models (tb_top built with TB_STUB).
 
 module tb_l2_stub
   import tb_pkg::*;
@@ -56,7 +56,37 @@ module tb_l2_stub
     input  logic [1:0]                  mem_rlast_i,
     input  logic [1:0]                  mem_ruser_i,
     input  logic [1:0]                  mem_rvalid_i,
-    output logic [1:0]                  mem_rready_o
+    output logic [1:0]                  mem_rready_o,
+
+    input  logic [DMA_ID_BITS-1:0] dma_awid_i,
+    input  logic [      ABITS-1:0] dma_awaddr_i,
+    input  logic [            7:0] dma_awlen_i,
+    input  logic [            2:0] dma_awsize_i,
+    input  logic [            1:0] dma_awburst_i,
+    input  logic                   dma_awvalid_i,
+    output logic                   dma_awready_o,
+    input  logic [          127:0] dma_wdata_i,
+    input  logic [           15:0] dma_wstrb_i,
+    input  logic                   dma_wlast_i,
+    input  logic                   dma_wvalid_i,
+    output logic                   dma_wready_o,
+    output logic [DMA_ID_BITS-1:0] dma_bid_o,
+    output logic [            1:0] dma_bresp_o,
+    output logic                   dma_bvalid_o,
+    input  logic                   dma_bready_i,
+    input  logic [DMA_ID_BITS-1:0] dma_arid_i,
+    input  logic [      ABITS-1:0] dma_araddr_i,
+    input  logic [            7:0] dma_arlen_i,
+    input  logic [            2:0] dma_arsize_i,
+    input  logic [            1:0] dma_arburst_i,
+    input  logic                   dma_arvalid_i,
+    output logic                   dma_arready_o,
+    output logic [DMA_ID_BITS-1:0] dma_rid_o,
+    output logic [          127:0] dma_rdata_o,
+    output logic [            1:0] dma_rresp_o,
+    output logic                   dma_rlast_o,
+    output logic                   dma_rvalid_o,
+    input  logic                   dma_rready_i
 );
 
   typedef struct packed {
@@ -69,12 +99,16 @@ module tb_l2_stub
     logic [7:0] corrupt;
   } dmsg_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     IDLE,
     PROBE,
     FETCH,
     GRANT,
-    WAIT_E
+    WAIT_E,
+    DMA_W,  // DMA: collect the write burst's beats
+    DMA_LINE,  // DMA: probe the holders of the next line of the burst
+    DMA_PROBE,
+    DMA_APPLY  // DMA: read the line or merge the written bytes
   } state_e;
 
   line_data_t l2_data[u64];
@@ -100,6 +134,24 @@ module tb_l2_stub
   int r_beat;
   logic [SINK_BITS-1:0] gack_sink;
   logic ar_sent;
+  // DMA, one burst at a time: line operations in the order of first touch
+  dma_cmd_t dma_cur;
+  u64 dma_line_list[$];
+  int dma_li;
+  int dma_wbeat;
+  line_data_t dma_wbytes[u64];
+  logic [63:0] dma_wmask[u64];
+  line_data_t dma_snap[u64];
+  logic dma_mode;  // the current transaction is a DMA line operation
+  logic dma_turn;  // DMA and clients take turns when both wait
+  typedef struct packed {
+    logic [127:0] data;
+    logic [1:0] resp;
+    logic last;
+  } dma_rbeat_t;
+  dma_rbeat_t dma_rq[$];
+  logic [1:0] dma_bq_resp[$];
+  logic [DMA_ID_BITS-1:0] dma_bq_id[$];
   int bug;  // +stub_bug=<n>: a deliberate fault, to show the checks catch it
   initial if (!$value$plusargs("stub_bug=%d", bug)) bug = 0;
 
@@ -163,6 +215,37 @@ module tb_l2_stub
     end
   endfunction
 
+  // DMA line operation: a read ProbeS-es an owner, a write ProbeI-s every holder
+  function automatic void dma_probes();
+    acks_wanted = '0;
+    for (int c = 0; c < NCL; c++) begin
+      logic [1:0] st = dst(a_line, c);
+      logic [1:0] op = dma_cur.write ? B_PROBE_I : B_PROBE_S;
+      if (st == ST_I || (!dma_cur.write && st == ST_S)) continue;
+      if (bug == 5 && !dma_cur.write) continue;  // 5: a DMA read does not snoop the owner
+      acks_wanted[c] = 1'b1;
+      bq_op[c].push_back(op);
+      bq_line[c].push_back(a_line);
+      set_dst(a_line, c, (op == B_PROBE_S) ? ST_S : ST_I);
+    end
+  endfunction
+
+  function automatic void dma_respond();
+    if (dma_cur.write) begin
+      dma_bq_resp.push_back(dma_legal(dma_cur) ? RESP_OKAY : RESP_SLVERR);
+      dma_bq_id.push_back(dma_cur.id);
+      return;
+    end
+    for (int i = 0; i <= int'(dma_cur.len); i++) begin
+      dma_rbeat_t b = '0;
+      u64 a = dma_beat_addr(dma_cur, i) & ~u64'(15);
+      b.last = i == int'(dma_cur.len);
+      b.resp = dma_legal(dma_cur) ? RESP_OKAY : RESP_SLVERR;
+      if (dma_legal(dma_cur)) b.data = dma_snap[a>>6][8*int'(a&63)+:128];
+      dma_rq.push_back(b);
+    end
+  endfunction
+
   function automatic void grant();
     dmsg_t m = '0;
     logic others = 1'b0;
@@ -218,7 +301,59 @@ module tb_l2_stub
       client_e_ready_o <= '0;
       mem_arvalid_o <= '0;
       mem_rready_o <= '0;
+      dma_mode = 1'b0;
+      dma_turn = 1'b0;
+      dma_rq.delete();
+      dma_bq_resp.delete();
+      dma_bq_id.delete();
+      dma_awready_o <= 1'b0;
+      dma_arready_o <= 1'b0;
+      dma_wready_o <= 1'b0;
+      dma_rvalid_o <= 1'b0;
+      dma_bvalid_o <= 1'b0;
     end else begin
+      if (dma_rvalid_o && dma_rready_i) void'(dma_rq.pop_front());
+      if (dma_bvalid_o && dma_bready_i) begin
+        void'(dma_bq_resp.pop_front());
+        void'(dma_bq_id.pop_front());
+      end
+      if (dma_wvalid_i && dma_wready_o) begin
+        // bytes of each beat by line, in beat order (a later beat of a FIXED burst wins)
+        automatic u64 a = dma_beat_addr(dma_cur, dma_wbeat) & ~u64'(15);
+        for (int k = 0; k < 16; k++)
+          if (dma_wstrb_i[k] || (bug == 6 && dma_lanes(dma_cur, dma_wbeat)[k])) begin  // 6: WSTRB ignored
+            automatic u64 l = (a + u64'(k)) >> 6;
+            automatic int off = int'((a + u64'(k)) & 63);
+            if (!dma_wmask.exists(l)) begin
+              dma_wmask[l] = '0;
+              dma_wbytes[l] = '0;
+            end
+            dma_wmask[l][off] = 1'b1;
+            dma_wbytes[l][8*off+:8] = dma_wdata_i[8*k+:8];
+          end
+        dma_wbeat++;
+      end
+      dma_awready_o <= 1'b0;
+      dma_arready_o <= 1'b0;
+      dma_wready_o <= 1'b0;
+      if (dma_awvalid_i && dma_awready_o || dma_arvalid_i && dma_arready_o) begin
+        dma_cur = '0;
+        dma_cur.write = dma_awvalid_i && dma_awready_o;
+        dma_cur.id = dma_cur.write ? dma_awid_i : dma_arid_i;
+        dma_cur.addr = u64'(dma_cur.write ? dma_awaddr_i : dma_araddr_i);
+        dma_cur.len = dma_cur.write ? dma_awlen_i : dma_arlen_i;
+        dma_cur.size = dma_cur.write ? dma_awsize_i : dma_arsize_i;
+        dma_cur.burst = dma_cur.write ? dma_awburst_i : dma_arburst_i;
+        dma_line_list = {};
+        if (dma_legal(dma_cur)) dma_lines(dma_cur, dma_line_list);
+        dma_li = 0;
+        dma_wbeat = 0;
+        dma_wbytes.delete();
+        dma_wmask.delete();
+        dma_snap.delete();
+        dma_mode = 1'b1;
+        state = dma_cur.write ? DMA_W : DMA_LINE;
+      end
       // C and E are always sunk
       for (int c = 0; c < NCL; c++) begin
         if (client_c_valid_i[c] && client_c_ready_o[c]) begin
@@ -258,7 +393,7 @@ module tb_l2_stub
           pz[r_beat] = mem_ruser_i[p] || mem_rresp_i[p][1];
           l2_data[l] = d;
           l2_poison[l] = pz;
-          if (++r_beat == NBEATS) state = GRANT;
+          if (++r_beat == NBEATS) state = dma_mode ? DMA_APPLY : GRANT;
         end
       end
 
@@ -290,14 +425,63 @@ module tb_l2_stub
               break;
             end
           end
-          if (state == IDLE && client_a_ready_o == 0)
-            for (int k = 0; k < NCL; k++) begin
-              automatic int c = (rr + k) % NCL;
-              if (client_a_valid_i[c]) begin
-                client_a_ready_o[c] <= 1'b1;
-                break;
+          if (state == IDLE && client_a_ready_o == 0 && !dma_awready_o && !dma_arready_o) begin
+            automatic logic dma_wants = (dma_awvalid_i || dma_arvalid_i) && dma_rq.size() == 0 && dma_bq_resp.size() == 0;
+            if (dma_wants && (dma_turn || client_a_valid_i == 0)) begin
+              if (dma_awvalid_i) dma_awready_o <= 1'b1;
+              else dma_arready_o <= 1'b1;
+              dma_turn = 1'b0;
+            end else begin
+              for (int k = 0; k < NCL; k++) begin
+                automatic int c = (rr + k) % NCL;
+                if (client_a_valid_i[c]) begin
+                  client_a_ready_o[c] <= 1'b1;
+                  break;
+                end
               end
+              dma_turn = 1'b1;
             end
+          end
+        end
+        DMA_W:
+        if (dma_wbeat > int'(dma_cur.len)) state = DMA_LINE;
+        else dma_wready_o <= 1'b1;
+        DMA_LINE:
+        if (dma_li >= dma_line_list.size()) begin
+          dma_respond();
+          dma_mode = 1'b0;
+          state = IDLE;
+        end else begin
+          a_line = dma_line_list[dma_li];
+          dma_probes();
+          state = DMA_PROBE;
+        end
+        DMA_PROBE:
+        if (acks_wanted == 0) begin
+          if (l2_data.exists(a_line)) state = DMA_APPLY;
+          else begin
+            automatic int p = port_of(a_line);
+            state = FETCH;
+            r_beat = 0;
+            mem_arvalid_o[p] <= 1'b1;
+            mem_arid_o[p] <= '0;
+            mem_araddr_o[p] <= ABITS'(a_line << 6);
+            mem_arlen_o[p] <= 8'(NBEATS - 1);
+            mem_arsize_o[p] <= 3'($clog2(BEAT_BYTES));
+            mem_arburst_o[p] <= 2'b01;
+            mem_arlock_o[p] <= 1'b0;
+            mem_arcache_o[p] <= 4'b0011;
+            mem_arprot_o[p] <= 3'b000;
+          end
+        end
+        DMA_APPLY: begin
+          if (dma_cur.write) begin
+            if (dma_wmask.exists(a_line))
+              for (int i = 0; i < 64; i++)
+                if (dma_wmask[a_line][i]) l2_data[a_line][8*i+:8] = dma_wbytes[a_line][8*i+:8];
+          end else dma_snap[a_line] = l2_data[a_line];
+          dma_li++;
+          state = DMA_LINE;
         end
         PROBE:
         if (acks_wanted == 0) begin
@@ -348,6 +532,22 @@ module tb_l2_stub
         end
       end
       mem_rready_o <= 2'b11;
+      if (!(dma_rvalid_o && !dma_rready_i)) begin
+        dma_rvalid_o <= dma_rq.size() != 0;
+        if (dma_rq.size() != 0) begin
+          dma_rid_o <= dma_cur.id;
+          dma_rdata_o <= dma_rq[0].data;
+          dma_rresp_o <= dma_rq[0].resp;
+          dma_rlast_o <= dma_rq[0].last;
+        end
+      end
+      if (!(dma_bvalid_o && !dma_bready_i)) begin
+        dma_bvalid_o <= dma_bq_resp.size() != 0;
+        if (dma_bq_resp.size() != 0) begin
+          dma_bid_o <= dma_bq_id[0];
+          dma_bresp_o <= dma_bq_resp[0];
+        end
+      end
     end
   end
 

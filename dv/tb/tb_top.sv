@@ -127,13 +127,41 @@ module tb_top;
       .mem_rlast_i(mem_rlast),
       .mem_ruser_i(mem_ruser),
       .mem_rvalid_i(mem_rvalid),
-      .mem_rready_o(mem_rready)
+      .mem_rready_o(mem_rready),
+      .dma_awid_i(dma_awid),
+      .dma_awaddr_i(dma_awaddr),
+      .dma_awlen_i(dma_awlen),
+      .dma_awsize_i(dma_awsize),
+      .dma_awburst_i(dma_awburst),
+      .dma_awvalid_i(dma_awvalid),
+      .dma_awready_o(dma_awready),
+      .dma_wdata_i(dma_wdata),
+      .dma_wstrb_i(dma_wstrb),
+      .dma_wlast_i(dma_wlast),
+      .dma_wvalid_i(dma_wvalid),
+      .dma_wready_o(dma_wready),
+      .dma_bid_o(dma_bid),
+      .dma_bresp_o(dma_bresp),
+      .dma_bvalid_o(dma_bvalid),
+      .dma_bready_i(dma_bready),
+      .dma_arid_i(dma_arid),
+      .dma_araddr_i(dma_araddr),
+      .dma_arlen_i(dma_arlen),
+      .dma_arsize_i(dma_arsize),
+      .dma_arburst_i(dma_arburst),
+      .dma_arvalid_i(dma_arvalid),
+      .dma_arready_o(dma_arready),
+      .dma_rid_o(dma_rid),
+      .dma_rdata_o(dma_rdata),
+      .dma_rresp_o(dma_rresp),
+      .dma_rlast_o(dma_rlast),
+      .dma_rvalid_o(dma_rvalid),
+      .dma_rready_i(dma_rready)
   );
   assign mem_awvalid = '0;
   assign mem_wvalid = '0;
   assign mem_bready = '1;
-  assign {dma_awready, dma_wready, dma_bvalid, dma_arready, dma_rvalid} = '0;
-  assign {apb_pready, apb_pslverr, apb_prdata, irq} = '0;
+  assign {apb_pready, apb_pslverr, apb_prdata, irq} = {1'b1, 1'b0, 32'h0, 1'b0};  // registers read 0
 `else
   pyl2_top dut (
       .clk_i(clk),
