@@ -261,7 +261,7 @@ module pyl2_csr
   // Register views for reads
   localparam logic [31:0] CONFIG0_VALUE = {8'(ADDR_BITS), 8'(WAYS), 8'(BANKS), 8'(CLIENTS)};
   localparam logic [31:0] CONFIG1_VALUE = {8'(DATA_BITS / 8), 8'(MSHRS), 16'(KIB)};
-  localparam logic [31:0] CMO_SETWAY_MASK = 32'h0707_7FFF;
+  localparam logic [31:0] CMO_SETWAY_MASK = 32'h070F_7FFF;  // SET [14:0], WAY [19:16], BANK [26:24]
 
   function automatic logic [63:0] byte_address(input line_t line);
     return 64'({line, OFFSET_BITS'(0)});

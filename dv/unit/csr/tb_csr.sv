@@ -219,7 +219,7 @@ module tb_csr;
       end
       'h044:   m_cmo_address[31:0] = merge(m_cmo_address[31:0], value, strb);
       'h048:   m_cmo_address[63:32] = merge(m_cmo_address[63:32], value, strb);
-      'h04C:   m_cmo_setway = merge(m_cmo_setway, value, strb) & 32'h0707_7FFF;
+      'h04C:   m_cmo_setway = merge(m_cmo_setway, value, strb) & 32'h070F_7FFF;
       'h050:   m_cmo_status = m_cmo_status & ~{w1c[2:1], 1'b0};
       'h080:   if (w1c[31]) m_log[0] = '{default: 0};
       'h090:   m_count[0] = '0;
