@@ -173,7 +173,7 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        (interface specification, section 6, maintenance commands).
      - cmo unit: ``whole_cache_slow_b`` (stand-in banks whose writebacks
        outlive the walk; a copy of the engine that skips the drain fails it);
-       top: planned in the test plan
+       top: ``cmo_done_after_b``
    * - R17
      - One bank, 256-bit data: clients 0 and 1 hit sets of tag sub-bank 0,
        client 2 sets of sub-bank 1; S0 skips client 1 whenever its tag read

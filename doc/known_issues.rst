@@ -30,10 +30,6 @@ Failing tests
   ``test:dma_write_miss_acquire@all``, ``test:dma_refused@all``,
   ``test:dma_random@all``: the DMA port is not built yet (``dma-port``):
   every legal burst is answered SLVERR.
-- ``test:cmo_addr@all``, ``test:cmo_setway@all``, ``test:cmo_all@all``,
-  ``test:cmo_all_traffic@all``, ``test:cmo_setway_mask@all``,
-  ``test:cmo_done_after_b@all``, ``test:cmo_busy@all``: the maintenance
-  engine is not built yet (``cmo``): every command ends at once with ERROR.
 - ``test:pf_stream@all``, ``test:pf_random@all``: the prefetcher is not
   built yet (``prefetch``): PF_ISSUED stays 0.
 - ``unit:pipe/s0_fairness@min``: in the pipe unit bench's min build (four
@@ -83,15 +79,12 @@ Features not built
 Implementation
 --------------
 
-- ``cmo-top``: no top-level test runs a maintenance command through the APB
-  port yet. The engine is tested with stand-in banks (``dv/unit/cmo``,
-  including the rule that DONE waits for earlier writebacks, design review
-  R16) and the bank side in the bank bench (``cmo_*`` tests, min and default
-  builds).
-- ``cmo-untested``: no test reaches invalidate of a line dirty in an L1 or in
-  L2 (the bank bench's golden versions have no discard), a tag parity error
-  on a CMO operation, or ERROR from a BRESP error other than at the engine's
-  unit level.
+- ``cmo-builds``: the top-level maintenance tests (``cmo_*``) were run on
+  the min and odd builds only; default, max, pnr, solo and crowd have not
+  run them yet.
+- ``cmo-untested``: no test reaches a tag parity error on a CMO operation,
+  and ERROR from a BRESP error is tested only at the engine's unit level
+  (stand-in banks).
 - ``cmo-walk-time``: the whole-cache walk takes one pipe slot per set and way
   of each bank, plus a second pass and any probes per valid line; its time
   under traffic has not been measured.

@@ -62,10 +62,9 @@ clients column).
    * - Flush done while a dirty line is still on its way to memory: a
        whole-cache or set/way flush reports DONE only when every writeback
        live when its last line operation finished has its memory B
-     - top: none yet, planned with a slow memory B and a flush of lines
-       dirty in the L2 and in L1s, checking that memory holds every flushed
-       line when DONE is read; cmo unit: ``whole_cache_slow_b``
-     - cmo unit: pass on min, odd and default (engine with stand-in banks)
+     - top: ``cmo_done_after_b``; cmo unit: ``whole_cache_slow_b``
+     - top: pass on min and odd; cmo unit: pass on min, odd and default
+       (engine with stand-in banks)
 
 
 DMA port, maintenance commands, prefetcher
@@ -132,33 +131,34 @@ ERROR and the prefetcher does nothing.
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS
      - ``cmo_addr``
-     - fails: maintenance engine not built
+     - pass on min and odd
    * - By set/way with lines placed by partition mask; empty way; SET and BANK
        bits above the build ignored; WAY >= WAYS and reserved OP or SCOPE end
        with ERROR and no probe, write or state change
      - ``cmo_setway`` (WAY >= WAYS not expressible with 16 ways)
-     - fails: maintenance engine not built
+     - pass on min and odd (odd rerun after CMO_SETWAY kept WAY bit 19;
+       before, ways 8..11 went to way - 8)
    * - Whole-cache flush, clean, invalidate over lines in every bank
      - ``cmo_all``
-     - fails: maintenance engine not built
+     - pass on min and odd
    * - Whole-cache flush and clean under random traffic: lines outside the
        traffic written back (and gone) at DONE
      - ``cmo_all_traffic``
-     - fails: maintenance engine not built
+     - pass on min and odd
    * - Set/way flushes under traffic in one set while partition masks change
        (requirements corner case); a dirty line pinned in way 0 flushed at the
        end
      - ``cmo_setway_mask``
-     - fails: maintenance engine not built
+     - pass on min and odd
    * - DONE only after the B of every writeback (memory B delayed 1,500
        cycles): by address, set/way, whole cache, and a demand victim's
        writeback started just before the command
      - ``cmo_done_after_b``
-     - fails: maintenance engine not built
+     - pass on min and odd
    * - CMO_CMD written while BUSY: PSLVERR, CMO_CMD keeps the running
        command, neither refused invalidate runs
      - ``cmo_busy``
-     - fails: maintenance engine not built
+     - pass on min and odd
    * - Stride 1 and 2 read streams with PF_EN and PF_THRESHOLD 1: PF_ISSUED
        and PF_USEFUL above 0; HITS + MISSES = acquires; memory reads =
        MISSES + PF_ISSUED; no read outside the stream's pages
