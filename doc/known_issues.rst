@@ -42,10 +42,6 @@ Features not built
 - ``dma-port``: the I/O adapter is not built; the DMA port answers SLVERR to
   every burst (one burst at a time) and logs bursts that break the port's
   burst rules. The MSHR unit has no DMA line operations.
-- ``cmo``: the maintenance engine is not built; every CMO_CMD write ends at
-  once with CMO_STATUS.ERROR and IRQ CMO_ERR. The rule that DONE waits for
-  earlier victims' writebacks (design review R16) is specified and in the
-  test plan only.
 - ``prefetch``: the stride prefetcher is not built; CTRL.PF_EN has no effect
   and the prefetch counters stay 0.
 - ``coverage``: the coverage target and its merged report do not exist yet.
@@ -62,6 +58,16 @@ Features not built
 
 Implementation
 --------------
+
+- ``cmo-builds``: the top-level maintenance tests (``cmo_*``) were run on
+  the min and odd builds only; default, max, pnr, solo and crowd have not
+  run them yet.
+- ``cmo-untested``: no test reaches a tag parity error on a CMO operation,
+  and ERROR from a BRESP error is tested only at the engine's unit level
+  (stand-in banks).
+- ``cmo-walk-time``: the whole-cache walk takes one pipe slot per set and way
+  of each bank, plus a second pass and any probes per valid line; its time
+  under traffic has not been measured.
 
 - ``synth``: ``make synth`` synthesizes the full default build hierarchically
   (one bank module mapped once, syn/README.rst): 1,181,992 cells, 424 macros,
