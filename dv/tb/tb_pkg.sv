@@ -852,6 +852,14 @@ package tb_pkg;
     end
   endfunction
 
+  // Runs of consecutive beats in one line: a WRAP burst that leaves a line and comes back may
+  // make two line operations of it
+  function automatic int dma_line_runs(input dma_cmd_t c);
+    int runs = 1;
+    for (int i = 1; i <= int'(c.len); i++) if ((dma_beat_addr(c, i) >> 6) != (dma_beat_addr(c, i - 1) >> 6)) runs++;
+    return runs;
+  endfunction
+
   // Queue one burst; returns its operation id (result: value[1:0] last response,
   // value[63:32] SLVERR beats of a read)
   function automatic int dma_push(input logic write, input int id, input u64 addr, input int beats, input int size,

@@ -551,7 +551,7 @@ task t_dma_random();
   localparam int NLINES = 48;
   u64 base = 64'h52_0000;
   int open_ids[$];
-  int bursts = 0, line_reads = 0, line_writes = 0;
+  int bursts = 0, line_reads = 0, line_writes = 0, run_reads = 0, run_writes = 0;
   logic [31:0] reads0, writes0, reads1, writes1;
   int budget = (len > 0) ? len : 200;
   dma_expect_slverr = 1'b0;
@@ -585,8 +585,13 @@ task t_dma_random();
       continue;
     end
     open_ids.push_back(dma_push(c.write, c.id, c.addr, int'(c.len) + 1, c.size, c.burst, c.data_seed, c.random_strobes));
-    if (c.write) line_writes += lines.size();
-    else line_reads += lines.size();
+    if (c.write) begin
+      line_writes += lines.size();
+      run_writes += dma_line_runs(c);
+    end else begin
+      line_reads += lines.size();
+      run_reads += dma_line_runs(c);
+    end
     bursts++;
     tick($urandom_range(40));
   end
@@ -596,9 +601,11 @@ task t_dma_random();
   tick(30);
   counter_read(CNT_DMA_READS, reads1);
   counter_read(CNT_DMA_WRITES, writes1);
-  if (reads1 - reads0 != 32'(line_reads) || writes1 - writes0 != 32'(line_writes))
-    tb_error($sformatf("DMA_READS/DMA_WRITES %0d/%0d, expected %0d/%0d line operations", reads1 - reads0,
-                       writes1 - writes0, line_reads, line_writes));
+  // one operation per line touched, or per run of beats in a line where a WRAP comes back
+  if (reads1 - reads0 < 32'(line_reads) || reads1 - reads0 > 32'(run_reads) || writes1 - writes0 < 32'(line_writes) ||
+      writes1 - writes0 > 32'(run_writes))
+    tb_error($sformatf("DMA_READS/DMA_WRITES %0d/%0d, expected %0d..%0d/%0d..%0d line operations", reads1 - reads0,
+                       writes1 - writes0, line_reads, run_reads, line_writes, run_writes));
   details = {details, $sformatf("bursts=%0d line_reads=%0d line_writes=%0d undecided_beats=%0d ", bursts, line_reads,
                                 line_writes, dma_reads_undecided)};
   end_check();
