@@ -176,3 +176,20 @@ ERROR and the prefetcher does nothing.
        cycles): AcquireS and AcquireM get the data with no memory read
      - ``wb_forward``
      - pass on min
+
+Not covered yet by these tests: DMA error responses (double-bit error or
+poison on a read beat, memory read error on a read miss, BRESP error on a
+write miss, tag parity); a maintenance command ended with ERROR by a BRESP or
+tag parity error; that lines allocated behind a whole-cache walk are left
+alone; that a prefetch is dropped for a present or locked line and that a
+demand waits behind its line's prefetch (both seen only through memory-read
+counts and golden data). DMA reads are checked against every version that
+was the latest at some time since their AR, not against one serialization
+point.
+
+The DMA tests were also run against the testbench's behavioral L2
+(``tb_l2_stub``, built with ``TB_STUB``; one burst at a time, misses
+allocate, no memory writes, registers read 0): every data check passes there,
+and its two planted faults (``+stub_bug=5``: a DMA read does not snoop the
+owner; ``+stub_bug=6``: WSTRB ignored) are caught by ``dma_read_dirty_l1``,
+``dma_write_dirty_l1``, ``dma_narrow`` and ``dma_random``.
