@@ -128,6 +128,11 @@ ERROR and the prefetcher does nothing.
        the versions since their AR; counters against line operations
      - ``dma_random`` (two seeds)
      - fails: DMA port not built
+   * - DMA read of a line in the writeback buffer (memory B delayed 2,000
+       cycles) takes the victim's data with no memory read; a DMA partial
+       write of it writes memory only after the victim's B, merged over it
+     - ``dma_wb_race``
+     - fails: DMA port not built
    * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS

@@ -611,6 +611,64 @@ task t_dma_random();
   end_check();
 endtask
 
+// ---------------------------------------------------------------------------------------
+// DMA against the writeback buffer: a dirty victim's memory write waits 2,000 cycles for its
+// B. A DMA read of the line takes it from the buffer (no memory read); a DMA partial write
+// of it writes memory only after that B, and memory ends with the victim's data under the
+// written bytes
+// ---------------------------------------------------------------------------------------
+task t_dma_wb_race();
+  int rounds = 4;
+  dma_expect_slverr = 1'b0;
+  l1_capacity = 64;
+  mem_b_extra = 2000;
+  csr_write_ok(12'h100, 32'h1);  // client 0 allocates only into way 0
+  for (int k = 0; k < rounds; k++) begin
+    int bank = k % NBANKS, set = 110 + k;
+    u64 line = line_in_set(bank, set, 0), evictor = line_in_set(bank, set, 1);
+    line_data_t exp[u64];
+    longint t0, t_aw, t_dma_aw;
+    int id;
+    store(0, line, 8 * k, 64'hDB00_0000_0000_0000 + u64'(k));
+    wait_all_idle();
+    exp[line] = gold_get(line).data;
+    t0 = cycle;
+    void'(push(0, OP_LOAD, evictor));  // way 0 again: the M line goes to the writeback buffer
+    while (mem_first(MEV_AW, line, t0) < 0 && cycle - t0 < 3000) tick(1);
+    t_aw = mem_first(MEV_AW, line, t0);
+    if (t_aw < 0) begin
+      tb_error($sformatf("round %0d: the victim's writeback never started", k));
+      continue;
+    end
+    if (k % 2 == 0) begin
+      id = dma_push(0, k, line << 6, 4, 4, DMA_INCR);
+      dma_wait(id, $sformatf("round %0d read", k), 10000);
+      dma_expect_resp(id, RESP_OKAY, $sformatf("round %0d read", k));
+      dma_check_read(id, exp, $sformatf("round %0d read of a buffered line", k));
+      if (mem_count(MEV_AR, line, t0) != 0)
+        tb_error($sformatf("round %0d: DMA read of a buffered line read memory", k));
+      if (!mem_writes_open.exists(line))
+        tb_error($sformatf("round %0d: case not formed: the writeback's B came before the DMA read ended", k));
+    end else begin
+      id = dma_push(1, k, (line << 6) + 16, 2, 3, DMA_INCR, 90 + k);
+      exp[line] = dma_merge(exp[line], line, dma_cmds[id]);
+      dma_wait(id, $sformatf("round %0d write", k), 10000);
+      dma_expect_resp(id, RESP_OKAY, $sformatf("round %0d write", k));
+      t_dma_aw = mem_first(MEV_AW, line, t_aw + 1);
+      if (t_dma_aw >= 0 && mem_last_b.exists(line) && t_dma_aw < mem_first(MEV_B, line, t0))
+        tb_error($sformatf("round %0d: the DMA write's AW at %0d came before the victim's B", k, t_dma_aw));
+      if (mem_writes_open.exists(line)) tb_error($sformatf("round %0d: DMA B answered before its memory B", k));
+      if (mem_read(line) !== exp[line] && mem_count(MEV_AW, line, t0) == 2)
+        tb_error($sformatf("round %0d: memory does not hold the victim's line under the DMA bytes", k));
+      load_line_expect(NCL - 1, line, exp[line], $sformatf("round %0d acquire after the write", k));
+    end
+    wait_all_idle();
+  end
+  csr_write_ok(12'h100, 32'((1 << NWAYS) - 1));
+  mem_b_extra = 0;
+  end_check();
+endtask
+
 task run_dma_test(input string name, output logic found);
   found = 1'b1;
   case (name)
@@ -623,6 +681,7 @@ task run_dma_test(input string name, output logic found);
     "dma_write_miss_acquire": t_dma_write_miss_acquire();
     "dma_refused": t_dma_refused();
     "dma_random": t_dma_random();
+    "dma_wb_race": t_dma_wb_race();
     default: found = 1'b0;
   endcase
 endtask
