@@ -199,8 +199,11 @@ module tb_dma
           w_beat = 0;
         end else w_beat++;
       end
-      if (debug && (arvalid && arready)) $display("%0d DMA AR id %0d", cycle, arid);
-      if (debug && (awvalid && awready)) $display("%0d DMA AW id %0d", cycle, awid);
+      if (debug && (arvalid && arready))
+        $display("%0d DMA AR id %0d addr %h len %0d size %0d burst %0d", cycle, arid, araddr, arlen, arsize, arburst);
+      if (debug && (awvalid && awready))
+        $display("%0d DMA AW id %0d addr %h len %0d size %0d burst %0d", cycle, awid, awaddr, awlen, awsize, awburst);
+      if (debug && (wvalid && wready)) $display("%0d DMA W data %h strb %h last %0d", cycle, wdata, wstrb, wlast);
       if (debug && (rvalid && rready)) $display("%0d DMA R id %0d resp %0d last %0d", cycle, rid, rresp, rlast);
       if (debug && (bvalid && bready)) $display("%0d DMA B id %0d resp %0d", cycle, bid, bresp);
       if (rvalid && rready) begin
