@@ -164,8 +164,9 @@ ERROR and the prefetcher does nothing.
        command, neither refused invalidate runs
      - ``cmo_busy``
      - fails: maintenance engine not built
-   * - Stride 1 and 2 read streams with PF_EN and PF_THRESHOLD 1: PF_ISSUED
-       and PF_USEFUL above 0; HITS + MISSES = acquires; memory reads =
+   * - A sequential read stream (stride 1, sequential in every bank) and a
+       stride of two bank-local indices in one bank, with PF_EN and
+       PF_THRESHOLD 1: PF_ISSUED (and for stride 1 PF_USEFUL) above 0; HITS + MISSES = acquires; memory reads =
        MISSES + PF_ISSUED; no read outside the stream's pages
      - ``pf_stream``
      - fails: prefetcher not built

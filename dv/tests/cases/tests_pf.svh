@@ -8,13 +8,14 @@ task counters_clear();
   for (int i = 0; i < 8; i++) apb_write_ok(12'(12'h200 + 4 * i), 32'h0, "COUNTER clear");
 endtask
 
-// One client reads `n` lines from a page boundary on, one at a time with a gap, so a
-// prefetch has time to land before the demand. Returns the counters and memory reads.
-task pf_stream(input u64 base, input int n, input int stride, input int gap, output logic [31:0] cnt[8],
-               output int ar_total, output int ar_outside);
+// One client reads the lines in order, one at a time with a gap, so a prefetch has time to
+// land before the demand. Returns the counters, the memory reads and those outside the
+// stream's 4 KiB pages.
+task pf_stream(input u64 lines[$], input int gap, output logic [31:0] cnt[8], output int ar_total,
+               output int ar_outside);
   longint t0;
-  int ids[$];
-  u64 first_page = base >> 6, last_page = (base + u64'((n - 1) * stride)) >> 6;
+  logic pages[u64];
+  foreach (lines[k]) pages[lines[k] >> 6] = 1'b1;
   max_outstanding = 1;
   l1_capacity = 4;
   silent_pct = 100;
@@ -22,8 +23,8 @@ task pf_stream(input u64 base, input int n, input int stride, input int gap, out
   tick(200);
   counters_clear();
   t0 = cycle;
-  for (int k = 0; k < n; k++) begin
-    int id = push(0, OP_LOAD, base + u64'(k * stride), 8 * (k % 8));
+  foreach (lines[k]) begin
+    int id = push(0, OP_LOAD, lines[k], 8 * (k % 8));
     wait_op(id);
     tick(gap);
   end
@@ -35,12 +36,27 @@ task pf_stream(input u64 base, input int n, input int stride, input int gap, out
   foreach (mem_events[i])
     if (mem_events[i].kind == MEV_AR && mem_events[i].at >= t0) begin
       ar_total++;
-      if ((mem_events[i].line >> 6) < first_page || (mem_events[i].line >> 6) > last_page) ar_outside++;
+      if (!pages.exists(mem_events[i].line >> 6)) ar_outside++;
     end
   max_outstanding = NSRC;
   details = {details, $sformatf("hits=%0d misses=%0d pf_issued=%0d pf_useful=%0d mem_reads=%0d ", cnt[CNT_HITS],
                                 cnt[CNT_MISSES], cnt[CNT_PF_ISSUED], cnt[CNT_PF_USEFUL], ar_total)};
 endtask
+
+// n consecutive lines from a page boundary: sequential inside every bank
+function void seq_lines(input u64 base, input int n, ref u64 lines[$]);
+  lines = {};
+  for (int k = 0; k < n; k++) lines.push_back(base + u64'(k));
+endfunction
+
+// Lines of one bank at a fixed bank-local index stride
+function void bank_stride_lines(input int bank, input u64 first_idx, input int n, input int stride, ref u64 lines[$]);
+  lines = {};
+  for (int k = 0; k < n; k++) begin
+    u64 idx = first_idx + u64'(k * stride);
+    lines.push_back(line_at(bank, int'(idx & u64'(NSETS - 1)), idx >> SET_BITS));
+  end
+endfunction
 
 // Counts that hold with or without prefetches: every acquire is a hit or a miss, every memory
 // read a demand miss or a prefetch, and no read leaves the stream's pages
@@ -60,16 +76,20 @@ task t_pf_stream();
   logic [31:0] cnt[8];
   int ar_total, ar_outside;
   int n = 256;
+  u64 lines[$];
   apb_write_ok(REG_PF_THRESHOLD, 32'd1, "PF_THRESHOLD");
   apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
-  pf_stream(64'h54_0000, n, 1, 40, cnt, ar_total, ar_outside);
+  seq_lines(64'h54_0000, n, lines);
+  pf_stream(lines, 40, cnt, ar_total, ar_outside);
   pf_consistent(cnt, n, ar_total, ar_outside, "stride 1");
   if (cnt[CNT_PF_ISSUED] == 0) tb_error("stride 1 with PF_EN: PF_ISSUED is 0");
   if (cnt[CNT_PF_USEFUL] == 0) tb_error("stride 1 with PF_EN: PF_USEFUL is 0");
-  // a stride of two lines
-  pf_stream(64'h54_1000, n / 2, 2, 40, cnt, ar_total, ar_outside);
-  pf_consistent(cnt, n / 2, ar_total, ar_outside, "stride 2");
-  if (cnt[CNT_PF_ISSUED] == 0) tb_error("stride 2 with PF_EN: PF_ISSUED is 0");
+  // a stride of two bank-local indices in one bank (an address stride of two lines is no
+  // stride inside a bank once the bank hash folds the index)
+  bank_stride_lines(NBANKS - 1, (64'h54_1000 >> BANK_BITS), n / 2, 2, lines);
+  pf_stream(lines, 40, cnt, ar_total, ar_outside);
+  pf_consistent(cnt, n / 2, ar_total, ar_outside, "bank-local stride 2");
+  if (cnt[CNT_PF_ISSUED] == 0) tb_error("bank-local stride 2 with PF_EN: PF_ISSUED is 0");
   apb_write_ok(12'h010, 32'h0, "CTRL off");
   end_check();
 endtask
@@ -80,24 +100,28 @@ task t_pf_threshold();
   logic [31:0] v;
   int ar_total, ar_outside;
   int n = 128;
+  u64 lines[$];
   apb_read_ok(REG_PF_THRESHOLD, v, "PF_THRESHOLD");
   if (v != 32'd4) tb_error($sformatf("PF_THRESHOLD resets to %0d, expected 4", v));
   apb_write_ok(REG_PF_THRESHOLD, 32'hFFFF_FFC0 | 32'(NMSHRS), "PF_THRESHOLD");
   apb_read_ok(REG_PF_THRESHOLD, v, "PF_THRESHOLD");
   if (v != 32'(NMSHRS)) tb_error($sformatf("PF_THRESHOLD reads %h, expected %h (bits [5:0])", v, NMSHRS));
   apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
-  pf_stream(64'h55_0000, n, 1, 40, cnt, ar_total, ar_outside);
+  seq_lines(64'h55_0000, n, lines);
+  pf_stream(lines, 40, cnt, ar_total, ar_outside);
   pf_consistent(cnt, n, ar_total, ar_outside, "threshold MSHRS");
   if (cnt[CNT_PF_ISSUED] != 0 || cnt[CNT_PF_USEFUL] != 0 || cnt[CNT_MISSES] != 32'(n))
     tb_error($sformatf("PF_THRESHOLD = MSHRS: PF_ISSUED %0d PF_USEFUL %0d MISSES %0d, expected 0, 0, %0d",
                        cnt[CNT_PF_ISSUED], cnt[CNT_PF_USEFUL], cnt[CNT_MISSES], n));
   apb_write_ok(REG_PF_THRESHOLD, 32'd63, "PF_THRESHOLD");
-  pf_stream(64'h55_1000, n, 1, 40, cnt, ar_total, ar_outside);
+  seq_lines(64'h55_1000, n, lines);
+  pf_stream(lines, 40, cnt, ar_total, ar_outside);
   if (cnt[CNT_PF_ISSUED] != 0) tb_error($sformatf("PF_THRESHOLD = 63: PF_ISSUED %0d", cnt[CNT_PF_ISSUED]));
   // prefetcher off, room to spare
   apb_write_ok(REG_PF_THRESHOLD, 32'd0, "PF_THRESHOLD");
   apb_write_ok(12'h010, 32'h0, "CTRL off");
-  pf_stream(64'h55_2000, n, 1, 40, cnt, ar_total, ar_outside);
+  seq_lines(64'h55_2000, n, lines);
+  pf_stream(lines, 40, cnt, ar_total, ar_outside);
   pf_consistent(cnt, n, ar_total, ar_outside, "PF_EN off");
   if (cnt[CNT_PF_ISSUED] != 0) tb_error($sformatf("PF_EN off: PF_ISSUED %0d", cnt[CNT_PF_ISSUED]));
   end_check();
