@@ -183,6 +183,30 @@ ERROR and the prefetcher does nothing.
      - ``wb_forward``
      - pass on min
 
+Runs with each feature's branch merged into a copy of the test branch (one
+feature at a time, as of this writing; main has none of them):
+
+=======================  =========================================================
+feature branch           result
+=======================  =========================================================
+DMA port                 min: all DMA tests pass (``dma_random`` two seeds, and
+                         four more at length 300, once its counter check accepted
+                         one operation per run of beats in a line); odd: all pass
+                         but ``dma_random`` seed 80739 (one grant byte differs from
+                         the golden line; not yet analysed). ``dma_slverr`` fails
+                         there, as it checks the old placeholder.
+maintenance engine       min: all seven pass; odd: all but ``cmo_setway``, which
+                         found set/way commands on ways 8..11 going to way - 8 and
+                         WAY 12 and 15 not refused (fixed on that branch since,
+                         not rerun here)
+prefetcher               min: all three pass (stride 1: 250 of 256 lines
+                         prefetched and used); odd: ``pf_random`` and
+                         ``pf_threshold`` pass, ``pf_stream`` found no prefetch for
+                         an address stride of two lines, which is no stride inside
+                         a bank of a two-bank build; that stream is now a
+                         bank-local stride (not rerun on odd)
+=======================  =========================================================
+
 Not covered yet by these tests: DMA error responses (double-bit error or
 poison on a read beat, memory read error on a read miss, BRESP error on a
 write miss, tag parity); a maintenance command ended with ERROR by a BRESP or
