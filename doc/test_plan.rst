@@ -192,19 +192,20 @@ feature branch           result
 DMA port                 min: all DMA tests pass (``dma_random`` two seeds, and
                          four more at length 300, once its counter check accepted
                          one operation per run of beats in a line); odd: all pass
-                         but ``dma_random`` seed 80739 (one grant byte differs from
-                         the golden line; not yet analysed). ``dma_slverr`` fails
-                         there, as it checks the old placeholder.
+                         but ``dma_random`` seed 80739: a grant showed part of a
+                         WRAP burst's bytes in one line (the burst came back to the
+                         line and was written in two line operations, against
+                         "atomicity per line"). ``dma_slverr`` fails there, as it
+                         checks the old placeholder.
 maintenance engine       min: all seven pass; odd: all but ``cmo_setway``, which
                          found set/way commands on ways 8..11 going to way - 8 and
                          WAY 12 and 15 not refused (fixed on that branch since,
                          not rerun here)
 prefetcher               min: all three pass (stride 1: 250 of 256 lines
-                         prefetched and used); odd: ``pf_random`` and
-                         ``pf_threshold`` pass, ``pf_stream`` found no prefetch for
-                         an address stride of two lines, which is no stride inside
-                         a bank of a two-bank build; that stream is now a
-                         bank-local stride (not rerun on odd)
+                         prefetched and used); odd: all three pass, after
+                         ``pf_stream``'s second stream became a bank-local stride
+                         (an address stride of two lines is no stride inside a
+                         bank of a two-bank build)
 =======================  =========================================================
 
 Not covered yet by these tests: DMA error responses (double-bit error or
