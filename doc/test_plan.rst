@@ -189,11 +189,14 @@ feature at a time, as of this writing; main has none of them):
 =======================  =========================================================
 feature branch           result
 =======================  =========================================================
-DMA port                 min: all DMA tests pass (``dma_random`` two seeds, and
-                         four more at length 300, once its counter check accepted
-                         one operation per run of beats in a line); odd: all pass
-                         but ``dma_random`` seed 80739: a grant showed part of a
-                         WRAP burst's bytes in one line (the burst came back to the
+DMA port                 min: every DMA test run there passes (``dma_wb_race``
+                         not run on min) except ``dma_random`` seed 80739's
+                         counter check, which then wanted one operation per line
+                         touched (it now accepts one per run of beats in a line;
+                         not rerun on min); four more ``dma_random`` seeds at
+                         length 300 showed no data error. odd: all pass but
+                         ``dma_random`` seed 80739: a grant showed part of a WRAP
+                         burst's bytes in one line (the burst came back to the
                          line and was written in two line operations, against
                          "atomicity per line"). ``dma_slverr`` fails there, as it
                          checks the old placeholder.
