@@ -28,8 +28,8 @@ Failing tests
   ``test:dma_narrow@all``, ``test:dma_id_order@all``,
   ``test:dma_read_dirty_l1@all``, ``test:dma_write_dirty_l1@all``,
   ``test:dma_write_miss_acquire@all``, ``test:dma_refused@all``,
-  ``test:dma_random@all``, ``test:dma_wb_race@all``: the DMA port is not built yet (``dma-port``):
-  every legal burst is answered SLVERR.
+  ``test:dma_random@all``, ``test:dma_wb_race@all``: the DMA port is not
+  built yet (``dma-port``): every legal burst is answered SLVERR.
 - ``test:cmo_addr@all``, ``test:cmo_setway@all``, ``test:cmo_all@all``,
   ``test:cmo_all_traffic@all``, ``test:cmo_setway_mask@all``,
   ``test:cmo_done_after_b@all``, ``test:cmo_busy@all``: the maintenance
