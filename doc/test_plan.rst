@@ -75,9 +75,10 @@ Top-level tests written from the interface specification (DMA port; registers:
 maintenance commands, CTRL, PF_THRESHOLD, counters) before the three features
 were built. Expected data is the golden memory's or is computed in the test
 from the written bytes; memory accesses are counted per line by the memory
-model (AR, AW, B with cycles). Status: min build, on the branch these tests
-were written on, where the DMA port answers SLVERR, every command ends with
-ERROR and the prefetcher does nothing.
+model (AR, AW, B with cycles). Status: min and odd builds, on the branch these
+tests were written on, where the DMA port answers SLVERR, every command ends
+with ERROR and the prefetcher does nothing; the rest of the suite passed on both
+builds with the extended testbench.
 
 .. list-table::
    :header-rows: 1
@@ -173,7 +174,7 @@ ERROR and the prefetcher does nothing.
    * - PF_THRESHOLD = MSHRS and 63, and PF_EN off: no prefetch; register reset
        and width
      - ``pf_threshold``
-     - pass on min
+     - pass on min and odd
    * - Random traffic with PF_EN and a streaming client over shared lines:
        golden data, PF_ISSUED above 0
      - ``pf_random``
@@ -181,7 +182,7 @@ ERROR and the prefetcher does nothing.
    * - Read of a line in the writeback buffer (memory B delayed 3,000
        cycles): AcquireS and AcquireM get the data with no memory read
      - ``wb_forward``
-     - pass on min
+     - pass on min and odd
 
 Runs with each feature's branch merged into a copy of the test branch (one
 feature at a time, as of this writing; main has none of them):
