@@ -74,9 +74,10 @@ Top-level tests written from the interface specification (DMA port; registers:
 maintenance commands, CTRL, PF_THRESHOLD, counters) before the three features
 were built. Expected data is the golden memory's or is computed in the test
 from the written bytes; memory accesses are counted per line by the memory
-model (AR, AW, B with cycles). Status: min build, on the branch these tests
-were written on, where the DMA port answers SLVERR, every command ends with
-ERROR and the prefetcher does nothing.
+model (AR, AW, B with cycles). Status: min and odd builds, on the branch these
+tests were written on, where the DMA port answers SLVERR, every command ends
+with ERROR and the prefetcher does nothing; the rest of the suite passed on both
+builds with the extended testbench.
 
 .. list-table::
    :header-rows: 1
@@ -127,6 +128,11 @@ ERROR and the prefetcher does nothing.
        the versions since their AR; counters against line operations
      - ``dma_random`` (two seeds)
      - fails: DMA port not built
+   * - DMA read of a line in the writeback buffer (memory B delayed 2,000
+       cycles) takes the victim's data with no memory read; a DMA partial
+       write of it writes memory only after the victim's B, merged over it
+     - ``dma_wb_race``
+     - fails: DMA port not built
    * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS
@@ -159,15 +165,16 @@ ERROR and the prefetcher does nothing.
        command, neither refused invalidate runs
      - ``cmo_busy``
      - pass on min and odd
-   * - Stride 1 and 2 read streams with PF_EN and PF_THRESHOLD 1: PF_ISSUED
-       and PF_USEFUL above 0; HITS + MISSES = acquires; memory reads =
+   * - A sequential read stream (stride 1, sequential in every bank) and a
+       stride of two bank-local indices in one bank, with PF_EN and
+       PF_THRESHOLD 1: PF_ISSUED (and for stride 1 PF_USEFUL) above 0; HITS + MISSES = acquires; memory reads =
        MISSES + PF_ISSUED; no read outside the stream's pages
      - ``pf_stream``
      - fails: prefetcher not built
    * - PF_THRESHOLD = MSHRS and 63, and PF_EN off: no prefetch; register reset
        and width
      - ``pf_threshold``
-     - pass on min
+     - pass on min and odd
    * - Random traffic with PF_EN and a streaming client over shared lines:
        golden data, PF_ISSUED above 0
      - ``pf_random``
@@ -175,4 +182,49 @@ ERROR and the prefetcher does nothing.
    * - Read of a line in the writeback buffer (memory B delayed 3,000
        cycles): AcquireS and AcquireM get the data with no memory read
      - ``wb_forward``
-     - pass on min
+     - pass on min and odd
+
+Runs with each feature's branch merged into a copy of the test branch (one
+feature at a time, as of this writing; main has none of them):
+
+=======================  =========================================================
+feature branch           result
+=======================  =========================================================
+DMA port                 min: every DMA test run there passes (``dma_wb_race``
+                         not run on min) except ``dma_random`` seed 80739's
+                         counter check, which then wanted one operation per line
+                         touched (it now accepts one per run of beats in a line;
+                         not rerun on min); four more ``dma_random`` seeds at
+                         length 300 showed no data error. odd: all pass but
+                         ``dma_random`` seed 80739: a grant showed part of a WRAP
+                         burst's bytes in one line (the burst came back to the
+                         line and was written in two line operations, against
+                         "atomicity per line"). ``dma_slverr`` fails there, as it
+                         checks the old placeholder.
+maintenance engine       min: all seven pass; odd: all but ``cmo_setway``, which
+                         found set/way commands on ways 8..11 going to way - 8 and
+                         WAY 12 and 15 not refused (fixed on that branch since,
+                         not rerun here)
+prefetcher               min: all three pass (stride 1: 250 of 256 lines
+                         prefetched and used); odd: all three pass, after
+                         ``pf_stream``'s second stream became a bank-local stride
+                         (an address stride of two lines is no stride inside a
+                         bank of a two-bank build)
+=======================  =========================================================
+
+Not covered yet by these tests: DMA error responses (double-bit error or
+poison on a read beat, memory read error on a read miss, BRESP error on a
+write miss, tag parity); a maintenance command ended with ERROR by a BRESP or
+tag parity error; that lines allocated behind a whole-cache walk are left
+alone; that a prefetch is dropped for a present or locked line and that a
+demand waits behind its line's prefetch (both seen only through memory-read
+counts and golden data). DMA reads are checked against every version that
+was the latest at some time since their AR, not against one serialization
+point.
+
+The DMA tests were also run against the testbench's behavioral L2
+(``tb_l2_stub``, built with ``TB_STUB``; one burst at a time, misses
+allocate, no memory writes, registers read 0): every data check passes there,
+and its two planted faults (``+stub_bug=5``: a DMA read does not snoop the
+owner; ``+stub_bug=6``: WSTRB ignored) are caught by ``dma_read_dirty_l1``,
+``dma_write_dirty_l1``, ``dma_narrow`` and ``dma_random``.
