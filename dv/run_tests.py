@@ -14,6 +14,7 @@ import zlib
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TB = os.path.join(ROOT, "dv", "tb")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
+COVERAGE = os.path.join(ROOT, "dv", "coverage")
 TB_FILES = ["tb_pkg.sv", "tb_test_pkg.sv", "tb_l1.sv", "tb_axi_mem.sv", "tb_dma.sv", "tb_apb.sv", "tb_dir_mon.sv", "tb_top.sv"]
 KEYS = ["CLIENTS", "BANKS", "WAYS", "KIB", "MSHRS", "DATA_BITS", "ADDR_BITS", "SOURCE_BITS"]
 TEST_TIMEOUT = 900  # seconds of wall time per test run
@@ -83,7 +84,7 @@ def applies(test, build_name, cfg):
     return build_name in test["builds"]
 
 
-def verilate(build_root, name, cfg, jobs):
+def verilate(build_root, name, cfg, jobs, coverage=False):
     out = os.path.join(build_root, name, "tb")
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
@@ -93,16 +94,22 @@ def verilate(build_root, name, cfg, jobs):
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
     cmd += [os.path.join(TB, f) for f in TB_FILES]
+    if coverage:  # RTL lines, branches and cover points; dv/coverage/coverage.vlt leaves the testbench out
+        # counters on branches split always blocks that Verilator otherwise orders as one
+        cmd[1:1] = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", os.path.join(COVERAGE, "coverage.vlt")]
+        cmd += ["-F", os.path.join(COVERAGE, "cover.f")]
     with open(os.path.join(out, "build.log"), "w") as log:
         rc = subprocess.call(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=out)
     binary = os.path.join(out, "obj", "tb_top")
     return rc == 0 and os.path.exists(binary), binary, os.path.join(out, "build.log")
 
 
-def run_one(binary, build_name, test, seed, length, logdir):
+def run_one(binary, build_name, test, seed, length, logdir, coverage=False):
     tag = f"{test['name']}.s{seed}"
     cmd = [binary, f"+test={test['name']}", f"+seed={seed}", f"+len={length}", f"+max_cycles={test['budget']}",
            f"+verilator+seed+{seed}"] + test["args"]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{os.path.join(logdir, tag + '.dat')}")
     log_path = os.path.join(logdir, tag + ".log")
     try:
         proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=TEST_TIMEOUT,
@@ -143,6 +150,7 @@ def main():
     ap.add_argument("--build", action="append", default=[])
     ap.add_argument("--only", default="", help="comma-separated test names")
     ap.add_argument("--units", default="all", help="comma-separated dv/unit folders, 'all' or 'none'")
+    ap.add_argument("--coverage", action="store_true", help="line, branch and cover-point counts per test run")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
     builds = parse_builds(args.build)
@@ -165,7 +173,7 @@ def main():
             length = t["len_default"] if name == "default" else t["len_corner"]
             for k in range(t["seeds"]):
                 seed = 1 + (zlib.crc32(t["name"].encode()) + 7919 * k) % 100000
-                runs.append((binary, name, t, seed, length, logdir))
+                runs.append((binary, name, t, seed, length, logdir, args.coverage))
         return runs
 
     # unit folders run beside the top-level builds
@@ -185,7 +193,7 @@ def main():
     test_pool = cf.ThreadPoolExecutor(max_workers=jobs)
     test_futs = []
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as build_pool:
-        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs): (name, cfg) for name, cfg in builds}
+        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage): (name, cfg) for name, cfg in builds}
         for fut in cf.as_completed(futs):
             name, cfg = futs[fut]
             ok, binary, log = fut.result()
