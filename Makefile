@@ -1,4 +1,4 @@
-# Pyay-L2 build: lint, elab, test, protocol, synth, pnr.
+# Pyay-L2 build: lint, elab, test, coverage, mutants, protocol, synth, pnr.
 # Give a configuration on the make line (CLIENTS BANKS WAYS KIB MSHRS DATA_BITS) to
 # run one build; with none, lint/elab/test run the default and the six corners.
 
@@ -46,7 +46,7 @@ RTL_F := $(ROOT)/rtl/pyl2.f
 SVA_F := $(ROOT)/rtl/pyl2_sva.f
 VLT := $(ROOT)/rtl/lint/verilator.vlt
 
-.PHONY: all lint elab test protocol formal synth pnr clean
+.PHONY: all lint elab test coverage mutants protocol formal synth pnr clean
 all: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
@@ -68,6 +68,18 @@ elab-%:
 test:
 	python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD) --jobs $(JOBS) \
 	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))")
+
+# Line, branch and cover-point coverage of the test target's builds, merged (doc/coverage.rst);
+# a failing test still counts its coverage (make test judges it), missing data fails the report
+coverage:
+	rm -rf $(addsuffix /tb/logs,$(addprefix $(BUILD)/coverage/,$(BUILDS)))
+	-python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD)/coverage --jobs $(JOBS) --coverage --units none \
+	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))")
+	python3 $(ROOT)/dv/coverage/report.py --data $(BUILD)/coverage --builds "$(BUILDS)"
+
+# The 30 faults of dv/mutants/mutants.tsv, each on a copy of the tree against its named test
+mutants:
+	python3 $(ROOT)/dv/mutants/run_mutants.py --work $(BUILD)/mutants --baseline
 
 protocol:
 	$(MAKE) -C dv/protocol
