@@ -84,12 +84,12 @@ def applies(test, build_name, cfg):
     return build_name in test["builds"]
 
 
-def verilate(build_root, name, cfg, jobs, coverage=False):
+def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1"):
     out = os.path.join(build_root, name, "tb")
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
            "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
-           "-o", "tb_top", "-MAKEFLAGS", "OPT_FAST=-O1", "-Wno-lint", "-Wno-style",
+           "-o", "tb_top", "-MAKEFLAGS", f"OPT_FAST={opt}", "-Wno-lint", "-Wno-style",
            "-F", os.path.join(ROOT, "rtl", "pyl2.f"), "-F", os.path.join(ROOT, "rtl", "pyl2_sva.f"),
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
@@ -151,6 +151,7 @@ def main():
     ap.add_argument("--only", default="", help="comma-separated test names")
     ap.add_argument("--units", default="all", help="comma-separated dv/unit folders, 'all' or 'none'")
     ap.add_argument("--coverage", action="store_true", help="line, branch and cover-point counts per test run")
+    ap.add_argument("--opt", default="-O1", help="C++ optimisation of the testbench build (mutant runs use -O0)")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
     builds = parse_builds(args.build)
@@ -193,7 +194,7 @@ def main():
     test_pool = cf.ThreadPoolExecutor(max_workers=jobs)
     test_futs = []
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as build_pool:
-        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage): (name, cfg) for name, cfg in builds}
+        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage, args.opt): (name, cfg) for name, cfg in builds}
         for fut in cf.as_completed(futs):
             name, cfg = futs[fut]
             ok, binary, log = fut.result()

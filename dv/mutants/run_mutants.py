@@ -3,6 +3,7 @@
 # and reports killed or survived; the cycle watchdog counts as a kill, a build error or time-out not.
 
 import argparse
+import concurrent.futures as cf
 import os
 import re
 import shutil
@@ -88,7 +89,7 @@ def run_tests(dest, kind, folder, config, names):
     # runs tests of one build or unit bench on a copy; returns {name: (verdict, detail)}
     if kind == "top":
         cmd = ["python3", "-u", "dv/run_tests.py", "--build-root", os.path.join(dest, "build", "t"), "--jobs", "2",
-               "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names)]
+               "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names), "--opt", "-O0"]
     else:
         cmd = ["make", "-C", os.path.join("dv", "unit", folder), f"CONFIGS={config}"]
     try:
@@ -134,6 +135,7 @@ def main():
     ap.add_argument("--only", default="", help="comma-separated mutant ids")
     ap.add_argument("--baseline", action="store_true", help="run each named test on an unchanged copy first")
     ap.add_argument("--update", action="store_true", help="write the results into mutants.tsv")
+    ap.add_argument("--parallel", type=int, default=1, help="mutants run at once")
     args = ap.parse_args()
     header, rows, comments = read_table(TABLE)
     selected = [r for r in rows if not args.only or r["id"] in args.only.split(",")]
@@ -156,7 +158,7 @@ def main():
             print("FAIL mutants: a named test does not pass on the unchanged tree")
             return 1
 
-    for row in selected:
+    def run_mutant(row):
         dest = os.path.join(os.path.abspath(args.work), row["id"])
         make_copy(dest)
         problem = apply_fault(dest, row)
@@ -165,10 +167,14 @@ def main():
         else:
             kind, folder, name, config = split_test(row["test"])
             verdict, detail = run_tests(dest, kind, folder, config, [name])[name]
-        row["result"] = verdict if verdict in ("killed", "survived") else f"{verdict}: {detail}"
-        print(f"{row['id']} {verdict} {row['test']} {row['file']}:{row['line']} {detail}", flush=True)
         if verdict == "killed":
             shutil.rmtree(dest, ignore_errors=True)
+        return row, verdict, detail
+
+    with cf.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
+        for row, verdict, detail in pool.map(run_mutant, selected):
+            row["result"] = verdict if verdict in ("killed", "survived") else f"{verdict}: {detail}"
+            print(f"{row['id']} {verdict} {row['test']} {row['file']}:{row['line']} {detail}", flush=True)
 
     if args.update:
         write_table(TABLE, header, rows, comments)
