@@ -89,7 +89,7 @@ def run_tests(dest, kind, folder, config, names):
     # runs tests of one build or unit bench on a copy; returns {name: (verdict, detail)}
     if kind == "top":
         cmd = ["python3", "-u", "dv/run_tests.py", "--build-root", os.path.join(dest, "build", "t"), "--jobs", "2",
-               "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names), "--opt", "-O0"]
+               "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names), "--opt=-O0"]
     else:
         cmd = ["make", "-C", os.path.join("dv", "unit", folder), f"CONFIGS={config}"]
     try:
@@ -113,8 +113,14 @@ def top_verdict(out, name, config):
     if not verdicts:
         return "error", "no verdict line"
     failed = [d for v, d in verdicts if v != "PASS"]
-    if any("timeout" in d and "watchdog" not in d for d in failed):
-        return "timeout", "wall-clock time-out"
+    for detail in failed:
+        m = re.search(r"see (\S+\.log)", detail)  # no TEST line: an assertion stop, a crash or a time-out
+        text = open(m.group(1), errors="replace").read() if m and os.path.exists(m.group(1)) else ""
+        found = re.search(r"Assertion failed in (\S+)", text)
+        if found:
+            return "killed", f"assertion {found.group(1).split('.')[-1]}"
+        if m:
+            return ("timeout", "wall-clock time-out") if "wall-clock timeout" in text else ("error", "crash")
     return ("killed", failed[0][:120]) if failed else ("survived", f"{len(verdicts)} runs passed")
 
 
