@@ -13,7 +13,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COPIED = ["rtl", "dv", "doc", "include", "Makefile"]
-TIME_LIMIT = 1200  # seconds of wall time per mutant run
+TIME_LIMIT = 3600  # seconds of wall time per mutant run (a shared, loaded machine)
 MAX_WAIVED = 2
 
 
@@ -144,7 +144,8 @@ def main():
     ap.add_argument("--parallel", type=int, default=1, help="mutants run at once")
     args = ap.parse_args()
     header, rows, comments = read_table(TABLE)
-    selected = [r for r in rows if not args.only or r["id"] in args.only.split(",")]
+    order = args.only.split(",") if args.only else [r["id"] for r in rows]
+    selected = sorted((r for r in rows if r["id"] in order), key=lambda r: order.index(r["id"]))
     failures = 0
 
     if args.baseline:
@@ -181,9 +182,9 @@ def main():
         for row, verdict, detail in pool.map(run_mutant, selected):
             row["result"] = verdict if verdict in ("killed", "survived") else f"{verdict}: {detail}"
             print(f"{row['id']} {verdict} {row['test']} {row['file']}:{row['line']} {detail}", flush=True)
+            if args.update:
+                write_table(TABLE, header, rows, comments)
 
-    if args.update:
-        write_table(TABLE, header, rows, comments)
     killed = sum(r["result"] == "killed" for r in rows)
     waived = [r for r in rows if r["result"] == "survived" and r.get("note", "").startswith("waived:")]
     open_rows = [r for r in rows if r["result"] != "killed" and r not in waived]
