@@ -10,4 +10,5 @@ Inclusive, coherent, shared L2 cache for 1 to 16 clients.
    architecture
    design_review
    test_plan
+   coverage
    known_issues

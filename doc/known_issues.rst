@@ -60,8 +60,34 @@ Features not built
   test plan only.
 - ``prefetch``: the stride prefetcher is not built; CTRL.PF_EN has no effect
   and the prefetch counters stay 0.
-- ``coverage``: the coverage target and its merged report do not exist yet.
-- ``mutants``: the mutant table and its runs do not exist yet.
+- ``coverage``: ``make coverage`` (doc/coverage.rst) was run once on the min,
+  odd and pnr builds only (``BUILDS="min odd pnr"``): 97.2 % of Verilator line
+  points and 97.2 % of branch points against the 90 % target; the default,
+  max, solo and crowd builds were not run (a run on the loaded shared machine
+  was stopped), so the merge over all builds is not measured. The target
+  fails: cover points ``cover_dma_partial_write_ok`` (DMA port not built),
+  ``cover_flush_under_traffic_mask_change`` (maintenance engine not built) and
+  ``cover_write_error`` (no test makes dirty victims while memory answers
+  BRESP errors: ``rand_memerr``'s 96 lines fit in the cache) are not hit.
+  Missed points: tag-parity handling of the pipe's decision stage (no
+  top-level test injects a tag parity error), memory responses with unknown
+  IDs, the writeback buffer's BRESP error path, the DMA stub's burst rules,
+  event-counter reads and CMO register accesses at the top level. The unit
+  benches are not merged; toggle coverage is not measured; continuous
+  assignments carry no line point. Not in ``.ci/run`` (CI time: one build's
+  coverage run took 1.5 minutes on an idle machine and over 20 on the loaded
+  one).
+- ``mutants``: ``make mutants`` (doc/coverage.rst, dv/mutants/mutants.tsv)
+  was not run to the end: on the loaded shared machine 26 of the
+  30 faults have a verdict: 23 killed, ``m03`` waived, ``m22`` and ``m25``
+  survived with no new test yet (suspected: no test arms data-error injection while
+  both data ports write in one cycle; ``rand_evict`` at min never orders a
+  memory write behind an older write of the same line); ``m10``, ``m11``,
+  ``m15`` and ``m27`` not run. Survivor ``m03`` (the pipe data
+  path's ``busy_o``) drives only the bound checker ``one_data_burst_at_a_time``;
+  no design output depends on it; waived in the table, not proved by eqy.
+  Not in ``.ci/run`` (CI time: one fault costs a top-level build, 1 to 20
+  minutes depending on machine load).
 - ``formal``: ``make formal`` (dv/formal/README.rst) runs bounded model checks
   of one bank at 2 clients, 2 sets and 2 ways: single writer, one MSHR per line
   and the probe rules pass to depth 21 (MSHRS 2), 18 (MSHRS 4) and 26 (one

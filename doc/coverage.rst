@@ -1,0 +1,190 @@
+Coverage and mutants
+====================
+
+Two sign-off targets of the requirements (verification and sign-off): ``make
+coverage`` and ``make mutants``. Neither is in CI yet (known issues:
+``coverage``, ``mutants``).
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of every test-target build
+with Verilator ``--coverage-line --coverage-user`` (``dv/run_tests.py
+--coverage``), runs that build's tests, merges the data of all builds with
+``verilator_coverage --write`` and reports per RTL unit
+(``dv/coverage/report.py``):
+
+- lines: Verilator line points (one per statement block, case item and
+  ``if``/``else`` arm body);
+- branches: Verilator branch points (both arms of every ``if`` and ``?:``);
+- cover points: the SVA cover properties of ``pyl2_cover_points`` (below).
+
+Only RTL under ``rtl/`` counts; the testbench and the bound checkers are left
+out by ``dv/coverage/coverage.vlt``. A point counts as hit when any instance
+in any build hit it. The target fails when lines or branches are below 90 %,
+a cover point is not hit, a build has no data, or an exclusion matches no
+point. Every exclusion and its reason is in ``dv/coverage/exclusions.txt``:
+constant functions and build-parameter conditions, and case defaults that no
+legal state reaches. The unit
+benches (``dv/unit``) are not part of the merged figure. The report writes the
+merged data (``merged.dat``, lcov ``merged.info``), the list of missed points
+(``missed.txt``) and annotated sources under ``build/coverage``.
+
+Cover points
+~~~~~~~~~~~~
+
+Bound into ``pyl2_top`` for coverage builds only (``dv/coverage/cover.f``);
+most are seen at the ports, with one tracked request per client, so they
+under-count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - cover point
+     - case (test plan or requirements' corner cases)
+     - test meant to hit it
+   * - ``cover_probe_cross_release``
+     - a Release or ReleaseData of a line while a probe of that line to the
+       same client is unanswered
+     - ``probe_cross_release``
+   * - ``cover_dirty_victim_with_set_waiter``
+     - ProbeAckData (a line Modified in an L1 recalled) while another
+       client's acquire of another line of the same set waits
+     - ``evict_modified``
+   * - ``cover_release_while_victim_probed``
+     - ReleaseData of a just-granted line while another client's probe is
+       unanswered (release before the fill, slow victim)
+     - ``release_before_fill_slow_victim``
+   * - ``cover_amo_shared3``
+     - an AtomicAck after ProbeI to three clients for the AMO's line
+     - ``amo_shared3``
+   * - ``cover_dma_partial_write_ok``
+     - a partial DMA write answered OKAY
+     - none (DMA port not built)
+   * - ``cover_flush_under_traffic_mask_change``
+     - CMO_STATUS reads DONE without ERROR after a maintenance command
+       during which a partition mask was written, with A traffic
+     - none (maintenance engine not built)
+   * - ``cover_ce_dirty_victim_written_back``
+     - a single-bit error reported on a line that is then written to memory
+     - ``ecc_single_bit``
+   * - ``cover_ue_victim_poisoned``
+     - a writeback beat with WUSER poison
+     - ``ecc_double_bit_victim``
+   * - ``cover_ue_fill_granted_corrupt``
+     - GrantData with corrupt after a poisoned or errored R beat
+     - ``fill_poison``
+   * - ``cover_rresp_error_later_beat``
+     - RRESP error on a later beat of a burst
+     - ``fill_rresp_error``
+   * - ``cover_interleaved_r_beats``
+     - an R beat of another burst inside a burst on one port
+     - ``interleaved_r_beats``
+   * - ``cover_write_error``
+     - a BRESP error on a writeback
+     - ``rand_memerr``
+   * - ``cover_scrub_with_error``
+     - a corrected error reported while the scrub walk is enabled
+     - ``scrub_walk``
+   * - ``cover_a_backpressure``
+     - an A channel held not ready for 8 cycles
+     - ``rand_hot``
+   * - ``cover_reset_under_traffic``
+     - reset asserted with an acquire outstanding
+     - ``reset_traffic``
+
+Measured
+~~~~~~~~
+
+``make coverage BUILDS="min odd pnr"`` (one run, on a shared and loaded
+machine; the default, max, solo and crowd builds were not run, so this is not
+yet the merge over all builds that the requirements ask for). Verilator line
+points, branch points, hit over total, exclusions applied:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - unit
+     - lines
+     - branches
+   * - arrays
+     - 53/53, 100.0 %
+     - 68/68, 100.0 %
+   * - common
+     - 9/9, 100.0 %
+     - 24/24, 100.0 %
+   * - csr
+     - 54/57, 94.7 %
+     - 57/62, 91.9 %
+   * - fabric
+     - 64/64, 100.0 %
+     - 72/72, 100.0 %
+   * - mem
+     - 21/21, 100.0 %
+     - 34/36, 94.4 %
+   * - mshr
+     - 146/147, 99.3 %
+     - 261/264, 98.9 %
+   * - pipe
+     - 123/127, 96.9 %
+     - 226/236, 95.8 %
+   * - top (DMA stub)
+     - 11/17, 64.7 %
+     - 24/26, 92.3 %
+   * - all
+     - 481/495, 97.2 %
+     - 766/788, 97.2 %
+
+Each build alone: min 96.2 % lines and 96.7 % branches, odd 96.4 % and
+96.6 %, pnr 96.6 % and 96.8 %. Continuous assignments carry no Verilator line
+point (their ``?:`` arms are branch points) and toggle coverage is not
+measured, so these figures are coarser than a simulator's statement coverage.
+
+Twelve of the fifteen cover points are hit. Not hit: ``cover_dma_partial_write_ok``
+(DMA port not built), ``cover_flush_under_traffic_mask_change`` (maintenance
+engine not built) and ``cover_write_error`` (no test evicts dirty lines while
+memory returns BRESP errors), so the target fails. Missed points, by cause:
+tag-parity handling in the pipe's decision stage (no top-level test injects a
+tag parity error), memory R and B responses with unknown IDs, the writeback
+buffer's BRESP error path, the DMA stub's burst-rule cases, and a few CSR
+paths (event-counter reads, CMO_CMD and CMO_STATUS accesses; the
+csr unit bench covers them, but is not merged).
+
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run_mutants.py`` on the 30 faults of
+``dv/mutants/mutants.tsv``. They are deliberate test bugs: each is applied to
+its own copy of the tree (``build/mutants/<id>``), never to the product. The
+script first runs every named test on an unchanged copy (each must pass),
+then per fault the named test: a top-level test (``top:<test>@<build>``, all
+its seeds) or a unit-bench test (``unit:<folder>/<test>@<config>``). A failed
+check or the cycle watchdog is a kill; a build error, a wall-clock time-out
+or a missing verdict is not, and fails the target like a survivor. A survivor
+gets a new test or an equivalence proof; at most two are waived, with the
+reason in the table's note column.
+
+The lines were drawn once, at the commit named in the table, from the
+statement lines that ``dv/mutants/candidates.sh`` lists from the units' RTL (checkers,
+package and interfaces left out), half from the control pool::
+
+  dv/mutants/candidates.sh control | shuf -n 15 --random-source=<(yes 20261219)
+  dv/mutants/candidates.sh data    | shuf -n 15 --random-source=<(yes 20261219)
+
+The fault on each drawn line was then written by hand.
+
+Measured
+~~~~~~~~
+
+``make mutants`` was started once, on a shared machine under heavy load, and
+stopped at the deadline: 26 of the 30 faults have a verdict, 23 killed
+(``m16`` survived its first test, ``amo_basic``, and is killed by the arrays
+bench's random test), one survivor waived (``m03``) and two open (``m22``,
+``m25``); ``m10``, ``m11``, ``m15`` and ``m27`` are ``not run``. The target
+therefore fails. The named tests passed on the unchanged tree for every top-level test
+in the table and for the csr and arrays unit benches (min and macros). The
+survivor ``m03`` weakens ``busy_o`` of ``pyl2_pipe_dpath``, which feeds only
+the bound checker ``one_data_burst_at_a_time``; the waiver says so, and no eqy
+proof was run.

@@ -56,8 +56,9 @@ register block (error logs fed by every error source, data-error injection,
 interrupt, partition masks, counters).
 
 Not built yet: the DMA port (answers SLVERR to every burst and logs
-malformed ones), maintenance commands and the prefetcher; coverage and mutant
-targets. `make formal` runs bounded checks of one bank and fails on its
+malformed ones), maintenance commands and the prefetcher. `make coverage` and
+`make mutants` exist (doc/coverage.rst) but are not in CI and were not run to
+the end. `make formal` runs bounded checks of one bank and fails on its
 undecided progress task. `doc/known_issues.rst` is the list, with the failing
 tests and the missed miss-bandwidth target.
 
@@ -94,9 +95,9 @@ build unless noted).
 | synthesis, pnr build (`make pnr-synth`, `make pnr-synth-sta`) | no negative slack | 147,191 cells; netlist-only setup slack +1079 ps at the slow corner; hold -52 ps before clock tree and repair |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | 1,181,992 cells, 424 macros; netlist-only setup slack +861 ps at the slow corner; hold -52 ps before clock tree and repair (timing run by hand on that netlist, syn/README.rst) |
 | layout (`make pnr`) | routed, no DRC, no negative slack | no unit routed yet; the data unit's layout passed clock-tree synthesis and global route, and detail routing ran out of memory (known issue) |
-| line and branch coverage | >= 90% | no target yet |
+| line and branch coverage (`make coverage`, min, odd and pnr builds only) | >= 90%, every cover point | 97.2% lines, 97.2% branches; 3 of 15 cover points not hit (known issue) |
 | formal (`make formal`) | proved | bounded only: single writer and one MSHR per line to depth 18..26 in one bank; completion undecided (known issue) |
-| mutants | 30, at most 2 waived | no target yet |
+| mutants (`make mutants`) | 30, at most 2 waived | run not finished: 23 of 30 killed, 1 waived, 2 survivors, 4 not run (known issue) |
 
 ## Tools
 
