@@ -16,6 +16,7 @@ common/pyl2_sram_1r1w.sv
 -F arrays/arrays.f
 -F pipe/pipe.f
 -F mshr/mshr.f
+-F pf/pf.f
 -F bank/bank.f
 -F fabric/fabric.f
 -F mem/mem.f

@@ -4,6 +4,7 @@ sva/pyl2_fifo_sva.sv
 -F arrays/arrays_sva.f
 -F pipe/pipe_sva.f
 -F mshr/mshr_sva.f
+-F pf/pf_sva.f
 -F bank/bank_sva.f
 -F fabric/fabric_sva.f
 -F mem/mem_sva.f

@@ -21,6 +21,7 @@
 pyl2_data.sv
 -F ../../rtl/pipe/pipe.f
 -F ../../rtl/mshr/mshr.f
+-F ../../rtl/pf/pf.f
 -F ../../rtl/bank/bank.f
 pyl2_formal_dir_check.sv
 pyl2_formal_mshr_check.sv

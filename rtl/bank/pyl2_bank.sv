@@ -1,5 +1,5 @@
 // One cache bank, structural: lookup pipeline, tag/directory and data arrays,
-// MSHR unit. The bank's D slots are the pipe's pool (0..DPOOL-1) and the fill
+// MSHR unit, prefetcher. The bank's D slots are the pipe's pool (0..DPOOL-1) and the fill
 // queue (DPOOL..DSLOTS-1).
 
 module pyl2_bank
@@ -31,6 +31,13 @@ module pyl2_bank
   err_rpt_t [PIPE_ERR_SRCS-1:0] pipe_err;
   err_rpt_t [MSHR_ERR_SRCS-1:0] mshr_err;
 
+  logic pf_valid;
+  req_t pf_req;
+  logic pf_take;
+  logic train_valid;
+  client_t train_client;
+  line_t train_line;
+
   pyl2_pipe u_pipe (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -42,8 +49,27 @@ module pyl2_bank
       .tagdir(tagdir_bus),
       .data(data_bus),
       .mshr(pipe_mshr),
+      .pf_valid_i(pf_valid),
+      .pf_req_i(pf_req),
+      .pf_take_o(pf_take),
+      .train_valid_o(train_valid),
+      .train_client_o(train_client),
+      .train_line_o(train_line),
       .evt_o(evt_o),
       .err_o(pipe_err)
+  );
+
+  pyl2_pf u_pf (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bank_id_i(bank_id_i),
+      .enable_i(cfg_i.pf_enable),
+      .train_valid_i(train_valid),
+      .train_client_i(train_client),
+      .train_line_i(train_line),
+      .pf_valid_o(pf_valid),
+      .pf_req_o(pf_req),
+      .pf_take_i(pf_take)
   );
 
   pyl2_tagdir u_tagdir (

@@ -33,6 +33,7 @@ module pyl2_fillq
     input mesi_e   [MSHRS-1:0] mshr_cap_i,
     input logic    [MSHRS-1:0] mshr_grant_i,   // GrantData goes from this entry
     input logic    [MSHRS-1:0] mshr_replay_i,  // the MSHR replays once the fill is written
+    input logic    [MSHRS-1:0] mshr_prefetch_i,  // a prefetch: the line is marked prefetched
 
     output logic [MSHRS-1:0] last_beat_o,  // the line's last beat was taken (pulse)
     input  logic [MSHRS-1:0] handoff_i,    // MSHR done with the victim: the entry may write
@@ -117,6 +118,7 @@ module pyl2_fillq
   logic         [FILLQ-1:0]              dirty_q;
   logic         [FILLQ-1:0]              grant_q;
   logic         [FILLQ-1:0]              replay_q;
+  logic         [FILLQ-1:0]              prefetch_q;
   logic         [FILLQ-1:0][COUNT_W-1:0] beats_q;
   logic         [FILLQ-1:0][GUARD_W-1:0] guard_q;
   logic         [FILLQ-1:0][  BEATS-1:0] beat_in_q;
@@ -261,6 +263,7 @@ module pyl2_fillq
       dirty_q <= '0;
       grant_q <= '0;
       replay_q <= '0;
+      prefetch_q <= '0;
       beats_q <= '0;
       guard_q <= '0;
       beat_in_q <= '0;
@@ -326,6 +329,7 @@ module pyl2_fillq
           released_q[alloc_id[l]] <= '0;
           grant_q[alloc_id[l]] <= mshr_grant_i[lane_tag[l]];
           replay_q[alloc_id[l]] <= mshr_replay_i[lane_tag[l]];
+          prefetch_q[alloc_id[l]] <= mshr_prefetch_i[lane_tag[l]];
           owner_q[alloc_id[l]] <= lane_tag[l];
           beats_q[alloc_id[l]] <= COUNT_W'(1);
           beat_in_q[alloc_id[l]] <= BEATS'(1);
@@ -389,7 +393,8 @@ module pyl2_fillq
           tag: tag_of(line_q[f]),
           state: dirty_q[f] ? L2_DIRTY : L2_CLEAN,
           owned: (sharers != '0) && ((cap_q[f] == MESI_E) || (cap_q[f] == MESI_M)),
-          sharers: sharers
+          sharers: sharers,
+          prefetched: prefetch_q[f]
       };
     end
   end

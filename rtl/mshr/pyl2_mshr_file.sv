@@ -451,9 +451,11 @@ module pyl2_mshr_file
   assign waits_o = waits_q;
   assign older_o = older_q;
 
-  // also when a retrying hit parks and so gives up its way (set waiters may use it)
+  // also when a retrying hit parks and so gives up its way (set waiters may use it);
+  // a dropped prefetch held nothing, so it wakes no one
   assign ev_done_valid_o = out_valid_i &&
-      (((outcome_i.kind == OUT_DONE) && !gack_take_i) ||
+      (((outcome_i.kind == OUT_DONE) && !gack_take_i &&
+        (req_q[outcome_i.mshr].kind != REQ_PREFETCH)) ||
        (waylock_q[outcome_i.mshr] && ((outcome_i.kind == OUT_PARK) ||
                                       (outcome_i.kind == OUT_PARK_SET))));
   assign ev_done_line_o = req_q[outcome_i.mshr].line;

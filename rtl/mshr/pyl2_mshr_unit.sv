@@ -39,6 +39,7 @@ module pyl2_mshr_unit
   logic      [MSHRS-1:0][MSHRS-1:0] mshr_older;
   logic      [MSHRS-1:0]            mshr_grant;
   logic      [MSHRS-1:0]            mshr_fill_replay;
+  logic      [MSHRS-1:0]            mshr_prefetch;
   mesi_e     [MSHRS-1:0]            mshr_cap;
   client_t   [MSHRS-1:0]            mshr_client;
   source_t   [MSHRS-1:0]            mshr_source;
@@ -52,9 +53,10 @@ module pyl2_mshr_unit
 
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      mshr_line[i]   = mshr_req[i].line;
+      mshr_line[i] = mshr_req[i].line;
       mshr_client[i] = mshr_req[i].client;
       mshr_source[i] = mshr_req[i].source;
+      mshr_prefetch[i] = (mshr_req[i].kind == REQ_PREFETCH);
     end
   end
 
@@ -348,6 +350,7 @@ module pyl2_mshr_unit
       .mshr_cap_i(mshr_cap),
       .mshr_grant_i(mshr_grant),
       .mshr_replay_i(mshr_fill_replay),
+      .mshr_prefetch_i(mshr_prefetch),
       .last_beat_o(last_beat),
       .handoff_i(handoff),
       .written_o(written),

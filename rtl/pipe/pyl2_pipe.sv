@@ -18,6 +18,14 @@ module pyl2_pipe
     pyl2_data_if.pipe data,
     pyl2_pipe_mshr_if.pipe mshr,
 
+    // prefetcher: requests into S0, training from S2
+    input  logic    pf_valid_i,
+    input  req_t    pf_req_i,
+    output logic    pf_take_o,
+    output logic    train_valid_o,   // demand miss, or first demand hit of a prefetched line
+    output client_t train_client_o,
+    output line_t   train_line_o,
+
     output evt_t                         evt_o,
     output err_rpt_t [PIPE_ERR_SRCS-1:0] err_o   // decision, data read, poison in
 );
@@ -155,10 +163,14 @@ module pyl2_pipe
       .victim_dirty_i(victim_dirty_q[mshr.work.mshr]),
       .hand_back_i(op_s2.valid && (op_s2.kind == OPK_ACQUIRE) && op_s2.line_booked && !s2_hit),
       .can_alloc_i(mshr.can_alloc),
+      .can_alloc_pf_i(mshr.can_alloc_pf),
       .alloc_id_i(mshr.alloc_id),
       .alloc_valid_o(mshr.alloc_valid),
       .alloc_req_o(mshr.alloc_req),
       .acand(acand),
+      .pf_valid_i(pf_valid_i),
+      .pf_req_i(pf_req_i),
+      .pf_take_o(pf_take_o),
       .scrub_valid_i(scrub_valid),
       .scrub_due_i(scrub_due),
       .scrub_pos_i(scrub_pos),
@@ -443,6 +455,10 @@ module pyl2_pipe
       .poison_err_o(err_poison)
   );
 
+  assign train_valid_o  = op_s2.valid && (evt_s2.miss || evt_s2.pf_useful);
+  assign train_client_o = op_s2.req.client;
+  assign train_line_o   = op_s2.line;
+
   // ---------------------------------------------------------------------------
   // Events and errors: each source has its own registered report to the logs
   // ---------------------------------------------------------------------------
@@ -459,8 +475,7 @@ module pyl2_pipe
   end
 
   logic unused_pipe;
-  assign unused_pipe = ^{s4_wr_set, dpath_busy, dslot_booked, mshr.can_alloc_pf, cfg_i.pf_enable,
-                        cfg_i.pf_threshold, cfg_i.inject_arm, cfg_i.inject_double, scrub_issue,
-                        scrub_queue_valid};
+  assign unused_pipe = ^{s4_wr_set, dpath_busy, dslot_booked, cfg_i.pf_enable, cfg_i.pf_threshold,
+                        cfg_i.inject_arm, cfg_i.inject_double, scrub_issue, scrub_queue_valid};
 
 endmodule

@@ -313,8 +313,10 @@ module pyl2_pipe_decide
               dslot_hdr_o.opcode = D_ATOMIC_ACK;
               row_wr_o = 1'b1;
               row_o.ways[hit_way].state = L2_DIRTY;
+              row_o.ways[hit_way].prefetched = 1'b0;
               row_o.plru = touched_plru;
               evt_o.hit = 1'b1;
+              evt_o.pf_useful = hit_entry.prefetched;
             end
           end else if (hit) begin
             outcome_o.probe_op = (op_i.req.kind == REQ_ACQUIRE_M) ? B_PROBE_I : B_PROBE_S;
@@ -339,8 +341,10 @@ module pyl2_pipe_decide
               dslot_open_o = 1'b1;
               dslot_hdr_o.sink = sink_of(bank_id_i, gack_id_i);
               row_wr_o = 1'b1;
+              row_o.ways[hit_way].prefetched = 1'b0;
               row_o.plru = touched_plru;
               evt_o.hit = 1'b1;
+              evt_o.pf_useful = hit_entry.prefetched;
               if (op_i.req.kind == REQ_ACQUIRE_M) begin
                 dslot_hdr_o.param = MESI_M;
                 row_o.ways[hit_way].sharers = requester_bit;
@@ -388,6 +392,33 @@ module pyl2_pipe_decide
             row_o.plru = touched_plru;
             if (!victim_needs_evict) row_o.ways[victim_way] = '0;  // clean, no sharers: drop
             evt_o.miss  = 1'b1;
+            evt_o.probe = victim_needs_evict && (victim_entry.sharers != '0);
+          end
+        end
+
+        // -------------------------------------------------------------------
+        OPK_PREFETCH: begin
+          // Fills L2 only. Dropped (OUT_DONE, MSHR freed) if the line is present, locked
+          // or in the writeback buffer, if every way is locked, or on a parity error in
+          // the row, which is left for a demand to find and log
+          if (!any_parity_err && !hit && !locked && !cam_i.wb_match && (candidates != '0)) begin
+            outcome_o.kind = OUT_MISS;
+            outcome_o.way = victim_way;
+            outcome_o.probe_op = B_PROBE_I;
+            outcome_o.probe_mask = victim_entry.sharers;
+            outcome_o.victim_valid = victim_needs_evict;
+            outcome_o.victim_line = line_of_tag(bank_id_i, victim_entry.tag, op_set);
+            outcome_o.grant_cap = MESI_I;
+            lock_o.line_valid = 1'b1;
+            lock_o.victim_valid = victim_needs_evict;
+            lock_o.victim_line = outcome_o.victim_line;
+            lock_o.way_valid = 1'b1;
+            lock_o.way = victim_way;
+            touch_way = victim_way;
+            row_wr_o = 1'b1;
+            row_o.plru = touched_plru;
+            if (!victim_needs_evict) row_o.ways[victim_way] = '0;  // clean, no sharers: drop
+            evt_o.pf_issued = 1'b1;
             evt_o.probe = victim_needs_evict && (victim_entry.sharers != '0);
           end
         end
@@ -546,10 +577,11 @@ module pyl2_pipe_decide
   assign unbook_rmw_o = booked_rmw;
 
   // Fields the decision does not read: the op's source and tag-read flag, the
-  // victim's owned bit and the work entry's directory bits
+  // victim's owned and prefetched bits and the work entry's directory bits
   logic unused_decide;
   assign unused_decide = ^{plru_any, plru_onehot, op_i.reads_tag, victim_entry.owned,
                            work_entry.owned, work_entry.sharers, scrub_entry.owned,
-                           scrub_entry.sharers};
+                           scrub_entry.sharers, victim_entry.prefetched, work_entry.prefetched,
+                           scrub_entry.prefetched};
 
 endmodule

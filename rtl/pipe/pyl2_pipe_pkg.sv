@@ -15,13 +15,14 @@ package pyl2_pipe_pkg;
   typedef logic [DPOOL_ID_W-1:0] dpool_id_t;
 
   typedef enum logic [2:0] {
-    OPK_ACQUIRE = 3'd0,  // AcquireS/AcquireM, new or replayed
-    OPK_ATOMIC  = 3'd1,  // far atomic, new or replayed
-    OPK_BAD     = 3'd2,  // malformed A: denied answer only
-    OPK_C       = 3'd3,  // ProbeAck(Data), Release(Data)
-    OPK_VICTIM  = 3'd4,  // MSHR victim pass
-    OPK_FILL    = 3'd5,  // fill-queue write pass
-    OPK_SCRUB   = 3'd6   // reread and rewrite one beat if it has a correctable error
+    OPK_ACQUIRE  = 3'd0,  // AcquireS/AcquireM, new or replayed
+    OPK_ATOMIC   = 3'd1,  // far atomic, new or replayed
+    OPK_BAD      = 3'd2,  // malformed A: denied answer only
+    OPK_C        = 3'd3,  // ProbeAck(Data), Release(Data)
+    OPK_VICTIM   = 3'd4,  // MSHR victim pass
+    OPK_FILL     = 3'd5,  // fill-queue write pass
+    OPK_SCRUB    = 3'd6,  // reread and rewrite one beat if it has a correctable error
+    OPK_PREFETCH = 3'd7   // prefetcher line read: fills L2 only, dropped if present or locked
   } op_kind_e;
 
   typedef enum logic [1:0] {

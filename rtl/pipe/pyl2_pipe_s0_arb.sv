@@ -1,5 +1,5 @@
-// S0: pick one op (C > MSHR work > round-robin A candidates > scrub, with a forced scrub
-// slot above A once per interval), only where its tag sub-bank, data port cycles, data
+// S0: pick one op (C > MSHR work > round-robin A candidates > prefetch > scrub, with a
+// forced scrub slot above A once per interval), only where its tag sub-bank, data port cycles, data
 // sub-bank and D slot are free; book them.
 // No structural replays: nothing leaves S0 that can meet a busy resource.
 
@@ -26,12 +26,18 @@ module pyl2_pipe_s0_arb
     input logic victim_dirty_i,
     input  logic     hand_back_i,  // the acquire in S2 misses: its later beats are free now  // the work's MSHR may have a Dirty victim
     input logic can_alloc_i,
+    input logic can_alloc_pf_i,  // free MSHRs exceed the prefetch threshold
     input mshr_id_t alloc_id_i,
     output logic alloc_valid_o,
     output req_t alloc_req_o,
 
     // A candidates
     pyl2_acand_if.bank acand,
+
+    // Prefetch: below the A candidates, above scrub
+    input  logic pf_valid_i,
+    input  req_t pf_req_i,
+    output logic pf_take_o,
 
     // Scrub: lowest priority, or above A when a forced slot is due
     input  logic       scrub_valid_i,
@@ -136,6 +142,7 @@ module pyl2_pipe_s0_arb
   function automatic op_kind_e req_op_kind(input req_kind_e kind);
     case (kind)
       REQ_ATOMIC: return OPK_ATOMIC;
+      REQ_PREFETCH: return OPK_PREFETCH;
       REQ_BAD: return OPK_BAD;
       default: return OPK_ACQUIRE;
     endcase
@@ -292,10 +299,30 @@ module pyl2_pipe_s0_arb
   );
   assign scrub_due_pick = !c_ok && !work_ok && scrub_due_i && scrub_free;
 
+  // Prefetch: a tag read and an MSHR (kept back while free MSHRs are at the threshold);
+  // never while an A candidate is urgent
+  needs_t pf_needs;
+  logic   pf_free;
+  logic   pf_pick;
+
+  always_comb begin
+    pf_needs = '0;
+    pf_needs.tag = 1'b1;
+    pf_needs.subbank = subbank_of_line(pf_req_i.line);
+  end
+  assign pf_free = init_done_i && pf_valid_i && can_alloc_pf_i && !any_urgent && clear_of(
+      work_reserve, pf_needs
+  ) && resources_free(
+      pf_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
+  );
+
   assign a_ok = a_want & a_free & (any_urgent ? a_urgent : '1);
   assign a_pick = !c_ok && !work_ok && !scrub_due_pick && (a_ok != '0);
-  assign scrub_pick = scrub_due_pick || (!c_ok && !work_ok && (a_want == '0) && scrub_free);
-  assign a_class_issue = a_pick || scrub_pick;
+  assign pf_pick = !c_ok && !work_ok && !scrub_due_pick && !a_pick && pf_free;
+  assign scrub_pick = scrub_due_pick ||
+      (!c_ok && !work_ok && (a_want == '0) && !pf_pick && scrub_free);
+  assign a_class_issue = a_pick || pf_pick || scrub_pick;
+  assign pf_take_o = pf_pick;
   assign scrub_take_o = scrub_pick;
 
   always_ff @(posedge clk_i) begin
@@ -332,9 +359,6 @@ module pyl2_pipe_s0_arb
   end
 
   assign acand.take = a_pick ? a_grant : '0;
-
-  // Prefetch joins below the A candidates like scrub: taken only when !c_ok && !work_ok
-  // && !a_pick, checked against the waiting ops' reservations (and can_alloc_pf).
 
   // ---------------------------------------------------------------------------
   // Picked op
@@ -378,6 +402,15 @@ module pyl2_pipe_s0_arb
       op_o.holds_mshr = 1'b1;
       op_o.mshr = alloc_id_i;
       op_o.req = a_req;
+    end else if (pf_pick) begin
+      pick_needs = pf_needs;
+      op_o.valid = 1'b1;
+      op_o.src = SRC_A;
+      op_o.kind = OPK_PREFETCH;
+      op_o.line = pf_req_i.line;
+      op_o.holds_mshr = 1'b1;
+      op_o.mshr = alloc_id_i;
+      op_o.req = pf_req_i;
     end else if (scrub_pick) begin
       pick_needs = scrub_needs;
       op_o.valid = 1'b1;
@@ -394,8 +427,8 @@ module pyl2_pipe_s0_arb
 
   assign c_take_o = c_ok;
   assign work_ready_o = !c_ok && work_ok;
-  assign alloc_valid_o = a_pick;
-  assign alloc_req_o = a_req;
+  assign alloc_valid_o = a_pick || pf_pick;
+  assign alloc_req_o = pf_pick ? pf_req_i : a_req;
   assign dslot_book_o = op_o.has_dslot;
   assign tag_rd_valid_o = op_o.reads_tag;
   assign tag_rd_set_o = set_of(op_o.line);

@@ -61,6 +61,9 @@ package pyl2_pkg;
   parameter int unsigned DMA_ID_BITS = 4;
   parameter int unsigned APB_ADDR_BITS = 12;
   parameter int unsigned AMO_BITS = 64;
+  parameter int unsigned PF_STREAMS = 4;  // prefetch streams per bank, keyed by client
+  parameter int unsigned PF_DEGREE = 4;  // prefetches kept ahead of a confirmed stream
+  parameter int unsigned PF_STRIDE_W = 7;  // signed stride in bank-local lines (one page)
 
   // ---------------------------------------------------------------------------
   // Derived sizes
@@ -341,6 +344,7 @@ package pyl2_pkg;
     l2_state_e state;
     logic owned;  // one client holds E or M; sharers has one bit
     client_mask_t sharers;
+    logic prefetched;  // filled by a prefetch, no demand hit yet (PF_USEFUL)
   } dir_entry_t;
 
   typedef struct packed {

@@ -23,9 +23,11 @@ TESTS ?= $(DIRECTED) $(RANDOM)
 
 RTL_SOURCES := $(RTL)/pkg/pyl2_pkg.sv $(wildcard $(RTL)/if/*.sv) $(RTL)/common/pyl2_fifo.sv \
   $(RTL)/common/pyl2_rr_arb.sv $(RTL)/common/pyl2_sram_1p.sv $(RTL)/common/pyl2_sram_1r1w.sv \
-  -F $(RTL)/arrays/arrays.f -F $(RTL)/pipe/pipe.f -F $(RTL)/mshr/mshr.f -F $(RTL)/bank/bank.f \
+  -F $(RTL)/arrays/arrays.f -F $(RTL)/pipe/pipe.f -F $(RTL)/mshr/mshr.f -F $(RTL)/pf/pf.f \
+  -F $(RTL)/bank/bank.f \
   $(RTL)/sva/pyl2_handshake_sva.sv $(RTL)/sva/pyl2_fifo_sva.sv -F $(RTL)/arrays/arrays_sva.f \
-  -F $(RTL)/pipe/pipe_sva.f -F $(RTL)/mshr/mshr_sva.f -F $(RTL)/bank/bank_sva.f
+  -F $(RTL)/pipe/pipe_sva.f -F $(RTL)/mshr/mshr_sva.f -F $(RTL)/pf/pf_sva.f \
+  -F $(RTL)/bank/bank_sva.f
 MODEL_SOURCES := $(RTL)/pkg/pyl2_pkg.sv $(wildcard $(RTL)/if/*.sv)
 TB_SOURCES := bank_tb_pkg.sv bank_mem_model.sv $(if $(filter model,$(DUT)),bank_ref_model.sv) bank_tb.sv
 SOURCES := $(if $(filter model,$(DUT)),$(MODEL_SOURCES) +define+BANK_MODEL,$(RTL_SOURCES)) $(TB_SOURCES)

@@ -520,6 +520,7 @@ module tb_mshr;
     d.state = state;
     d.owned = owned;
     d.sharers = sharers;
+    d.prefetched = 1'b0;
     return d;
   endfunction
 
@@ -951,6 +952,7 @@ module tb_mshr;
     bit ok;
     line_t amo_line;
     line_t pf_line;
+    dir_entry_t pf_dir;
     outcome_t o;
     amo_line = line_in_set(17, 50);
     pf_line  = line_in_set(18, 51);
@@ -965,7 +967,11 @@ module tb_mshr;
       check(ok, "atomic/prefetch: FILL issued");
       if (ok && w.line == amo_line)
         check_fill(w, amo_line, 3, fill_dir(amo_line, L2_CLEAN, 1'b0, '0), "atomic");
-      else if (ok) check_fill(w, pf_line, 1, fill_dir(pf_line, L2_CLEAN, 1'b0, '0), "prefetch");
+      else if (ok) begin
+        pf_dir = fill_dir(pf_line, L2_CLEAN, 1'b0, '0);
+        pf_dir.prefetched = 1'b1;  // PF_USEFUL counts the first demand hit on it
+        check_fill(w, pf_line, 1, pf_dir, "prefetch");
+      end
     end
     check(grants.size() == 0, "atomic/prefetch: no GrantData");
     cam(amo_line, 1'b0, '0, cr);

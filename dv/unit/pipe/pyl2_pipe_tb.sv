@@ -72,6 +72,12 @@ module pyl2_pipe_tb;
       .tagdir(tagdir_bus),
       .data(data_bus),
       .mshr(mshr),
+      .pf_valid_i(1'b0),  // no prefetcher here
+      .pf_req_i('0),
+      .pf_take_o(),
+      .train_valid_o(),
+      .train_client_o(),
+      .train_line_o(),
       .evt_o(evt),
       .err_o(err)
   );
@@ -404,6 +410,7 @@ module pyl2_pipe_tb;
     dir.state = state;
     dir.owned = owned;
     dir.sharers = sharers;
+    dir.prefetched = 1'b0;
     return dir;
   endfunction
 

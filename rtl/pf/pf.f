@@ -1,0 +1,2 @@
+// prefetcher sources
+pyl2_pf.sv

@@ -1,0 +1,2 @@
+// prefetcher bound checkers
+pyl2_pf_sva.sv
