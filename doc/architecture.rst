@@ -70,7 +70,8 @@ pyl2_mem        rtl/mem         two AXI4 masters: port by ``mem_port_of``, round
                                 over banks, ID pools and tables, register slices
 pyl2_csr        rtl/csr         APB registers, interrupt, error logs, counters
 pyl2_cmo        (not built)     maintenance walks and line operations
-pyl2_pf         (not built)     per-bank stride prefetcher
+pyl2_pf         rtl/pf          per-bank stride prefetcher: streams, training, requests
+                                into S0
 ==============  ==============  ==========================================================
 
 
@@ -372,9 +373,10 @@ Per bank, default build (SETS 512, WAYS 16, CLIENTS 8, TAG_W 23, DATA_BITS
 ==================  ===================================================  =========================
 array               organisation                                         default size per bank
 ==================  ===================================================  =========================
-tag/dir             4 one-port sub-banks, sub-bank = ``set[1:0]``; row   4 x 128 rows x 575 bits
-                    per set: per way {tag, state I/Clean/Dirty, owned,   = 294,400 bits
-                    sharers[CLIENTS]} and odd parity per way, plus PLRU
+tag/dir             4 one-port sub-banks, sub-bank = ``set[1:0]``; row   4 x 128 rows x 591 bits
+                    per set: per way {tag, state I/Clean/Dirty, owned,   = 302,592 bits
+                    sharers[CLIENTS], prefetched} and odd parity per
+                    way, plus PLRU
                     (WAYS_P2-1 bits); read S1, whole row written S3
 data                4 one-port sub-banks; word = one beat + (72,64)      4 x 4,096 words x 288 bits
                     SECDED per 64 bits; word address {set[SET_W-1:2],    = 4,718,592 bits
@@ -387,14 +389,15 @@ D pool              flops, DPOOL whole messages                          4 messa
 MSHRs, grant-ack    flops                                                16 each
 ==================  ===================================================  =========================
 
-Tag row width: ``WAYS * (TAG_W + 2 + 1 + CLIENTS + 1) + (WAYS_P2 - 1)``.
+Tag row width: ``WAYS * (TAG_W + 2 + 1 + CLIENTS + 1 + 1) + (WAYS_P2 - 1)``.
 
 Macro mapping: with ``PYL2_ASAP7_MACROS``, ``pyl2_sram_1p`` arrays over 4,096
 bits are tiled over the fakeram7 macro kind with the least placed area
 (2048x39, 256x256, 256x32, 128x64, 64x256); smaller arrays stay in flops. In
-the default build a tag sub-bank (128 x 575) takes 9 macros of 128x64 and a
-data sub-bank (4,096 x 288) 16 of 2048x39: 36 + 64 macros per bank, 400 for
-the four banks. The writeback buffer maps onto the platform register file.
+the default build a tag sub-bank (128 x 591) takes 10 macros of 128x64 and a
+data sub-bank (4,096 x 288) 16 of 2048x39: 40 + 64 macros per bank, 416 for
+the four banks (worked from the wrapper's table; the prefetched bit took the
+row past 576 bits, from 9 macros to 10; not synthesized since). The writeback buffer maps onto the platform register file.
 
 Directory. ``owned`` means one client holds E or M (sharers has one bit; L2
 data may be stale). The directory is a superset of the holders: L1s may drop
@@ -509,10 +512,7 @@ miss, and do one RMW pass; the line ends L2 Dirty with no sharers.
   holders (ProbeS for clean, ProbeI otherwise) and write back dirty data
   unless invalidating; whole-cache walks run in all banks in parallel at CMO
   priority under traffic.
-- pyl2_pf: per bank a few streams keyed by client over bank-local indices of
-  demand misses; a confirmed stride issues prefetches in the same 4 KiB page;
-  a prefetch takes an MSHR only while free MSHRs exceed PF_THRESHOLD, fills
-  L2 only, and is dropped if the line is present or locked.
+- pyl2_pf: see section 12.
 - pyl2_csr: registers of the interface specification; error reports
   (``err_rpt_t``) come from each bank (pipe, MSHR unit), the fabric, each
   memory port direction and the DMA port, registered on entry.
@@ -603,4 +603,64 @@ ports and registers have unit tests in ``dv/unit/<unit>``.
      - the AMO ALU (pyl2_amo_alu) sits in the data arrays' read-modify-write
        path
      - the RMW pass already reads, corrects and re-encodes the word there
+   * - tag row (section 5)
+     - one ``prefetched`` bit per way
+     - PF_USEFUL counts exactly the first demand hit on a prefetched line;
+       the row write of that hit clears it
+   * - prefetcher training (section 12)
+     - trained on demand misses and on first demand hits of prefetched
+       lines
+     - once prefetches cover a stream its misses stop; the hits on
+       prefetched lines stand for them, so the stream keeps running
 
+
+12. Prefetcher
+---------------
+
+``pyl2_pf``, one per bank (``PF_STREAMS`` = 4, ``PF_DEGREE`` = 4,
+``PF_STRIDE_W`` = 7 in ``pyl2_pkg``)::
+
+   S2 demand miss, or first demand hit      +---------------------+   pf_valid, pf_req
+   of a prefetched line (client, idx) ----->| 4 streams by client |-----------------> S0, below A,
+                       (registered)         | last, stride, next, |<----------------- above scrub
+                                            | budget, confirmed   |   pf_take
+                                            +---------------------+
+
+Training, per event (registered, so the update is one cycle after S2):
+
+=====================================  ===================================================
+event                                  stream update
+=====================================  ===================================================
+client has no stream                   take the next stream round-robin: last = idx,
+                                       stride 0, not confirmed, budget 0
+delta = idx - last is 0                nothing
+delta = stride, stream not confirmed   confirmed; next = idx + stride; budget = PF_DEGREE
+  or next not ahead of idx
+delta = stride, confirmed, next ahead  budget + 1, at most PF_DEGREE (one more kept ahead)
+other delta                            stride = delta if it fits 7 bits signed, else 0;
+                                       not confirmed; budget 0
+=====================================  ===================================================
+
+last = idx on every event with a nonzero delta. So three misses at equal
+strides confirm a stream and issue four prefetches; after that each demand
+miss, or each first hit on a prefetched line (the misses the prefetcher
+took away), keeps one more in flight. Strides are in bank-local lines (a
+sequential stream is sequential in each bank).
+
+Issue: a stream with budget left whose ``next`` is in the 4 KiB page of its
+last event (``idx >> (6 - log2 BANKS)`` equal) is a candidate; a round-robin
+pick loads one registered request, which waits for S0; each take advances
+``next`` by the stride and spends one budget. PF_EN low drops the waiting
+request and all budgets; training stops.
+
+Pipe: S0 takes a prefetch only when no C, MSHR work, due scrub or A candidate
+goes, no A candidate is urgent, its tag sub-bank is free and ``can_alloc_pf``
+(free MSHRs exceed PF_THRESHOLD) holds; it reserves an MSHR as an acquire
+does. At S2 a prefetch whose line is present, locked, in the writeback buffer,
+whose row has a parity error or whose set has no unlocked candidate way is
+dropped (OUT_DONE; it wakes no waiter). Otherwise it is a miss (OUT_MISS, PF_ISSUED):
+AR at once, the victim evicted as for a demand miss, the MSHR frees at hand-off
+and the fill entry writes ``{tag, Clean, no sharers, prefetched}`` with no grant.
+A demand that meets the line meanwhile parks behind the lock and replays after
+the fill. A demand clean hit or in-pipe AMO clears ``prefetched`` in its row
+write and counts PF_USEFUL.

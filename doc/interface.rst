@@ -546,6 +546,19 @@ Partition masks. A client's misses choose victims among ``PART_MASK[c] &
 existing ways``; if that is empty, among all existing ways. A change affects
 later victim choices only; lines already placed stay.
 
+Prefetcher. With PF_EN, each bank prefetches into L2 at the stride of a
+client's demand misses to that bank, inside the 4 KiB page of the last miss.
+At the ports a prefetch is a miss with no client: one memory read burst, and
+its victim evicted as for a demand miss (ProbeI to the victim's holders, a
+writeback if Dirty); the line is installed Clean with no L1 holder and no D
+message. A prefetch takes an MSHR only while more than PF_THRESHOLD are free,
+and none is sent for a line present or in flight. An acquire of a line being
+prefetched waits for that fill and is then a hit. Clearing PF_EN stops new
+prefetches; those already sent complete. PF_ISSUED counts prefetch read
+bursts; PF_USEFUL counts the first client Acquire or Atomic served from a
+line a prefetch installed (also counted in HITS); a line evicted before such
+a hit is never counted.
+
 Error logs. The CE log takes ``ERR_DATA_CE``; the UE log takes every other
 kind (including ``ERR_PROTOCOL``). While VALID is 0 the next error fills the
 log and sets VALID; while VALID is 1 further errors set MORE and count. Of

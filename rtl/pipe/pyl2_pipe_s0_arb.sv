@@ -302,6 +302,7 @@ module pyl2_pipe_s0_arb
   // Prefetch: a tag read and an MSHR (kept back while free MSHRs are at the threshold);
   // never while an A candidate is urgent
   needs_t pf_needs;
+  logic   pf_alloc_ok;
   logic   pf_free;
   logic   pf_pick;
 
@@ -310,7 +311,8 @@ module pyl2_pipe_s0_arb
     pf_needs.tag = 1'b1;
     pf_needs.subbank = subbank_of_line(pf_req_i.line);
   end
-  assign pf_free = init_done_i && pf_valid_i && can_alloc_pf_i && !any_urgent && clear_of(
+  assign pf_alloc_ok = can_alloc_i && can_alloc_pf_i;
+  assign pf_free = init_done_i && pf_valid_i && pf_alloc_ok && !any_urgent && clear_of(
       work_reserve, pf_needs
   ) && resources_free(
       pf_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
