@@ -570,7 +570,7 @@ test inputs in ``dv/tests/cases/``. ``dv/protocol/``: the rumur model for the
 invariants and deadlock freedom, run by ``make protocol`` in three reduced
 configurations (its README says which and why). The bank has its own
 testbench in ``dv/unit/bank``; the arrays, MSHR unit, pipe, fabric, memory
-ports and registers have unit tests in ``dv/unit/<unit>``.
+ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
 
 
 11. Departures from the reference architecture

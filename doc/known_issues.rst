@@ -34,8 +34,6 @@ Failing tests
   ``test:cmo_all_traffic@all``, ``test:cmo_setway_mask@all``,
   ``test:cmo_done_after_b@all``, ``test:cmo_busy@all``: the maintenance
   engine is not built yet (``cmo``): every command ends at once with ERROR.
-- ``test:pf_stream@all``, ``test:pf_random@all``: the prefetcher is not
-  built yet (``prefetch``): PF_ISSUED stays 0.
 - ``unit:pipe/s0_fairness@min``: in the pipe unit bench's min build (four
   MSHRs), candidate 1 has 36 of its 40 hits issued when the other two streams
   are done and 50 more cycles have passed (its worst wait, 10 cycles and 4
@@ -70,8 +68,6 @@ Features not built
   once with CMO_STATUS.ERROR and IRQ CMO_ERR. The rule that DONE waits for
   earlier victims' writebacks (design review R16) is specified and in the
   test plan only.
-- ``prefetch``: the stride prefetcher is not built; CTRL.PF_EN has no effect
-  and the prefetch counters stay 0.
 - ``coverage``: the coverage target and its merged report do not exist yet.
 - ``mutants``: the mutant table and its runs do not exist yet.
 - ``formal``: ``make formal`` (dv/formal/README.rst) runs bounded model checks
@@ -137,6 +133,20 @@ Implementation
 - ``s0-fairness``: the starvation pattern of design review R17 did not form
   with this pipe's timing either before or after S0's skip counters; the
   counters are a guard no test has shown to be needed.
+- ``tag-row``: the tag row carries one ``prefetched`` bit per way (PF_USEFUL):
+  in the default build a tag sub-bank is 591 bits wide instead of 575, which
+  by the RAM wrapper's table takes 10 macros of 128x64 instead of 9, so 416
+  macros in the four banks' tag and data arrays instead of 400. The ``synth``
+  and ``pnr`` figures predate it; nothing was synthesized since.
+- ``prefetch-streams``: four streams per bank, one per client, reused
+  round-robin: when more than four clients miss in one bank in turn (the
+  default build's eight clients), streams are replaced before they confirm
+  and those clients get few prefetches. Not measured.
+- ``prefetch-gain``: no benchmark measures what prefetching gains.
+  ``bench_miss_bw`` (PF_EN off) gave 80.62 % on the default build after the
+  prefetcher went in, as before; a run of it with PF_EN and PF_THRESHOLD 0
+  set by a local change to the testbench (not committed) gave 80.80 % with
+  68 prefetches, since the streams keep every MSHR busy.
 - ``sram-tables``: the two RAM wrappers repeat their macro tables (duplicates
   report); a shared package is written but not merged because every unit
   file list would change with it.

@@ -100,7 +100,6 @@ module pyl2_pf
   always_comb begin
     for (int s = 0; s < PF_STREAMS; s++) begin
       idx_t delta;
-      idx_t ahead;
       logic fits;
       logic repeats;
       logic ahead_ok;
@@ -117,10 +116,10 @@ module pyl2_pf
       delta = train_idx_q - last_q[s];
       fits = stride_fits(train_idx_q, last_q[s]);
       repeats = fits && (stride_t'(delta) == stride_q[s]);
-      // the prefetch pointer is still ahead of this event, in the stride's direction
-      ahead = next_d[s] - train_idx_q;
-      ahead_ok = stride_fits(next_d[s], train_idx_q) &&
-          (ahead[IDX_W-1] == stride_q[s][PF_STRIDE_W-1]);
+      // the prefetch pointer is still ahead of this event: in a confirmed stream it
+      // stays a whole number of strides ahead in the stride's direction, so a nonzero
+      // fitting distance is enough
+      ahead_ok = stride_fits(next_d[s], train_idx_q);
       if (match[s] && (delta != '0)) begin
         last_d[s] = train_idx_q;
         if (repeats) begin

@@ -53,11 +53,11 @@ table, probes with back-invalidation, writeback buffer with read-after-evict
 forwarding, background scrub with a queue of corrected beats), far atomics
 through the bank, the two AXI4 memory ports with ID pools, and the APB
 register block (error logs fed by every error source, data-error injection,
-interrupt, partition masks, counters).
+interrupt, partition masks, counters), and a per-bank stride prefetcher
+(four streams keyed by client, into L2 only, throttled by free MSHRs).
 
 Not built yet: the DMA port (answers SLVERR to every burst and logs
-malformed ones), maintenance commands and the prefetcher; coverage and mutant
-targets. `make formal` runs bounded checks of one bank and fails on its
+malformed ones) and maintenance commands; coverage and mutant targets. `make formal` runs bounded checks of one bank and fails on its
 undecided progress task. `doc/known_issues.rst` is the list, with the failing
 tests and the missed miss-bandwidth target.
 
