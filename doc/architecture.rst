@@ -644,8 +644,10 @@ other delta                            stride = delta if it fits 7 bits signed, 
 last = idx on every event with a nonzero delta. So three misses at equal
 strides confirm a stream and issue four prefetches; after that each demand
 miss, or each first hit on a prefetched line (the misses the prefetcher
-took away), keeps one more in flight. Strides are in bank-local lines (a
-sequential stream is sequential in each bank).
+took away), keeps one more in flight. Strides are in bank-local lines: a
+sequential stream is sequential in each bank, but with BANKS > 1 the bank
+hash turns other strides into irregular bank-local deltas (stride 2 in the
+odd build: 3, 2, 1, 3, 1, ...), which never confirm.
 
 Issue: a stream with budget left whose ``next`` is in the 4 KiB page of its
 last event (``idx >> (6 - log2 BANKS)`` equal) is a candidate; a round-robin

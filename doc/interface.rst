@@ -552,7 +552,10 @@ At the ports a prefetch is a miss with no client: one memory read burst, and
 its victim evicted as for a demand miss (ProbeI to the victim's holders, a
 writeback if Dirty); the line is installed Clean with no L1 holder and no D
 message. A prefetch takes an MSHR only while more than PF_THRESHOLD are free,
-and none is sent for a line present or in flight. An acquire of a line being
+and none is sent for a line present or in flight. Strides are those a bank
+sees: a client's sequential stream is sequential in every bank, but with more
+than one bank the address hash scatters other strides so that a bank rarely
+sees a constant one. An acquire of a line being
 prefetched waits for that fill and is then a hit. Clearing PF_EN stops new
 prefetches; those already sent complete. PF_ISSUED counts prefetch read
 bursts; PF_USEFUL counts the first client Acquire or Atomic served from a

@@ -34,6 +34,10 @@ Failing tests
   ``test:cmo_all_traffic@all``, ``test:cmo_setway_mask@all``,
   ``test:cmo_done_after_b@all``, ``test:cmo_busy@all``: the maintenance
   engine is not built yet (``cmo``): every command ends at once with ERROR.
+- ``test:pf_stream@odd``: the stride-2 half finds PF_ISSUED 0 (``prefetch-strides``);
+  run on min (pass) and odd (fail) only.
+- ``test:pf_stream@default``, ``test:pf_stream@max``, ``test:pf_stream@solo``:
+  expected to fail the same way (more than one bank); not run.
 - ``unit:pipe/s0_fairness@min``: in the pipe unit bench's min build (four
   MSHRs), candidate 1 has 36 of its 40 hits issued when the other two streams
   are done and 50 more cycles have passed (its worst wait, 10 cycles and 4
@@ -138,6 +142,12 @@ Implementation
   by the RAM wrapper's table takes 10 macros of 128x64 instead of 9, so 416
   macros in the four banks' tag and data arrays instead of 400. The ``synth``
   and ``pnr`` figures predate it; nothing was synthesized since.
+- ``prefetch-strides``: streams train on bank-local indices (architecture,
+  prefetcher), so with more than one bank a stride other than one line
+  reaches each bank as irregular deltas and is not prefetched
+  (``pf_stream`` on odd: stride 1 gives 244 prefetches, stride 2 none).
+  Training on the whole stream would need every bank's misses in every
+  bank's prefetcher.
 - ``prefetch-streams``: four streams per bank, one per client, reused
   round-robin: when more than four clients miss in one bank in turn (the
   default build's eight clients), streams are replaced before they confirm

@@ -163,15 +163,17 @@ ERROR and the prefetcher does nothing.
        and PF_USEFUL above 0; HITS + MISSES = acquires; memory reads =
        MISSES + PF_ISSUED; no read outside the stream's pages
      - ``pf_stream``
-     - fails: prefetcher not built
+     - with the prefetcher: pass on min (stride 1: 250 of 256 acquires hit
+       prefetched lines); fails on odd (stride 2 never confirms with two
+       banks, known issue)
    * - PF_THRESHOLD = MSHRS and 63, and PF_EN off: no prefetch; register reset
        and width
      - ``pf_threshold``
-     - pass on min
+     - pass on min; with the prefetcher: pass on min and odd
    * - Random traffic with PF_EN and a streaming client over shared lines:
        golden data, PF_ISSUED above 0
      - ``pf_random``
-     - fails: prefetcher not built
+     - with the prefetcher: pass on min and odd
    * - Read of a line in the writeback buffer (memory B delayed 3,000
        cycles): AcquireS and AcquireM get the data with no memory read
      - ``wb_forward``
