@@ -34,10 +34,9 @@ Failing tests
   ``test:cmo_all_traffic@all``, ``test:cmo_setway_mask@all``,
   ``test:cmo_done_after_b@all``, ``test:cmo_busy@all``: the maintenance
   engine is not built yet (``cmo``): every command ends at once with ERROR.
-- ``test:pf_stream@odd``: the stride-2 half finds PF_ISSUED 0 (``prefetch-strides``);
-  run on min (pass) and odd (fail) only.
-- ``test:pf_stream@default``, ``test:pf_stream@max``, ``test:pf_stream@solo``:
-  expected to fail the same way (more than one bank); not run.
+- ``test:pf_stream@odd``: the stride-2 half finds PF_ISSUED 0
+  (``prefetch-strides``). Run on min, odd and default (pass on min and
+  default); not run on pnr, max, solo and crowd.
 - ``unit:pipe/s0_fairness@min``: in the pipe unit bench's min build (four
   MSHRs), candidate 1 has 36 of its 40 hits issued when the other two streams
   are done and 50 more cycles have passed (its worst wait, 10 cycles and 4
@@ -144,8 +143,9 @@ Implementation
   and ``pnr`` figures predate it; nothing was synthesized since.
 - ``prefetch-strides``: streams train on bank-local indices (architecture,
   prefetcher), so with more than one bank a stride other than one line
-  reaches each bank as irregular deltas and is not prefetched
-  (``pf_stream`` on odd: stride 1 gives 244 prefetches, stride 2 none).
+  reaches each bank as irregular deltas and is mostly not prefetched
+  (``pf_stream``, stride 2: none on odd, 60 prefetches for 128 acquires on
+  default, where some deltas repeat by chance; stride 1: 244 and 232 of 256).
   Training on the whole stream would need every bank's misses in every
   bank's prefetcher.
 - ``prefetch-streams``: four streams per bank, one per client, reused
@@ -154,7 +154,7 @@ Implementation
   and those clients get few prefetches. Not measured.
 - ``prefetch-gain``: no benchmark measures what prefetching gains.
   ``bench_miss_bw`` (PF_EN off) gave 80.62 % on the default build after the
-  prefetcher went in, as before; a run of it with PF_EN and PF_THRESHOLD 0
+  prefetcher went in (twice), as before; a run of it with PF_EN and PF_THRESHOLD 0
   set by a local change to the testbench (not committed) gave 80.80 % with
   68 prefetches, since the streams keep every MSHR busy.
 - ``sram-tables``: the two RAM wrappers repeat their macro tables (duplicates

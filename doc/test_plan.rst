@@ -164,16 +164,16 @@ ERROR and the prefetcher does nothing.
        MISSES + PF_ISSUED; no read outside the stream's pages
      - ``pf_stream``
      - with the prefetcher: pass on min (stride 1: 250 of 256 acquires hit
-       prefetched lines); fails on odd (stride 2 never confirms with two
-       banks, known issue)
+       prefetched lines) and default; fails on odd (stride 2 never confirms
+       with two banks, known issue)
    * - PF_THRESHOLD = MSHRS and 63, and PF_EN off: no prefetch; register reset
        and width
      - ``pf_threshold``
-     - pass on min; with the prefetcher: pass on min and odd
+     - pass on min; with the prefetcher: pass on min, odd and default
    * - Random traffic with PF_EN and a streaming client over shared lines:
        golden data, PF_ISSUED above 0
      - ``pf_random``
-     - with the prefetcher: pass on min and odd
+     - with the prefetcher: pass on min, odd and default
    * - Read of a line in the writeback buffer (memory B delayed 3,000
        cycles): AcquireS and AcquireM get the data with no memory read
      - ``wb_forward``
