@@ -158,6 +158,27 @@ Implementation
 - ``s0-fairness``: the starvation pattern of design review R17 did not form
   with this pipe's timing either before or after S0's skip counters; the
   counters are a guard no test has shown to be needed.
+- ``tag-row``: the tag row carries one ``prefetched`` bit per way (PF_USEFUL):
+  in the default build a tag sub-bank is 591 bits wide instead of 575, which
+  by the RAM wrapper's table takes 10 macros of 128x64 instead of 9, so 416
+  macros in the four banks' tag and data arrays instead of 400. The ``synth``
+  and ``pnr`` figures predate it; nothing was synthesized since.
+- ``prefetch-strides``: streams train on bank-local indices (architecture,
+  prefetcher), so with more than one bank a stride other than one line
+  reaches each bank as irregular deltas and is mostly not prefetched
+  (``pf_stream``, stride 2: none on odd, 60 prefetches for 128 acquires on
+  default, where some deltas repeat by chance; stride 1: 244 and 232 of 256).
+  Training on the whole stream would need every bank's misses in every
+  bank's prefetcher.
+- ``prefetch-streams``: four streams per bank, one per client, reused
+  round-robin: when more than four clients miss in one bank in turn (the
+  default build's eight clients), streams are replaced before they confirm
+  and those clients get few prefetches. Not measured.
+- ``prefetch-gain``: no benchmark measures what prefetching gains.
+  ``bench_miss_bw`` (PF_EN off) gave 80.62 % on the default build after the
+  prefetcher went in (twice), as before; a run of it with PF_EN and PF_THRESHOLD 0
+  set by a local change to the testbench (not committed) gave 80.80 % with
+  68 prefetches, since the streams keep every MSHR busy.
 - ``sram-tables``: the two RAM wrappers repeat their macro tables (duplicates
   report); a shared package is written but not merged because every unit
   file list would change with it.

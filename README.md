@@ -53,12 +53,13 @@ table, probes with back-invalidation, writeback buffer with read-after-evict
 forwarding, background scrub with a queue of corrected beats), far atomics
 through the bank, the two AXI4 memory ports with ID pools, and the APB
 register block (error logs fed by every error source, data-error injection,
-interrupt, partition masks, counters), and maintenance commands (clean,
+interrupt, partition masks, counters), maintenance commands (clean,
 invalidate and flush by address, by set/way and for the whole cache, all banks
-walked in parallel under traffic).
+walked in parallel under traffic) and a per-bank stride prefetcher (four
+streams keyed by client, into L2 only, throttled by free MSHRs).
 
 Not built yet: the DMA port (answers SLVERR to every burst and logs
-malformed ones) and the prefetcher. `make coverage` and
+malformed ones). `make coverage` and
 `make mutants` exist (doc/coverage.rst) but are not in CI and were not run to
 the end. `make formal` runs bounded checks of one bank and fails on its
 undecided progress task. `doc/known_issues.rst` is the list, with the failing
