@@ -9,6 +9,7 @@ if/pyl2_mem_if.sv
 if/pyl2_tagdir_if.sv
 if/pyl2_data_if.sv
 if/pyl2_pipe_mshr_if.sv
+if/pyl2_dma_if.sv
 common/pyl2_fifo.sv
 common/pyl2_rr_arb.sv
 common/pyl2_sram_1p.sv
