@@ -25,7 +25,7 @@ interface pyl2_dma_if;
   logic [DMA_TAG_W-1:0] rd_tag;
   beat_t rd_beat;
   beat_data_t rd_data;
-  logic rd_error;  // SLVERR for this beat: poison, double-bit error or memory read error
+  word_mask_t rd_error;  // per 64-bit word: poison, double-bit error or memory read error
 
   // Completion, once per operation: a read after its last beat (same cycle allowed), a
   // write when its line is written (in the L2, or memory B for a miss); frees the tag
