@@ -97,6 +97,12 @@ module pyl2_formal_bank
   pyl2_b_if b_out ();
   pyl2_dslot_if #(.SLOTS(DSLOTS)) d_out ();
   pyl2_mem_if mem ();
+  pyl2_dma_if dma ();  // no DMA requests in the harness
+
+  assign dma.req_valid = 1'b0;
+  assign dma.req = '0;
+  assign dma.wr_data = '0;
+  assign dma.wr_strb = '0;
 
   cfg_t cfg;
   evt_t evt;
@@ -121,6 +127,7 @@ module pyl2_formal_bank
       .b_out(b_out),
       .d_out(d_out),
       .mem(mem),
+      .dma(dma),
       .evt_o(evt),
       .err_o(err),
       .ready_o(bank_ready),

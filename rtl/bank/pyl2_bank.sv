@@ -16,6 +16,7 @@ module pyl2_bank
     pyl2_b_if.bank b_out,
     pyl2_dslot_if.bank d_out,  // SLOTS = DSLOTS
     pyl2_mem_if.bank mem,
+    pyl2_dma_if.bank dma,
 
     output evt_t                         evt_o,
     output err_rpt_t [BANK_ERR_SRCS-1:0] err_o,      // pipe sources, then MSHR unit sources
@@ -82,6 +83,22 @@ module pyl2_bank
   assign d_out.corrupt = {fill_d.corrupt, pipe_d.corrupt};
   assign pipe_d.done = d_out.done[DPOOL-1:0];
   assign fill_d.done = d_out.done[DSLOTS-1:DPOOL];
+
+  // DMA line operations are not taken yet
+  assign dma.req_ready = 1'b0;
+  assign dma.wr_lookup = 1'b0;
+  assign dma.wr_tag = '0;
+  assign dma.wr_beat = '0;
+  assign dma.rd_valid = 1'b0;
+  assign dma.rd_tag = '0;
+  assign dma.rd_beat = '0;
+  assign dma.rd_data = '0;
+  assign dma.rd_error = '0;
+  assign dma.done_valid = 1'b0;
+  assign dma.done_tag = '0;
+  assign dma.done_error = 1'b0;
+  logic unused_dma;
+  assign unused_dma = ^{dma.req_valid, dma.req, dma.wr_data, dma.wr_strb};
 
   assign err_o = {mshr_err, pipe_err};
   assign ready_o = tagdir_bus.init_done;

@@ -50,41 +50,41 @@ module pyl2_top
     input  logic [CLIENTS-1:0][SINK_W-1:0] client_e_sink_i,
 
     // DMA: AXI4 slave, 128 bits
-    input  logic [  DMA_ID_BITS-1:0] dma_awid_i,
-    input  logic [    ADDR_BITS-1:0] dma_awaddr_i,
-    input  logic [              7:0] dma_awlen_i,
-    input  logic [              2:0] dma_awsize_i,
-    input  logic [              1:0] dma_awburst_i,
-    input  logic                     dma_awlock_i,
-    input  logic [              3:0] dma_awcache_i,
-    input  logic [              2:0] dma_awprot_i,
-    input  logic                     dma_awvalid_i,
-    output logic                     dma_awready_o,
-    input  logic [DMA_DATA_BITS-1:0] dma_wdata_i,
+    input  logic [    DMA_ID_BITS-1:0] dma_awid_i,
+    input  logic [      ADDR_BITS-1:0] dma_awaddr_i,
+    input  logic [                7:0] dma_awlen_i,
+    input  logic [                2:0] dma_awsize_i,
+    input  logic [                1:0] dma_awburst_i,
+    input  logic                       dma_awlock_i,
+    input  logic [                3:0] dma_awcache_i,
+    input  logic [                2:0] dma_awprot_i,
+    input  logic                       dma_awvalid_i,
+    output logic                       dma_awready_o,
+    input  logic [  DMA_DATA_BITS-1:0] dma_wdata_i,
     input  logic [DMA_DATA_BITS/8-1:0] dma_wstrb_i,
-    input  logic                     dma_wlast_i,
-    input  logic                     dma_wvalid_i,
-    output logic                     dma_wready_o,
-    output logic [  DMA_ID_BITS-1:0] dma_bid_o,
-    output logic [              1:0] dma_bresp_o,
-    output logic                     dma_bvalid_o,
-    input  logic                     dma_bready_i,
-    input  logic [  DMA_ID_BITS-1:0] dma_arid_i,
-    input  logic [    ADDR_BITS-1:0] dma_araddr_i,
-    input  logic [              7:0] dma_arlen_i,
-    input  logic [              2:0] dma_arsize_i,
-    input  logic [              1:0] dma_arburst_i,
-    input  logic                     dma_arlock_i,
-    input  logic [              3:0] dma_arcache_i,
-    input  logic [              2:0] dma_arprot_i,
-    input  logic                     dma_arvalid_i,
-    output logic                     dma_arready_o,
-    output logic [  DMA_ID_BITS-1:0] dma_rid_o,
-    output logic [DMA_DATA_BITS-1:0] dma_rdata_o,
-    output logic [              1:0] dma_rresp_o,
-    output logic                     dma_rlast_o,
-    output logic                     dma_rvalid_o,
-    input  logic                     dma_rready_i,
+    input  logic                       dma_wlast_i,
+    input  logic                       dma_wvalid_i,
+    output logic                       dma_wready_o,
+    output logic [    DMA_ID_BITS-1:0] dma_bid_o,
+    output logic [                1:0] dma_bresp_o,
+    output logic                       dma_bvalid_o,
+    input  logic                       dma_bready_i,
+    input  logic [    DMA_ID_BITS-1:0] dma_arid_i,
+    input  logic [      ADDR_BITS-1:0] dma_araddr_i,
+    input  logic [                7:0] dma_arlen_i,
+    input  logic [                2:0] dma_arsize_i,
+    input  logic [                1:0] dma_arburst_i,
+    input  logic                       dma_arlock_i,
+    input  logic [                3:0] dma_arcache_i,
+    input  logic [                2:0] dma_arprot_i,
+    input  logic                       dma_arvalid_i,
+    output logic                       dma_arready_o,
+    output logic [    DMA_ID_BITS-1:0] dma_rid_o,
+    output logic [  DMA_DATA_BITS-1:0] dma_rdata_o,
+    output logic [                1:0] dma_rresp_o,
+    output logic                       dma_rlast_o,
+    output logic                       dma_rvalid_o,
+    input  logic                       dma_rready_i,
 
     // APB4 registers
     input  logic                     apb_psel_i,
@@ -112,7 +112,7 @@ module pyl2_top
     output logic [MEM_PORTS-1:0][  DATA_BITS-1:0] mem_wdata_o,
     output logic [MEM_PORTS-1:0][  STRB_BITS-1:0] mem_wstrb_o,
     output logic [MEM_PORTS-1:0]                  mem_wlast_o,
-    output logic [MEM_PORTS-1:0]                  mem_wuser_o,  // poison
+    output logic [MEM_PORTS-1:0]                  mem_wuser_o,    // poison
     output logic [MEM_PORTS-1:0]                  mem_wvalid_o,
     input  logic [MEM_PORTS-1:0]                  mem_wready_i,
     input  logic [MEM_PORTS-1:0][MEM_ID_BITS-1:0] mem_bid_i,
@@ -133,7 +133,7 @@ module pyl2_top
     input  logic [MEM_PORTS-1:0][  DATA_BITS-1:0] mem_rdata_i,
     input  logic [MEM_PORTS-1:0][            1:0] mem_rresp_i,
     input  logic [MEM_PORTS-1:0]                  mem_rlast_i,
-    input  logic [MEM_PORTS-1:0]                  mem_ruser_i,  // poison
+    input  logic [MEM_PORTS-1:0]                  mem_ruser_i,    // poison
     input  logic [MEM_PORTS-1:0]                  mem_rvalid_i,
     output logic [MEM_PORTS-1:0]                  mem_rready_o,
 
@@ -166,8 +166,14 @@ module pyl2_top
     $fatal(1, "pyl2: SOURCE_BITS=%0d is outside 1..6", SOURCE_BITS);
   end
   if (!SETS_OK) begin : g_bad_sets
-    $fatal(1, "pyl2: KIB=%0d WAYS=%0d BANKS=%0d give %0d sets per bank; need a power of two in 16..32768",
-           KIB, WAYS, BANKS, SETS);
+    $fatal(
+        1,
+        "pyl2: KIB=%0d WAYS=%0d BANKS=%0d give %0d sets per bank; need a power of two in 16..32768",
+        KIB,
+        WAYS,
+        BANKS,
+        SETS
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -179,6 +185,20 @@ module pyl2_top
   pyl2_b_if b_bus[BANKS] ();
   pyl2_dslot_if #(.SLOTS(DSLOTS)) d_bus[BANKS] ();
   pyl2_mem_if mem_bus[BANKS] ();
+  pyl2_dma_if dma_bus[BANKS] ();
+
+  // DMA line operations into the banks: idle until the I/O adapter drives them
+  for (genvar b = 0; b < BANKS; b++) begin : g_dma_idle
+    assign dma_bus[b].req_valid = 1'b0;
+    assign dma_bus[b].req = '0;
+    assign dma_bus[b].wr_data = '0;
+    assign dma_bus[b].wr_strb = '0;
+    logic unused_dma_bank;
+    assign unused_dma_bank = ^{dma_bus[b].req_ready, dma_bus[b].wr_lookup, dma_bus[b].wr_tag,
+                               dma_bus[b].wr_beat, dma_bus[b].rd_valid, dma_bus[b].rd_tag,
+                               dma_bus[b].rd_beat, dma_bus[b].rd_data, dma_bus[b].rd_error,
+                               dma_bus[b].done_valid, dma_bus[b].done_tag, dma_bus[b].done_error};
+  end
 
   localparam int unsigned MEM_ERR_SRCS = 2 * MEM_PORTS;
 
@@ -246,6 +266,7 @@ module pyl2_top
         .b_out(b_bus[b]),
         .d_out(d_bus[b]),
         .mem(mem_bus[b]),
+        .dma(dma_bus[b]),
         .evt_o(bank_evt[b]),
         .err_o(bank_err[b]),
         .ready_o(bank_ready[b]),

@@ -17,6 +17,7 @@ module bank_ref_model
     pyl2_b_if.bank b_out,
     pyl2_dslot_if.bank d_out,
     pyl2_mem_if.bank mem,
+    pyl2_dma_if.bank dma,  // not modelled: takes no DMA requests
 
     output evt_t evt_o,
     output err_rpt_t [BANK_ERR_SRCS-1:0] err_o,
@@ -317,6 +318,10 @@ module bank_ref_model
     mem.rd_valid = 1'b0;
     mem.wr_valid = 1'b0;
     mem.w_valid = 1'b0;
+    dma.req_ready = 1'b0;
+    dma.wr_lookup = 1'b0;
+    dma.rd_valid = 1'b0;
+    dma.done_valid = 1'b0;
     ready_o = 1'b0;
     @(posedge clk_i);
     while (!rst_ni) @(posedge clk_i);

@@ -30,6 +30,12 @@ module bank_tb;
   pyl2_b_if b_out ();
   pyl2_dslot_if #(.SLOTS(DSLOTS)) d_out ();
   pyl2_mem_if mem ();
+  pyl2_dma_if dma ();  // no DMA traffic in this bench
+
+  assign dma.req_valid = 1'b0;
+  assign dma.req = '0;
+  assign dma.wr_data = '0;
+  assign dma.wr_strb = '0;
 
   evt_t evt;
   err_rpt_t [BANK_ERR_SRCS-1:0] err;
@@ -50,6 +56,7 @@ module bank_tb;
       .b_out(b_out),
       .d_out(d_out),
       .mem(mem),
+      .dma(dma),
       .evt_o(evt),
       .err_o(err),
       .ready_o(bank_ready)
