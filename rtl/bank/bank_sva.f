@@ -1,1 +1,2 @@
 // bank unit bound checkers
+pyl2_bank_dma_sva.sv

@@ -1,5 +1,5 @@
 // One cache bank, structural: lookup pipeline, tag/directory and data arrays,
-// MSHR unit. The bank's D slots are the pipe's pool (0..DPOOL-1) and the fill
+// MSHR unit, DMA port. The bank's D slots are the pipe's pool (0..DPOOL-1) and the fill
 // queue (DPOOL..DSLOTS-1).
 
 module pyl2_bank
@@ -32,6 +32,54 @@ module pyl2_bank
   err_rpt_t [PIPE_ERR_SRCS-1:0] pipe_err;
   err_rpt_t [MSHR_ERR_SRCS-1:0] mshr_err;
 
+  // DMA port: pipe and MSHR unit sides
+  logic dma_req_valid;
+  req_t dma_req;
+  logic dma_req_ready;
+  logic pipe_dma_wr_claim;
+  dma_lookup_t pipe_dma_wr;
+  logic pipe_dma_rd_valid;
+  dma_beat_t pipe_dma_rd;
+  logic pipe_dma_done_valid;
+  dma_done_t pipe_dma_done;
+  logic mshr_dma_wr_valid;
+  logic mshr_dma_wr_free;
+  dma_lookup_t mshr_dma_wr;
+  logic fill_dma_rd_valid;
+  dma_beat_t fill_dma_rd;
+  logic fill_dma_rd_last;
+  logic fill_dma_rd_grant;
+  logic mshr_dma_done_valid;
+  dma_done_t mshr_dma_done;
+  logic mshr_dma_done_grant;
+  beat_data_t dma_wr_data;
+  beat_strb_t dma_wr_strb;
+
+  pyl2_bank_dma u_dma (
+      .dma(dma),
+      .pipe_req_valid_o(dma_req_valid),
+      .pipe_req_o(dma_req),
+      .pipe_req_ready_i(dma_req_ready),
+      .pipe_wr_claim_i(pipe_dma_wr_claim),
+      .pipe_wr_i(pipe_dma_wr),
+      .pipe_rd_valid_i(pipe_dma_rd_valid),
+      .pipe_rd_i(pipe_dma_rd),
+      .pipe_done_valid_i(pipe_dma_done_valid),
+      .pipe_done_i(pipe_dma_done),
+      .mshr_wr_valid_i(mshr_dma_wr_valid),
+      .mshr_wr_free_o(mshr_dma_wr_free),
+      .mshr_wr_i(mshr_dma_wr),
+      .fill_rd_valid_i(fill_dma_rd_valid),
+      .fill_rd_i(fill_dma_rd),
+      .fill_rd_last_i(fill_dma_rd_last),
+      .fill_rd_grant_o(fill_dma_rd_grant),
+      .mshr_done_valid_i(mshr_dma_done_valid),
+      .mshr_done_i(mshr_dma_done),
+      .mshr_done_grant_o(mshr_dma_done_grant),
+      .wr_data_o(dma_wr_data),
+      .wr_strb_o(dma_wr_strb)
+  );
+
   pyl2_pipe u_pipe (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -43,6 +91,17 @@ module pyl2_bank
       .tagdir(tagdir_bus),
       .data(data_bus),
       .mshr(pipe_mshr),
+      .dma_req_valid_i(dma_req_valid),
+      .dma_req_i(dma_req),
+      .dma_req_ready_o(dma_req_ready),
+      .dma_wr_claim_o(pipe_dma_wr_claim),
+      .dma_wr_o(pipe_dma_wr),
+      .dma_wr_data_i(dma_wr_data),
+      .dma_wr_strb_i(dma_wr_strb),
+      .dma_rd_valid_o(pipe_dma_rd_valid),
+      .dma_rd_o(pipe_dma_rd),
+      .dma_done_valid_o(pipe_dma_done_valid),
+      .dma_done_o(pipe_dma_done),
       .evt_o(evt_o),
       .err_o(pipe_err)
   );
@@ -72,6 +131,18 @@ module pyl2_bank
       .b_out(b_out),
       .fill_d(fill_d),
       .mem(mem),
+      .dma_wr_valid_o(mshr_dma_wr_valid),
+      .dma_wr_free_i(mshr_dma_wr_free),
+      .dma_wr_o(mshr_dma_wr),
+      .dma_wr_data_i(dma_wr_data),
+      .dma_wr_strb_i(dma_wr_strb),
+      .dma_rd_valid_o(fill_dma_rd_valid),
+      .dma_rd_o(fill_dma_rd),
+      .dma_rd_last_o(fill_dma_rd_last),
+      .dma_rd_grant_i(fill_dma_rd_grant),
+      .dma_done_valid_o(mshr_dma_done_valid),
+      .dma_done_o(mshr_dma_done),
+      .dma_done_grant_i(mshr_dma_done_grant),
       .err_o(mshr_err)
   );
 
@@ -83,22 +154,6 @@ module pyl2_bank
   assign d_out.corrupt = {fill_d.corrupt, pipe_d.corrupt};
   assign pipe_d.done = d_out.done[DPOOL-1:0];
   assign fill_d.done = d_out.done[DSLOTS-1:DPOOL];
-
-  // DMA line operations are not taken yet
-  assign dma.req_ready = 1'b0;
-  assign dma.wr_lookup = 1'b0;
-  assign dma.wr_tag = '0;
-  assign dma.wr_beat = '0;
-  assign dma.rd_valid = 1'b0;
-  assign dma.rd_tag = '0;
-  assign dma.rd_beat = '0;
-  assign dma.rd_data = '0;
-  assign dma.rd_error = '0;
-  assign dma.done_valid = 1'b0;
-  assign dma.done_tag = '0;
-  assign dma.done_error = 1'b0;
-  logic unused_dma;
-  assign unused_dma = ^{dma.req_valid, dma.req, dma.wr_data, dma.wr_strb};
 
   assign err_o = {mshr_err, pipe_err};
   assign ready_o = tagdir_bus.init_done;

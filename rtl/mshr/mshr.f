@@ -7,4 +7,6 @@ pyl2_mshr_lock.sv
 pyl2_mshr_wake.sv
 pyl2_mshr_work.sv
 pyl2_mshr_file.sv
+pyl2_mshr_dma.sv
+pyl2_mshr_wr_mux.sv
 pyl2_mshr_unit.sv

@@ -1,7 +1,8 @@
 // Fill queue of one bank: FILLQ lines in flops. An entry is taken at a line's
 // first beat (either memory lane or the writeback-buffer forward lane), streams
 // GrantData from its D slot as beats arrive, and writes the line through a FILL
-// pass once its MSHR hands over (all beats in, victim done).
+// pass once its MSHR hands over (all beats in, victim done). A DMA read miss's
+// entry sends its beats to the adapter instead and frees without a FILL pass.
 
 module pyl2_fillq
   import pyl2_pkg::*;
@@ -33,6 +34,8 @@ module pyl2_fillq
     input mesi_e   [MSHRS-1:0] mshr_cap_i,
     input logic    [MSHRS-1:0] mshr_grant_i,   // GrantData goes from this entry
     input logic    [MSHRS-1:0] mshr_replay_i,  // the MSHR replays once the fill is written
+    input logic    [MSHRS-1:0] mshr_dma_i,     // DMA read: beats to the adapter, no FILL
+    input dma_tag_t [MSHRS-1:0] mshr_dma_tag_i,
 
     output logic [MSHRS-1:0] last_beat_o,  // the line's last beat was taken (pulse)
     input  logic [MSHRS-1:0] handoff_i,    // MSHR done with the victim: the entry may write
@@ -53,6 +56,12 @@ module pyl2_fillq
     output beat_data_t [FILLQ-1:0][BEATS-1:0] d_data_o,
     output logic       [FILLQ-1:0][BEATS-1:0] d_corrupt_o,
     input  logic       [FILLQ-1:0]            d_done_i,
+
+    // DMA read beats, one a cycle when granted; the line's last one carries its done
+    output logic      dma_rd_valid_o,
+    output dma_beat_t dma_rd_o,
+    output logic      dma_rd_last_o,
+    input  logic      dma_rd_grant_i,
 
     // FILL work
     output logic       [FILLQ-1:0] work_ready_o,
@@ -81,7 +90,8 @@ module pyl2_fillq
     // lock cam: this cycle's cam line hits these entries (holds their FILL back)
     input  logic  [FILLQ-1:0] cam_hit_i,
     output logic  [FILLQ-1:0] live_o,
-    output logic  [FILLQ-1:0] merge_ok_o,  // a Release merges here (FILL not yet written)
+    output logic  [FILLQ-1:0] merge_ok_o,   // a Release merges here (FILL not yet written)
+    output logic  [FILLQ-1:0] keeps_way_o,  // the entry holds its victim way (not DMA)
     output line_t [FILLQ-1:0] line_o,
     output way_t  [FILLQ-1:0] way_o,
 
@@ -117,6 +127,9 @@ module pyl2_fillq
   logic         [FILLQ-1:0]              dirty_q;
   logic         [FILLQ-1:0]              grant_q;
   logic         [FILLQ-1:0]              replay_q;
+  logic         [FILLQ-1:0]              dma_q;
+  logic         [FILLQ-1:0][  BEATS-1:0] sent_q;  // DMA beats given to the adapter
+  dma_tag_t     [FILLQ-1:0]              dma_tag_q;
   logic         [FILLQ-1:0][COUNT_W-1:0] beats_q;
   logic         [FILLQ-1:0][GUARD_W-1:0] guard_q;
   logic         [FILLQ-1:0][  BEATS-1:0] beat_in_q;
@@ -224,6 +237,50 @@ module pyl2_fillq
           client: client_q[gack_pick]
       };
 
+  // DMA beats: round-robin over entries with a beat in and not sent, lowest such beat
+  // (beats arrive in order)
+  logic [FILLQ-1:0] dma_want;
+  logic [FILLQ-1:0] dma_pick_onehot;
+  fill_id_t dma_pick;
+  beat_t dma_beat;
+  logic [BEATS-1:0] dma_beat_onehot;
+
+  always_comb begin
+    for (int f = 0; f < FILLQ; f++) begin
+      dma_want[f] = live_q[f] && dma_q[f] && ((beat_in_q[f] & ~sent_q[f]) != '0);
+    end
+  end
+
+  pyl2_rr_arb #(
+      .N(FILLQ)
+  ) u_dma_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(dma_want),
+      .advance_i(dma_rd_grant_i),
+      .grant_o(dma_pick_onehot),
+      .grant_index_o(dma_pick)
+  );
+
+  always_comb begin
+    logic [BEATS-1:0] pending;
+    pending  = beat_in_q[dma_pick] & ~sent_q[dma_pick];
+    dma_beat = '0;
+    for (int k = BEATS - 1; k >= 0; k--) begin
+      if (pending[k]) dma_beat = beat_t'(k);
+    end
+    dma_beat_onehot = BEATS'(1) << dma_beat;
+  end
+
+  assign dma_rd_valid_o = (dma_want != '0);
+  assign dma_rd_o = '{
+          tag: dma_tag_q[dma_pick],
+          beat: dma_beat,
+          data: data_q[dma_pick][dma_beat],
+          error: {WORDS{poison_q[dma_pick][dma_beat]}}
+      };
+  assign dma_rd_last_o = ((sent_q[dma_pick] | dma_beat_onehot) == '1);
+
   // freeing: written and its grant (if any) delivered; one per cycle
   logic [FILLQ-1:0] freeable;
   logic [FILLQ-1:0] free_onehot;
@@ -231,7 +288,9 @@ module pyl2_fillq
   always_comb begin
     // not while a Release that found the entry in the cam may still merge into it
     for (int f = 0; f < FILLQ; f++) begin
-      freeable[f] = live_q[f] && written_q[f] && (!grant_q[f] || d_done_q[f]) &&
+      // a DMA entry frees once its MSHR handed over and every beat went out
+      freeable[f] = live_q[f] && (dma_q[f] ? (handed_q[f] && (sent_q[f] == '1)) :
+          (written_q[f] && (!grant_q[f] || d_done_q[f]))) &&
           (guard_q[f] == '0) && !cam_hit_i[f] && !rel_hit[f];
     end
     free_pick = '0;
@@ -261,6 +320,8 @@ module pyl2_fillq
       dirty_q <= '0;
       grant_q <= '0;
       replay_q <= '0;
+      dma_q <= '0;
+      sent_q <= '0;
       beats_q <= '0;
       guard_q <= '0;
       beat_in_q <= '0;
@@ -297,6 +358,7 @@ module pyl2_fillq
           gack_open_q[f] <= 1'b1;
         end
         if (d_done_i[f]) d_done_q[f] <= 1'b1;
+        if (dma_rd_grant_i && dma_pick_onehot[f]) sent_q[f] <= sent_q[f] | dma_beat_onehot;
         if (cam_hit_i[f]) guard_q[f] <= GUARD_W'(GUARD_CYCLES);
         else if (guard_q[f] != '0) guard_q[f] <= guard_q[f] - 1'b1;
         if (rel_hit[f]) begin
@@ -326,6 +388,8 @@ module pyl2_fillq
           released_q[alloc_id[l]] <= '0;
           grant_q[alloc_id[l]] <= mshr_grant_i[lane_tag[l]];
           replay_q[alloc_id[l]] <= mshr_replay_i[lane_tag[l]];
+          dma_q[alloc_id[l]] <= mshr_dma_i[lane_tag[l]];
+          sent_q[alloc_id[l]] <= '0;
           owner_q[alloc_id[l]] <= lane_tag[l];
           beats_q[alloc_id[l]] <= COUNT_W'(1);
           beat_in_q[alloc_id[l]] <= BEATS'(1);
@@ -351,6 +415,7 @@ module pyl2_fillq
         client_q[alloc_id[l]] <= mshr_client_i[lane_tag[l]];
         source_q[alloc_id[l]] <= mshr_source_i[lane_tag[l]];
         cap_q[alloc_id[l]] <= mshr_cap_i[lane_tag[l]];
+        dma_tag_q[alloc_id[l]] <= mshr_dma_tag_i[lane_tag[l]];
       end
     end
     if (wr_valid_i) begin
@@ -384,7 +449,7 @@ module pyl2_fillq
     for (int f = 0; f < FILLQ; f++) begin
       client_mask_t sharers;
       sharers = grant_q[f] ? ((client_mask_t'(1) << client_q[f]) & ~released_q[f]) : '0;
-      work_ready_o[f] = live_q[f] && handed_q[f] && !loaded_q[f] && (guard_q[f] == '0);
+      work_ready_o[f] = live_q[f] && !dma_q[f] && handed_q[f] && !loaded_q[f] && (guard_q[f] == '0);
       dir_o[f] = '{
           tag: tag_of(line_q[f]),
           state: dirty_q[f] ? L2_DIRTY : L2_CLEAN,
@@ -403,7 +468,8 @@ module pyl2_fillq
   assign rd_poison_o = {WORDS{poison_q[rd_id_i][rd_beat_i]}};
 
   assign live_o = live_q;
-  assign merge_ok_o = live_q & ~written_q;
+  assign merge_ok_o = live_q & ~written_q & ~dma_q;
+  assign keeps_way_o = live_q & ~dma_q;
   assign line_o = line_q;
   assign way_o = way_q;
 

@@ -47,6 +47,9 @@ module pyl2_mshr_file
     input logic     vdone_valid_i,
     input mshr_id_t vdone_mshr_i,
 
+    // DMA done sent for an MSHR in M_DMA
+    input logic [MSHRS-1:0] dma_free_i,
+
     // work
     output logic [MSHRS-1:0] replay_ready_o,
     output logic [MSHRS-1:0] victim_ready_o,
@@ -94,7 +97,8 @@ module pyl2_mshr_file
     M_READY     = 4'd5,  // replay wanted
     M_PROBE     = 4'd6,  // probes out, replay when all acks are in
     M_MISS      = 4'd7,  // AR sent, victim evicting, fill arriving
-    M_FILLWAIT  = 4'd8   // fill handed over; replay once it is written
+    M_FILLWAIT  = 4'd8,  // fill handed over; replay once it is written
+    M_DMA       = 4'd9   // DMA write miss until B, or a DMA error: the done frees it
   } mshr_state_e;
 
   typedef enum logic [1:0] {
@@ -135,6 +139,7 @@ module pyl2_mshr_file
   logic          [MSHRS-1:0]            free_now;
   logic          [MSHRS-1:0]            grants;
   logic          [MSHRS-1:0]            frees_at_handoff;
+  logic          [MSHRS-1:0]            is_dma;
 
   always_comb begin
     alloc_onehot = '0;
@@ -146,7 +151,10 @@ module pyl2_mshr_file
     for (int i = 0; i < MSHRS; i++) begin
       free_now[i] = (state_q[i] == M_FREE);
       grants[i] = (req_q[i].kind == REQ_ACQUIRE_S) || (req_q[i].kind == REQ_ACQUIRE_M);
-      frees_at_handoff[i] = grants[i] || (req_q[i].kind == REQ_PREFETCH);
+      is_dma[i] = (req_q[i].kind == REQ_DMA_READ) || (req_q[i].kind == REQ_DMA_WRITE);
+      // a DMA read miss leaves the line to its fill entry, which sends the beats
+      frees_at_handoff[i] = grants[i] || (req_q[i].kind == REQ_PREFETCH) ||
+          (req_q[i].kind == REQ_DMA_READ);
     end
   end
 
@@ -321,8 +329,8 @@ module pyl2_mshr_file
             if (out_onehot[i]) begin
               holds_q[i] <= 1'b0;
               waits_q[i] <= 1'b0;
-              waylock_q[i] <= (outcome_i.kind == OUT_PROBE) || (outcome_i.kind == OUT_MISS) ||
-                  (outcome_i.kind == OUT_RETRY);
+              waylock_q[i] <= (outcome_i.kind == OUT_PROBE) || (outcome_i.kind == OUT_RETRY) ||
+                  ((outcome_i.kind == OUT_MISS) && !is_dma[i]);
               unique case (outcome_i.kind)
                 OUT_DONE: state_q[i] <= M_FREE;
                 OUT_PARK: begin
@@ -355,7 +363,12 @@ module pyl2_mshr_file
                   else if (outcome_i.probe_mask != '0) vstate_q[i] <= V_PROBE;
                   else vstate_q[i] <= V_READY;
                 end
-                default:  state_q[i] <= M_FREE;
+                OUT_DMA_WRITE: begin
+                  state_q[i] <= M_DMA;
+                  holds_q[i] <= 1'b1;
+                end
+                OUT_DMA_ERR: state_q[i] <= M_DMA;
+                default: state_q[i] <= M_FREE;
               endcase
             end
           end
@@ -396,6 +409,12 @@ module pyl2_mshr_file
           end
           M_FILLWAIT: begin
             if (written_i[i]) state_q[i] <= M_READY;
+          end
+          M_DMA: begin
+            if (dma_free_i[i]) begin
+              state_q[i] <= M_FREE;
+              holds_q[i] <= 1'b0;
+            end
           end
           default: state_q[i] <= M_FREE;
         endcase

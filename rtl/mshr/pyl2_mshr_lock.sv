@@ -33,6 +33,7 @@ module pyl2_mshr_lock
     // fill entries
     input logic [FILLQ-1:0] fill_live_i,
     input logic [FILLQ-1:0] fill_merge_ok_i,
+    input logic [FILLQ-1:0] fill_keeps_way_i,  // a DMA read's entry holds no way
     input line_t [FILLQ-1:0] fill_line_i,
     input way_t [FILLQ-1:0] fill_way_i,
     input client_mask_t [FILLQ-1:0] fill_sharers_i,  // each entry's directory image
@@ -76,7 +77,7 @@ module pyl2_mshr_lock
     end
     for (int f = 0; f < FILLQ; f++) begin
       fill_eq[f] = fill_live_i[f] && (fill_line_i[f] == cam_line_i);
-      fill_set_eq[f] = fill_live_i[f] && (set_of(fill_line_i[f]) == cam_set);
+      fill_set_eq[f] = fill_keeps_way_i[f] && (set_of(fill_line_i[f]) == cam_set);
     end
     for (int g = 0; g < GACK_ENTRIES; g++) begin
       gack_eq[g] = gack_live_i[g] && (gack_entry_i[g].line == cam_line_i);
@@ -98,7 +99,8 @@ module pyl2_mshr_lock
   way_mask_t bypass_ways;
 
   always_comb begin
-    out_holds = out_valid_i && ((outcome_i.kind == OUT_MISS) || (outcome_i.kind == OUT_PROBE));
+    out_holds = out_valid_i && ((outcome_i.kind == OUT_MISS) || (outcome_i.kind == OUT_PROBE) ||
+                                (outcome_i.kind == OUT_DMA_WRITE));
     out_waylock = out_holds || (out_valid_i && (outcome_i.kind == OUT_RETRY));
     out_waits = out_valid_i && ((outcome_i.kind == OUT_PARK) || (outcome_i.kind == OUT_PARK_SET) ||
                                 (outcome_i.kind == OUT_RETRY));

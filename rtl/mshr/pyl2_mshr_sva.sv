@@ -250,13 +250,14 @@ module pyl2_mshr_sva
       .payload({w_data, w_last})
   );
 
-  // reads carry {0, MSHR}, writebacks {0, entry}
+  // reads carry {0, MSHR}, writebacks {0, entry}, DMA write misses {1, MSHR}
   read_tag_is_an_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_valid |-> !rd_tag[MEM_TAG_W-1] && (32'(rd_tag) < MSHRS));
   write_tag_is_an_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wr_valid |-> !wr_tag[MEM_TAG_W-1] && (32'(wr_tag) < WB_ENTRIES));
+                   wr_valid |-> (wr_tag[MEM_TAG_W-1] ? (32'(wr_tag[MEM_TAG_W-2:0]) < MSHRS) :
+                                 (32'(wr_tag) < WB_ENTRIES)));
 
 endmodule
 

@@ -16,9 +16,24 @@ module pyl2_mshr_unit
     pyl2_dslot_if.bank     fill_d,
     pyl2_mem_if.bank       mem,
 
-    output err_rpt_t [MSHR_ERR_SRCS-1:0] err_o  // E, probe ack, fill per memory lane, writeback
+    // DMA: write bytes for write-miss W beats, fill-entry read beats, completions
+    output logic        dma_wr_valid_o,
+    input  logic        dma_wr_free_i,     // the pipe does not claim the lookup
+    output dma_lookup_t dma_wr_o,
+    input  beat_data_t  dma_wr_data_i,
+    input  beat_strb_t  dma_wr_strb_i,
+    output logic        dma_rd_valid_o,
+    output dma_beat_t   dma_rd_o,
+    output logic        dma_rd_last_o,     // last beat of its line: its done goes with it
+    input  logic        dma_rd_grant_i,
+    output logic        dma_done_valid_o,
+    output dma_done_t   dma_done_o,
+    input  logic        dma_done_grant_i,
+
+    // E, probe ack, fill per memory lane, writeback, DMA write miss
+    output err_rpt_t [MSHR_ERR_SRCS-1:0] err_o
 );
-  localparam int unsigned EVENTS = 4;  // OUT_DONE free, victim done, fill freed, E
+  localparam int unsigned EVENTS = 5;  // OUT_DONE free, victim done, fill freed, E, DMA done
 
   // only the prefetch threshold concerns the MSHRs; partition masks act in the pipe
   logic unused_cfg;
@@ -49,12 +64,17 @@ module pyl2_mshr_unit
   logic      [MSHRS-1:0]            victim_ready;
   logic      [MSHRS-1:0]            replay_load;
   logic      [MSHRS-1:0]            victim_load;
+  logic      [MSHRS-1:0]            mshr_dma_read;
+  dma_tag_t  [MSHRS-1:0]            mshr_dma_tag;
+  logic      [MSHRS-1:0]            dma_free;
 
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      mshr_line[i]   = mshr_req[i].line;
+      mshr_line[i] = mshr_req[i].line;
       mshr_client[i] = mshr_req[i].client;
       mshr_source[i] = mshr_req[i].source;
+      mshr_dma_read[i] = (mshr_req[i].kind == REQ_DMA_READ);
+      mshr_dma_tag[i] = mshr_req[i].dma_tag;
     end
   end
 
@@ -97,6 +117,7 @@ module pyl2_mshr_unit
   logic [FILLQ-1:0] fill_cam_hit;
   logic [FILLQ-1:0] fill_live;
   logic [FILLQ-1:0] fill_merge_ok;
+  logic [FILLQ-1:0] fill_keeps_way;
   line_t [FILLQ-1:0] fill_line;
   way_t [FILLQ-1:0] fill_way;
   client_mask_t [FILLQ-1:0] fill_sharers;  // a Release merges only from a holder in the image
@@ -137,6 +158,32 @@ module pyl2_mshr_unit
   logic fwd_poison;
   logic wb_err_valid;
   line_t wb_err_line;
+  logic [WB_ENTRIES-1:0] wb_live;
+
+  // memory writes of the writeback buffer and of DMA write misses, merged for pyl2_mem
+  logic wb_wr_valid;
+  logic wb_wr_ready;
+  line_t wb_wr_line;
+  logic [MEM_TAG_W-1:0] wb_wr_tag;
+  logic wb_w_valid;
+  logic wb_w_ready;
+  beat_data_t wb_w_data;
+  beat_strb_t wb_w_strb;
+  logic wb_w_poison;
+  logic wb_w_last;
+  logic dma_mem_wr_valid;
+  logic dma_mem_wr_ready;
+  line_t dma_mem_wr_line;
+  logic [MEM_TAG_W-1:0] dma_mem_wr_tag;
+  logic dma_w_valid;
+  logic dma_w_ready;
+  beat_data_t dma_w_data;
+  beat_strb_t dma_w_strb;
+  logic dma_w_last;
+  logic dma_free_valid;
+  line_t dma_free_line;
+  logic dma_err_valid;
+  line_t dma_err_line;
 
   pyl2_mshr_file u_file (
       .clk_i(clk_i),
@@ -168,6 +215,7 @@ module pyl2_mshr_unit
       .cap_o(mshr_cap),
       .vdone_valid_i(vdone_valid),
       .vdone_mshr_i(pipe.done.mshr),
+      .dma_free_i(dma_free),
       .replay_ready_o(replay_ready),
       .victim_ready_o(victim_ready),
       .replay_load_i(replay_load),
@@ -202,6 +250,8 @@ module pyl2_mshr_unit
   assign ev_line[2]  = fill_freed_line;
   assign ev_valid[3] = gack_freed && !gack_freed_chained;
   assign ev_line[3]  = gack_freed_line;
+  assign ev_valid[4] = dma_free_valid;
+  assign ev_line[4]  = dma_free_line;
 
   for (genvar f = 0; f < FILLQ; f++) begin : g_fill_sharers
     assign fill_sharers[f] = fill_dir[f].sharers;
@@ -228,6 +278,7 @@ module pyl2_mshr_unit
       .older_i(mshr_older),
       .fill_live_i(fill_live),
       .fill_merge_ok_i(fill_merge_ok),
+      .fill_keeps_way_i(fill_keeps_way),
       .fill_line_i(fill_line),
       .fill_way_i(fill_way),
       .fill_sharers_i(fill_sharers),
@@ -348,6 +399,8 @@ module pyl2_mshr_unit
       .mshr_cap_i(mshr_cap),
       .mshr_grant_i(mshr_grant),
       .mshr_replay_i(mshr_fill_replay),
+      .mshr_dma_i(mshr_dma_read),
+      .mshr_dma_tag_i(mshr_dma_tag),
       .last_beat_o(last_beat),
       .handoff_i(handoff),
       .written_o(written),
@@ -363,6 +416,10 @@ module pyl2_mshr_unit
       .d_data_o(fill_d.data),
       .d_corrupt_o(fill_d.corrupt),
       .d_done_i(fill_d.done),
+      .dma_rd_valid_o(dma_rd_valid_o),
+      .dma_rd_o(dma_rd_o),
+      .dma_rd_last_o(dma_rd_last_o),
+      .dma_rd_grant_i(dma_rd_grant_i),
       .work_ready_o(fill_work_ready),
       .dir_o(fill_dir),
       .work_load_i(fill_load),
@@ -384,6 +441,7 @@ module pyl2_mshr_unit
       .cam_hit_i(fill_cam_hit),
       .live_o(fill_live),
       .merge_ok_o(fill_merge_ok),
+      .keeps_way_o(fill_keeps_way),
       .line_o(fill_line),
       .way_o(fill_way),
       .freed_o(fill_freed),
@@ -416,6 +474,7 @@ module pyl2_mshr_unit
       .cam_line_i(pipe.cam_line),
       .match_ok_o(wb_match_ok),
       .line_o(wb_line),
+      .live_o(wb_live),
       .fwd_req_valid_i(fwd_req_valid),
       .fwd_req_mshr_i(fwd_req_mshr),
       .fwd_req_id_i(fwd_req_id),
@@ -424,21 +483,89 @@ module pyl2_mshr_unit
       .fwd_mshr_o(fwd_mshr),
       .fwd_data_o(fwd_data),
       .fwd_poison_o(fwd_poison),
-      .wr_req_valid_o(mem.wr_valid),
-      .wr_req_ready_i(mem.wr_ready),
-      .wr_req_line_o(mem.wr_line),
-      .wr_req_tag_o(mem.wr_tag),
-      .w_valid_o(mem.w_valid),
-      .w_ready_i(mem.w_ready),
-      .w_data_o(mem.w_data),
-      .w_strb_o(mem.w_strb),
-      .w_poison_o(mem.w_poison),
-      .w_last_o(mem.w_last),
+      .wr_req_valid_o(wb_wr_valid),
+      .wr_req_ready_i(wb_wr_ready),
+      .wr_req_line_o(wb_wr_line),
+      .wr_req_tag_o(wb_wr_tag),
+      .w_valid_o(wb_w_valid),
+      .w_ready_i(wb_w_ready),
+      .w_data_o(wb_w_data),
+      .w_strb_o(wb_w_strb),
+      .w_poison_o(wb_w_poison),
+      .w_last_o(wb_w_last),
       .b_valid_i(mem.b_valid),
       .b_tag_i(mem.b_tag),
       .b_error_i(mem.b_error),
       .err_valid_o(wb_err_valid),
       .err_line_o(wb_err_line)
+  );
+
+  pyl2_mshr_dma u_dma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .out_valid_i(pipe.out_valid),
+      .outcome_i(pipe.outcome),
+      .mshr_req_i(mshr_req),
+      .wb_live_i(wb_live),
+      .free_o(dma_free),
+      .free_valid_o(dma_free_valid),
+      .free_line_o(dma_free_line),
+      .wr_valid_o(dma_mem_wr_valid),
+      .wr_ready_i(dma_mem_wr_ready),
+      .wr_line_o(dma_mem_wr_line),
+      .wr_tag_o(dma_mem_wr_tag),
+      .w_valid_o(dma_w_valid),
+      .w_ready_i(dma_w_ready),
+      .w_data_o(dma_w_data),
+      .w_strb_o(dma_w_strb),
+      .w_last_o(dma_w_last),
+      .b_valid_i(mem.b_valid),
+      .b_tag_i(mem.b_tag),
+      .b_error_i(mem.b_error),
+      .lookup_valid_o(dma_wr_valid_o),
+      .lookup_free_i(dma_wr_free_i),
+      .lookup_o(dma_wr_o),
+      .lookup_data_i(dma_wr_data_i),
+      .lookup_strb_i(dma_wr_strb_i),
+      .done_valid_o(dma_done_valid_o),
+      .done_o(dma_done_o),
+      .done_grant_i(dma_done_grant_i),
+      .err_valid_o(dma_err_valid),
+      .err_line_o(dma_err_line)
+  );
+
+  pyl2_mshr_wr_mux u_wr_mux (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .wb_wr_valid_i(wb_wr_valid),
+      .wb_wr_ready_o(wb_wr_ready),
+      .wb_wr_line_i(wb_wr_line),
+      .wb_wr_tag_i(wb_wr_tag),
+      .wb_w_valid_i(wb_w_valid),
+      .wb_w_ready_o(wb_w_ready),
+      .wb_w_data_i(wb_w_data),
+      .wb_w_strb_i(wb_w_strb),
+      .wb_w_poison_i(wb_w_poison),
+      .wb_w_last_i(wb_w_last),
+      .dma_wr_valid_i(dma_mem_wr_valid),
+      .dma_wr_ready_o(dma_mem_wr_ready),
+      .dma_wr_line_i(dma_mem_wr_line),
+      .dma_wr_tag_i(dma_mem_wr_tag),
+      .dma_w_valid_i(dma_w_valid),
+      .dma_w_ready_o(dma_w_ready),
+      .dma_w_data_i(dma_w_data),
+      .dma_w_strb_i(dma_w_strb),
+      .dma_w_last_i(dma_w_last),
+      .wr_valid_o(mem.wr_valid),
+      .wr_ready_i(mem.wr_ready),
+      .wr_line_o(mem.wr_line),
+      .wr_tag_o(mem.wr_tag),
+      .w_valid_o(mem.w_valid),
+      .w_ready_i(mem.w_ready),
+      .w_data_o(mem.w_data),
+      .w_strb_o(mem.w_strb),
+      .w_poison_o(mem.w_poison),
+      .w_last_o(mem.w_last)
   );
 
   // ---------------------------------------------------------------------------
@@ -468,6 +595,10 @@ module pyl2_mshr_unit
     err_in[2+MEM_PORTS].kind  = ERR_MEM_WRITE;
     err_in[2+MEM_PORTS].line  = wb_err_line;
     err_in[2+MEM_PORTS].set   = set_of(wb_err_line);
+    err_in[3+MEM_PORTS].valid = dma_err_valid;
+    err_in[3+MEM_PORTS].kind  = ERR_MEM_WRITE;
+    err_in[3+MEM_PORTS].line  = dma_err_line;
+    err_in[3+MEM_PORTS].set   = set_of(dma_err_line);
   end
 
   always_ff @(posedge clk_i) begin

@@ -32,6 +32,7 @@ module pyl2_wbuf
     input  line_t                  cam_line_i,
     output logic  [WB_ENTRIES-1:0] match_ok_o,
     output line_t [WB_ENTRIES-1:0] line_o,
+    output logic  [WB_ENTRIES-1:0] live_o,       // a DMA write miss waits for its line's entry
 
     // forward requests (OUT_MISS with wb_hit) and the forwarded beats
     input  logic       fwd_req_valid_i,
@@ -117,6 +118,7 @@ module pyl2_wbuf
     end
   end
   assign line_o = line_q;
+  assign live_o = live_q;
 
   always_comb begin
     rsv_onehot = '0;

@@ -18,6 +18,19 @@ module pyl2_pipe
     pyl2_data_if.pipe data,
     pyl2_pipe_mshr_if.pipe mshr,
 
+    // DMA line operations: the I/O candidate of S0, write bytes, S5 read beats and done
+    input  logic        dma_req_valid_i,
+    input  req_t        dma_req_i,
+    output logic        dma_req_ready_o,
+    output logic        dma_wr_claim_o,
+    output dma_lookup_t dma_wr_o,
+    input  beat_data_t  dma_wr_data_i,
+    input  beat_strb_t  dma_wr_strb_i,
+    output logic        dma_rd_valid_o,
+    output dma_beat_t   dma_rd_o,
+    output logic        dma_done_valid_o,
+    output dma_done_t   dma_done_o,
+
     output evt_t                         evt_o,
     output err_rpt_t [PIPE_ERR_SRCS-1:0] err_o   // decision, data read, poison in
 );
@@ -139,6 +152,20 @@ module pyl2_pipe
       .queue_valid_o(scrub_queue_valid)
   );
 
+  // The I/O port's candidate slot (CLIENTS) carries this bank's DMA requests
+  pyl2_acand_if acand_io ();
+  always_comb begin
+    acand_io.valid = acand.valid;
+    acand_io.req = acand.req;
+    acand_io.valid[CLIENTS] = dma_req_valid_i;
+    acand_io.req[CLIENTS] = dma_req_i;
+    acand.take = acand_io.take;
+    acand.take[CLIENTS] = 1'b0;
+  end
+  assign dma_req_ready_o = acand_io.take[CLIENTS];
+
+  logic unbook_line_rmw;
+
   pyl2_pipe_s0_arb u_s0 (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -158,7 +185,7 @@ module pyl2_pipe
       .alloc_id_i(mshr.alloc_id),
       .alloc_valid_o(mshr.alloc_valid),
       .alloc_req_o(mshr.alloc_req),
-      .acand(acand),
+      .acand(acand_io),
       .scrub_valid_i(scrub_valid),
       .scrub_due_i(scrub_due),
       .scrub_pos_i(scrub_pos),
@@ -170,6 +197,7 @@ module pyl2_pipe
       .s3_wr_set_i(s3_wr_set),
       .unbook_i(unbook),
       .unbook_rmw_i(unbook_rmw),
+      .unbook_line_rmw_i(unbook_line_rmw),
       .unbook_subbank_i(subbank_of_line(op_s2.line)),
       .op_o(op_s0),
       .tag_rd_valid_o(tagdir.rd_valid),
@@ -293,6 +321,7 @@ module pyl2_pipe
       .burst_o(burst_s2),
       .unbook_o(unbook),
       .unbook_rmw_o(unbook_rmw),
+      .unbook_line_rmw_o(unbook_line_rmw),
       .cin_free_o(cin_free_s2),
       .miss_dirty_o(miss_dirty),
       .hit_o(s2_hit),
@@ -408,6 +437,8 @@ module pyl2_pipe
       .s1_fill_line_i(op_s1.line),
       .s2_c_data_i(op_s2.valid && (op_s2.kind == OPK_C) && op_s2.c_data),
       .s2_c_entry_i(op_s2.c_entry),
+      .s2_dma_write_i(op_s2.valid && (op_s2.kind == OPK_DMA) && (op_s2.req.kind == REQ_DMA_WRITE)),
+      .s2_dma_tag_i(op_s2.req.dma_tag),
       .busy_o(dpath_busy),
       .data(data),
       .cin_rd_id_o(cin_rd_id),
@@ -439,6 +470,14 @@ module pyl2_pipe
       .scrub_push_set_o(scrub_push_set),
       .scrub_push_way_o(scrub_push_way),
       .scrub_push_beat_o(scrub_push_beat),
+      .dma_wr_claim_o(dma_wr_claim_o),
+      .dma_wr_o(dma_wr_o),
+      .dma_wr_data_i(dma_wr_data_i),
+      .dma_wr_strb_i(dma_wr_strb_i),
+      .dma_rd_valid_o(dma_rd_valid_o),
+      .dma_rd_o(dma_rd_o),
+      .dma_done_valid_o(dma_done_valid_o),
+      .dma_done_o(dma_done_o),
       .err_o(err_s5),
       .poison_err_o(err_poison)
   );
@@ -461,6 +500,6 @@ module pyl2_pipe
   logic unused_pipe;
   assign unused_pipe = ^{s4_wr_set, dpath_busy, dslot_booked, mshr.can_alloc_pf, cfg_i.pf_enable,
                         cfg_i.pf_threshold, cfg_i.inject_arm, cfg_i.inject_double, scrub_issue,
-                        scrub_queue_valid};
+                        scrub_queue_valid, acand.valid[CLIENTS], acand.req[CLIENTS]};
 
 endmodule

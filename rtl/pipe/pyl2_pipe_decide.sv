@@ -38,6 +38,7 @@ module pyl2_pipe_decide
     output burst_t burst_o,
     output logic unbook_o,  // booked data cycles are not used
     output logic unbook_rmw_o,
+    output logic unbook_line_rmw_o,
     output logic cin_free_o,  // a C data message that writes nothing frees its entry now
 
     output logic hit_o,  // some way holds the line (before parity and locks)
@@ -220,6 +221,12 @@ module pyl2_pipe_decide
   assign need_probe = (op_i.req.kind == REQ_ACQUIRE_M) ? (others != '0) :
       (hit_entry.owned && (others != '0));
 
+  // A DMA read probes an owner (ProbeS), a DMA write every holder (ProbeI)
+  logic dma_write;
+  client_mask_t dma_probe_mask;
+  assign dma_write = (op_i.req.kind == REQ_DMA_WRITE);
+  assign dma_probe_mask = (dma_write || hit_entry.owned) ? hit_entry.sharers : '0;
+
   function automatic sink_t sink_of(input bank_t bank, input gack_id_t gack);
     return sink_t'(gack) | (sink_t'(bank) << GACK_ID_W);
   endfunction
@@ -257,6 +264,7 @@ module pyl2_pipe_decide
     burst_o.amo_offset = op_i.req.offset;
     burst_o.amo_operand = op_i.req.operand;
     burst_o.scrub_log = 1'b0;
+    burst_o.dma_tag = op_i.req.dma_tag;
     cin_free_o = 1'b0;
     lock_o = '0;
     lock_o.line = op_i.line;
@@ -389,6 +397,50 @@ module pyl2_pipe_decide
             if (!victim_needs_evict) row_o.ways[victim_way] = '0;  // clean, no sharers: drop
             evt_o.miss  = 1'b1;
             evt_o.probe = victim_needs_evict && (victim_entry.sharers != '0);
+          end
+        end
+
+        // -------------------------------------------------------------------
+        OPK_DMA: begin
+          // A hit is served from the array once no L1 copy is in the way; a miss goes to
+          // memory without allocating. The beats and done of a hit leave from S5.
+          if (hit ? hit_parity_err : any_parity_err) begin
+            outcome_o.kind = OUT_DMA_ERR;
+            err_o.valid = 1'b1;
+            err_o.kind = ERR_TAG_PARITY;
+            evt_o.dma_read = !dma_write;
+            evt_o.dma_write = dma_write;
+          end else if (locked) begin
+            outcome_o.kind = OUT_PARK;
+            lock_o.line_valid = 1'b1;
+            lock_o.line_waits = 1'b1;
+          end else if (hit && (dma_probe_mask != '0)) begin
+            outcome_o.kind = OUT_PROBE;
+            outcome_o.way = hit_way;
+            outcome_o.probe_op = dma_write ? B_PROBE_I : B_PROBE_S;
+            outcome_o.probe_mask = dma_probe_mask;
+            lock_o.line_valid = 1'b1;
+            lock_o.way_valid = 1'b1;
+            evt_o.probe = 1'b1;
+          end else if (hit) begin
+            burst_o.valid = 1'b1;
+            burst_o.op = dma_write ? BURST_LINE_RMW : BURST_READ;
+            burst_o.rdest = dma_write ? RDEST_MERGE : RDEST_DMA;
+            if (dma_write) begin
+              row_wr_o = 1'b1;
+              row_o.ways[hit_way].state = L2_DIRTY;
+            end
+            evt_o.dma_read  = !dma_write;
+            evt_o.dma_write = dma_write;
+          end else begin
+            // Write: memory write with the strobes, after any writeback of the line (R4).
+            // Read: AR, or the line from the writeback buffer, into a fill entry.
+            outcome_o.kind = dma_write ? OUT_DMA_WRITE : OUT_MISS;
+            outcome_o.wb_hit = cam_i.wb_match;
+            outcome_o.wb_id = cam_i.wb_id;
+            lock_o.line_valid = 1'b1;
+            evt_o.dma_read = !dma_write;
+            evt_o.dma_write = dma_write;
           end
         end
 
@@ -544,6 +596,7 @@ module pyl2_pipe_decide
   assign booked_rmw = op_i.valid && ((op_i.kind == OPK_ATOMIC) || (op_i.kind == OPK_SCRUB));
   assign unbook_o = (booked_line || booked_rmw) && !burst_o.valid;
   assign unbook_rmw_o = booked_rmw;
+  assign unbook_line_rmw_o = (op_i.kind == OPK_DMA) && dma_write;
 
   // Fields the decision does not read: the op's source and tag-read flag, the
   // victim's owned bit and the work entry's directory bits

@@ -22,6 +22,9 @@ module pyl2_pipe_dpath
     // decision, to keep the C buffer read short
     input logic     s2_c_data_i,
     input cin_id_t  s2_c_entry_i,
+    // The DMA write in S2 as registered: it owns the write-byte lookup this cycle
+    input logic     s2_dma_write_i,
+    input dma_tag_t s2_dma_tag_i,
 
     pyl2_data_if.pipe data,
 
@@ -63,6 +66,18 @@ module pyl2_pipe_dpath
     output set_t  scrub_push_set_o,
     output way_t  scrub_push_way_o,
     output beat_t scrub_push_beat_o,
+
+    // DMA write bytes of a line merge (the lookup is the pipe's while claimed)
+    output logic        dma_wr_claim_o,
+    output dma_lookup_t dma_wr_o,
+    input  beat_data_t  dma_wr_data_i,
+    input  beat_strb_t  dma_wr_strb_i,
+
+    // S5: DMA read beats, and the done of a hit after its last beat
+    output logic      dma_rd_valid_o,
+    output dma_beat_t dma_rd_o,
+    output logic      dma_done_valid_o,
+    output dma_done_t dma_done_o,
 
     output err_rpt_t err_o,  // S5 data error (scrub rereads of queued beats report nothing)
     output err_rpt_t poison_err_o  // a C message writes poisoned beats (once per message)
@@ -142,12 +157,20 @@ module pyl2_pipe_dpath
       default: data.req_op = DATA_READ;
     endcase
   end
-  assign data.req_set = cur.set;
-  assign data.req_way = cur.way;
+  assign data.req_set  = cur.set;
+  assign data.req_way  = cur.way;
   assign data.req_beat = cur_beat;
-  assign data.req_wdata = from_c ? cin_rd_data_i : fill_rd_data_i;
+  logic dma_merge;
+  assign dma_merge = (cur.op == BURST_LINE_RMW);
+  assign data.req_wdata = dma_merge ? dma_wr_data_i : (from_c ? cin_rd_data_i : fill_rd_data_i);
   assign data.req_wpoison = from_c ? {WORDS{cin_rd_corrupt_i}} : fill_rd_poison_i;
-  assign data.req_wstrb = '0;
+  assign data.req_wstrb = dma_merge ? dma_wr_strb_i : '0;
+
+  // The lookup follows registered state only: beat 0 of the DMA write in S2, later
+  // beats of a running merge (S0 booking keeps other bursts off these cycles)
+  assign dma_wr_claim_o = s2_dma_write_i || (seq_active && (seq_burst.op == BURST_LINE_RMW));
+  assign dma_wr_o.tag = s2_dma_write_i ? s2_dma_tag_i : seq_burst.dma_tag;
+  assign dma_wr_o.beat = s2_dma_write_i ? '0 : seq_beat;
   assign data.req_amo = (cur.op == BURST_RMW);
   assign data.req_amo_op = cur.amo_op;
   assign data.req_amo_double = cur.amo_double;
@@ -198,8 +221,8 @@ module pyl2_pipe_dpath
 
   always_comb begin
     tag_in = '0;
-    tag_in.valid = cur_valid &&
-        ((cur.op == BURST_READ) || (cur.op == BURST_RMW) || (cur.op == BURST_SCRUB));
+    tag_in.valid = cur_valid && ((cur.op == BURST_READ) || (cur.op == BURST_RMW) ||
+                                 (cur.op == BURST_SCRUB) || (cur.op == BURST_LINE_RMW));
     tag_in.rdest = cur.rdest;
     tag_in.dslot = cur.dslot;
     tag_in.wb_id = cur.wb_id;
@@ -212,6 +235,7 @@ module pyl2_pipe_dpath
     tag_in.scrub_log = cur.scrub_log;
     tag_in.amo_double = cur.amo_double;
     tag_in.amo_offset = cur.amo_offset;
+    tag_in.dma_tag = cur.dma_tag;
   end
 
   logic [DATA_RD_LAT-1:0] tag_valid_q;
@@ -256,7 +280,7 @@ module pyl2_pipe_dpath
   logic s5_scrub;
   assign s5_scrub = (tag_s5.rdest == RDEST_SCRUB);
 
-  assign dslot_beat_o = s5_valid && (tag_s5.rdest != RDEST_WB) && !s5_scrub;
+  assign dslot_beat_o = s5_valid && ((tag_s5.rdest == RDEST_DSLOT) || (tag_s5.rdest == RDEST_AMO));
   assign dslot_id_o = tag_s5.dslot;
   assign dslot_idx_o = (tag_s5.rdest == RDEST_AMO) ? '0 : tag_s5.beat;
   assign dslot_data_o = (tag_s5.rdest == RDEST_AMO) ? beat_data_t'(amo_old) : data.rd_data;
@@ -267,6 +291,18 @@ module pyl2_pipe_dpath
   assign wb_wr_beat_o = tag_s5.beat;
   assign wb_wr_data_o = data.rd_data;
   assign wb_wr_poison_o = data.rd_ue;
+
+  // DMA: read beats carry their uncorrectable words; the done follows the last beat
+  assign dma_rd_valid_o = s5_valid && (tag_s5.rdest == RDEST_DMA);
+  assign dma_rd_o = '{
+          tag: tag_s5.dma_tag,
+          beat: tag_s5.beat,
+          data: data.rd_data,
+          error: data.rd_ue
+      };
+  assign dma_done_valid_o = s5_valid && tag_s5.last &&
+      ((tag_s5.rdest == RDEST_DMA) || (tag_s5.rdest == RDEST_MERGE));
+  assign dma_done_o = '{tag: tag_s5.dma_tag, error: 1'b0};
 
   always_comb begin
     err_o = '0;

@@ -7,7 +7,8 @@ package pyl2_pipe_pkg;
   parameter int unsigned CIN_ID_W = width_of(CINGRESS);
   parameter int unsigned DPOOL_ID_W = width_of(DPOOL);
   // Booking window of the data request port and sub-banks, in cycles after S0
-  parameter int unsigned BOOK_LEN = 2 + max_u(BEATS, RMW_LAT + 1);
+  // (a DMA line merge holds its sub-bank from its first read to its last RMW write)
+  parameter int unsigned BOOK_LEN = 2 + BEATS + RMW_LAT;
   parameter int unsigned SCRUB_QUEUE = 4;  // beats waiting for a scrub reread
   parameter int unsigned SCRUB_QID_W = $clog2(SCRUB_QUEUE);
 
@@ -21,7 +22,8 @@ package pyl2_pipe_pkg;
     OPK_C       = 3'd3,  // ProbeAck(Data), Release(Data)
     OPK_VICTIM  = 3'd4,  // MSHR victim pass
     OPK_FILL    = 3'd5,  // fill-queue write pass
-    OPK_SCRUB   = 3'd6   // reread and rewrite one beat if it has a correctable error
+    OPK_SCRUB   = 3'd6,  // reread and rewrite one beat if it has a correctable error
+    OPK_DMA     = 3'd7   // DMA line read or write (req.kind), new or replayed
   } op_kind_e;
 
   typedef enum logic [1:0] {
@@ -60,11 +62,12 @@ package pyl2_pipe_pkg;
   } op_t;
 
   typedef enum logic [2:0] {
-    BURST_READ  = 3'd0,
+    BURST_READ = 3'd0,
     BURST_WRITE = 3'd1,
-    BURST_RMW   = 3'd2,
+    BURST_RMW = 3'd2,
     BURST_MERGE = 3'd3,  // ReleaseData into a live fill entry: no array access
-    BURST_SCRUB = 3'd4   // one beat, RMW slots (DATA_SCRUB)
+    BURST_SCRUB = 3'd4,  // one beat, RMW slots (DATA_SCRUB)
+    BURST_LINE_RMW = 3'd5  // DMA write hit: BEATS RMW beats with the adapter's bytes and strobes
   } burst_op_e;
 
   typedef enum logic [1:0] {
@@ -72,11 +75,13 @@ package pyl2_pipe_pkg;
     WSRC_FILL = 2'd1   // fill-queue entry (fill_rd_*)
   } wsrc_e;
 
-  typedef enum logic [1:0] {
-    RDEST_DSLOT = 2'd0,  // GrantData beat
-    RDEST_AMO   = 2'd1,  // AtomicAck old value
-    RDEST_WB    = 2'd2,  // victim beat to the writeback entry
-    RDEST_SCRUB = 2'd3   // scrub reread: errors only
+  typedef enum logic [2:0] {
+    RDEST_DSLOT = 3'd0,  // GrantData beat
+    RDEST_AMO   = 3'd1,  // AtomicAck old value
+    RDEST_WB    = 3'd2,  // victim beat to the writeback entry
+    RDEST_SCRUB = 3'd3,  // scrub reread: errors only
+    RDEST_DMA   = 3'd4,  // DMA read beat to the adapter
+    RDEST_MERGE = 3'd5   // old beat of a DMA line merge: errors only, done after the last
   } rdest_e;
 
   // A data burst started by the op in S2: beat 0 at S2, beat k at S2+k
@@ -99,6 +104,7 @@ package pyl2_pipe_pkg;
     amo_op_e amo_op;
     logic [OFFSET_BITS-1:0] amo_offset;
     logic [AMO_BITS-1:0] amo_operand;
+    dma_tag_t dma_tag;
   } burst_t;
 
   // What a data read returns to at S5 (request cycle + DATA_RD_LAT)
@@ -116,6 +122,7 @@ package pyl2_pipe_pkg;
     logic scrub_log;
     logic amo_double;
     logic [OFFSET_BITS-1:0] amo_offset;
+    dma_tag_t dma_tag;
   } rd_tag_t;
 
   // Per-op reports issued at S2 + BEATS - 1 (with the last data request)

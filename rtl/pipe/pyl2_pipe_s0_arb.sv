@@ -51,6 +51,7 @@ module pyl2_pipe_s0_arb
     // The op in S2 leaves its booked data cycles unused
     input logic                 unbook_i,
     input logic                 unbook_rmw_i,
+    input logic                 unbook_line_rmw_i,  // ... of a DMA line merge
     input logic [SUBBANK_W-1:0] unbook_subbank_i,
 
     // Picked op and its tag read
@@ -88,7 +89,15 @@ module pyl2_pipe_s0_arb
     return mask;
   endfunction
 
+  // A DMA line merge: BEATS reads, each written back RMW_LAT cycles later
+  function automatic book_t line_rmw_subbank_mask();
+    book_t mask = '0;
+    for (int unsigned k = 0; k < BEATS + RMW_LAT; k++) mask[2+k] = 1'b1;
+    return mask;
+  endfunction
+
   localparam book_t LINE_MASK = line_mask();
+  localparam book_t LINE_RMW_SUBBANK_MASK = line_rmw_subbank_mask();
   localparam book_t EARLY_MASK = early_mask();
   localparam book_t RMW_PORT_MASK = rmw_port_mask();
   localparam book_t RMW_SUBBANK_MASK = rmw_subbank_mask();
@@ -99,6 +108,7 @@ module pyl2_pipe_s0_arb
     logic line_data;  // BEATS consecutive accesses
     logic early;  // ... from S1 instead of S2
     logic rmw;  // one RMW access
+    logic line_rmw;  // BEATS consecutive RMW accesses (DMA write)
     logic dslot;
     logic [SUBBANK_W-1:0] subbank;
   } needs_t;
@@ -112,8 +122,10 @@ module pyl2_pipe_s0_arb
         (((port_busy_now | sb) & (needs.early ? EARLY_MASK : LINE_MASK)) == '0);
     logic rmw_ok = !needs.rmw ||
         (((port_busy_now & RMW_PORT_MASK) == '0) && ((sb & RMW_SUBBANK_MASK) == '0));
+    logic line_rmw_ok = !needs.line_rmw ||
+        (((port_busy_now & LINE_MASK) == '0) && ((sb & LINE_RMW_SUBBANK_MASK) == '0));
     logic dslot_ok = !needs.dslot || dslot_avail;
-    return tag_ok && data_ok && rmw_ok && dslot_ok;
+    return tag_ok && data_ok && rmw_ok && line_rmw_ok && dslot_ok;
   endfunction
 
   function automatic needs_t req_needs(input req_kind_e kind, input line_t line);
@@ -122,21 +134,25 @@ module pyl2_pipe_s0_arb
     needs.line_data = (kind == REQ_ACQUIRE_S) || (kind == REQ_ACQUIRE_M);
     needs.early = 1'b0;
     needs.rmw = (kind == REQ_ATOMIC);
-    needs.dslot = 1'b1;
+    // DMA: a read hit sends its beats to the adapter, a write hit merges them; no D slot
+    if (kind == REQ_DMA_READ) needs.line_data = 1'b1;
+    needs.line_rmw = (kind == REQ_DMA_WRITE);
+    needs.dslot = (kind != REQ_DMA_READ) && (kind != REQ_DMA_WRITE);
     needs.subbank = subbank_of_line(line);
     return needs;
   endfunction
 
-  // Kinds S0 takes from the A side now (DMA, CMO and prefetch ops join later)
+  // Kinds S0 takes from the A side now (CMO and prefetch ops join later)
   function automatic logic req_supported(input req_kind_e kind);
     return (kind == REQ_ACQUIRE_S) || (kind == REQ_ACQUIRE_M) || (kind == REQ_ATOMIC) ||
-        (kind == REQ_BAD);
+        (kind == REQ_BAD) || (kind == REQ_DMA_READ) || (kind == REQ_DMA_WRITE);
   endfunction
 
   function automatic op_kind_e req_op_kind(input req_kind_e kind);
     case (kind)
       REQ_ATOMIC: return OPK_ATOMIC;
       REQ_BAD: return OPK_BAD;
+      REQ_DMA_READ, REQ_DMA_WRITE: return OPK_DMA;
       default: return OPK_ACQUIRE;
     endcase
   endfunction
@@ -155,14 +171,15 @@ module pyl2_pipe_s0_arb
     reserve_t res = '0;
     if (waiting) begin
       if (needs.tag) res.tag[needs.subbank] = 1'b1;
-      res.data  = needs.line_data || needs.rmw;
+      res.data  = needs.line_data || needs.rmw || needs.line_rmw;
       res.dslot = needs.dslot;
     end
     return res;
   endfunction
 
   function automatic logic clear_of(input reserve_t res, input needs_t needs);
-    return !(needs.tag && res.tag[needs.subbank]) && !((needs.line_data || needs.rmw) && res.data)
+    return !(needs.tag && res.tag[needs.subbank]) &&
+        !((needs.line_data || needs.rmw || needs.line_rmw) && res.data)
         && !(needs.dslot && res.dslot);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -197,6 +214,7 @@ module pyl2_pipe_s0_arb
     c_needs.line_data = c_data_i;
     c_needs.early = 1'b0;
     c_needs.rmw = 1'b0;
+    c_needs.line_rmw = 1'b0;
     c_needs.dslot = (c_hdr_i.opcode == C_RELEASE) || (c_hdr_i.opcode == C_RELEASE_DATA);
     c_needs.subbank = subbank_of_line(c_hdr_i.line);
   end
@@ -223,6 +241,7 @@ module pyl2_pipe_s0_arb
       work_needs.line_data = (work_i.kind == WORK_FILL) || victim_dirty_i;
       work_needs.early = (work_i.kind == WORK_FILL);
       work_needs.rmw = 1'b0;
+      work_needs.line_rmw = 1'b0;
       work_needs.dslot = 1'b0;
       work_needs.subbank = subbank_of_line(work_i.line);
       work_line = work_i.line;
@@ -389,7 +408,7 @@ module pyl2_pipe_s0_arb
     op_o.has_dslot = op_o.valid && pick_needs.dslot;
     op_o.dslot = dslot_id_i;
     op_o.reads_tag = op_o.valid && pick_needs.tag;
-    op_o.line_booked = op_o.valid && pick_needs.line_data;
+    op_o.line_booked = op_o.valid && (pick_needs.line_data || pick_needs.line_rmw);
   end
 
   assign c_take_o = c_ok;
@@ -417,6 +436,9 @@ module pyl2_pipe_s0_arb
     end else if (op_o.valid && pick_needs.rmw) begin
       port_book = RMW_PORT_MASK;
       subbank_book = RMW_SUBBANK_MASK;
+    end else if (op_o.valid && pick_needs.line_rmw) begin
+      port_book = LINE_MASK;
+      subbank_book = LINE_RMW_SUBBANK_MASK;
     end
     // The op in S2 holds offsets 0.. of its booking; offset 0 is this cycle
     unbook_port = '0;
@@ -424,6 +446,9 @@ module pyl2_pipe_s0_arb
     if (unbook_i) begin
       if (unbook_rmw_i) begin
         for (int unsigned k = 1; k <= RMW_LAT; k++) unbook_subbank[k] = 1'b1;
+      end else if (unbook_line_rmw_i) begin
+        for (int unsigned k = 1; k < BEATS; k++) unbook_port[k] = 1'b1;
+        for (int unsigned k = 1; k < BEATS + RMW_LAT; k++) unbook_subbank[k] = 1'b1;
       end else begin
         for (int unsigned k = 1; k < BEATS; k++) begin
           unbook_port[k] = 1'b1;

@@ -8,31 +8,31 @@ package pyl2_pkg;
   // Build parameters (set from the make line through defines)
   // ---------------------------------------------------------------------------
 `ifndef PYL2_CLIENTS
-`define PYL2_CLIENTS 8
+  `define PYL2_CLIENTS 8
 `endif
 `ifndef PYL2_BANKS
-`define PYL2_BANKS 4
+  `define PYL2_BANKS 4
 `endif
 `ifndef PYL2_WAYS
-`define PYL2_WAYS 16
+  `define PYL2_WAYS 16
 `endif
 `ifndef PYL2_KIB
-`define PYL2_KIB 2048
+  `define PYL2_KIB 2048
 `endif
 `ifndef PYL2_MSHRS
-`define PYL2_MSHRS 16
+  `define PYL2_MSHRS 16
 `endif
 `ifndef PYL2_DATA_BITS
-`define PYL2_DATA_BITS 256
+  `define PYL2_DATA_BITS 256
 `endif
 `ifndef PYL2_ADDR_BITS
-`define PYL2_ADDR_BITS 40
+  `define PYL2_ADDR_BITS 40
 `endif
 `ifndef PYL2_SOURCE_BITS
-`define PYL2_SOURCE_BITS 4
+  `define PYL2_SOURCE_BITS 4
 `endif
 `ifndef PYL2_FORMAL
-`define PYL2_FORMAL 0
+  `define PYL2_FORMAL 0
 `endif
 
   parameter int unsigned CLIENTS = `PYL2_CLIENTS;
@@ -81,7 +81,9 @@ package pyl2_pkg;
   parameter int unsigned STRB_BITS = DATA_BITS / 8;
 
   parameter int unsigned CLIENT_W = width_of(CLIENTS);
-  parameter int unsigned BANK_BITS = (BANKS > 1) ? $clog2(BANKS) : 0;  // address bits taken by the hash
+  parameter int unsigned BANK_BITS = (BANKS > 1) ? $clog2(
+      BANKS
+  ) : 0;  // address bits taken by the hash
   parameter int unsigned BANK_W = width_of(BANKS);  // signal width of a bank index
   parameter int unsigned WAY_W = width_of(WAYS);
   parameter int unsigned SET_W = width_of(SETS);
@@ -123,8 +125,9 @@ package pyl2_pkg;
   parameter bit ADDR_BITS_OK = (ADDR_BITS >= 32) && (ADDR_BITS <= 56);
   parameter bit SOURCE_BITS_OK = (SOURCE_BITS >= 1) && (SOURCE_BITS <= 6);
   parameter bit SETS_EXACT = (SETS * LINE_BYTES * WAYS * BANKS) == (KIB * 1024);
-  parameter bit SETS_OK = SETS_EXACT && is_pow2(SETS) &&
-      (FORMAL_SIZES ? (SETS >= 2 && SETS <= 32768) : (SETS >= 16 && SETS <= 32768));
+  parameter bit SETS_OK = SETS_EXACT && is_pow2(
+      SETS
+  ) && (FORMAL_SIZES ? (SETS >= 2 && SETS <= 32768) : (SETS >= 16 && SETS <= 32768));
 
   // ---------------------------------------------------------------------------
   // Client channel encodings (doc/interface.rst, client protocol)
@@ -270,16 +273,16 @@ package pyl2_pkg;
   // the CMO engine and the prefetcher. One MSHR is reserved when S0 takes one.
   // ---------------------------------------------------------------------------
   typedef enum logic [3:0] {
-    REQ_ACQUIRE_S  = 4'd0,
-    REQ_ACQUIRE_M  = 4'd1,
-    REQ_ATOMIC     = 4'd2,
-    REQ_BAD        = 4'd3,  // malformed A: answered denied, nothing else changes
-    REQ_DMA_READ   = 4'd4,
-    REQ_DMA_WRITE  = 4'd5,
-    REQ_CMO_CLEAN  = 4'd6,
-    REQ_CMO_INVAL  = 4'd7,
-    REQ_CMO_FLUSH  = 4'd8,
-    REQ_PREFETCH   = 4'd9
+    REQ_ACQUIRE_S = 4'd0,
+    REQ_ACQUIRE_M = 4'd1,
+    REQ_ATOMIC    = 4'd2,
+    REQ_BAD       = 4'd3,  // malformed A: answered denied, nothing else changes
+    REQ_DMA_READ  = 4'd4,
+    REQ_DMA_WRITE = 4'd5,
+    REQ_CMO_CLEAN = 4'd6,
+    REQ_CMO_INVAL = 4'd7,
+    REQ_CMO_FLUSH = 4'd8,
+    REQ_PREFETCH  = 4'd9
   } req_kind_e;
 
   typedef struct packed {
@@ -361,12 +364,14 @@ package pyl2_pkg;
   // Pipe <-> MSHR unit (see pyl2_pipe_mshr_if for the timing of each group)
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    OUT_DONE     = 3'd0,  // answered from the pipe: the MSHR frees
-    OUT_PARK     = 3'd1,  // line locked: wait behind its holders, replay when woken
-    OUT_PARK_SET = 3'd2,  // every candidate way is locked: wait on the set
-    OUT_MISS     = 3'd3,  // AR now; evict the victim; fill queue grants
-    OUT_PROBE    = 3'd4,  // probe the mask, then replay
-    OUT_RETRY    = 3'd5   // resource short (grant-ack entry): replay when one frees
+    OUT_DONE      = 3'd0,  // answered from the pipe: the MSHR frees
+    OUT_PARK      = 3'd1,  // line locked: wait behind its holders, replay when woken
+    OUT_PARK_SET  = 3'd2,  // every candidate way is locked: wait on the set
+    OUT_MISS      = 3'd3,  // AR now; evict the victim; fill queue grants
+    OUT_PROBE     = 3'd4,  // probe the mask, then replay
+    OUT_RETRY     = 3'd5,  // resource short (grant-ack entry): replay when one frees
+    OUT_DMA_WRITE = 3'd6,  // DMA write miss: memory write with the DMA strobes; hold until B
+    OUT_DMA_ERR   = 3'd7   // DMA op answered SLVERR (tag parity): the MSHR sends the done
   } outcome_e;
 
   typedef struct packed {
@@ -380,6 +385,7 @@ package pyl2_pkg;
     line_t victim_line;
     mesi_e grant_cap;  // OUT_MISS: cap of the fill's GrantData
     logic wb_hit;  // OUT_MISS: line is in the writeback buffer; fill from there, no AR
+                   // OUT_DMA_WRITE: the memory write waits until that entry frees
     wb_id_t wb_id;
   } outcome_t;
 
@@ -442,6 +448,26 @@ package pyl2_pkg;
     client_t client;
   } gack_entry_t;
 
+  // DMA line operations at the bank (pyl2_dma_if)
+  typedef logic [DMA_TAG_W-1:0] dma_tag_t;
+
+  typedef struct packed {
+    dma_tag_t tag;
+    beat_t beat;
+  } dma_lookup_t;  // write bytes of one beat of a tag
+
+  typedef struct packed {
+    dma_tag_t tag;
+    beat_t beat;
+    beat_data_t data;
+    word_mask_t error;
+  } dma_beat_t;  // read beat to the adapter
+
+  typedef struct packed {
+    dma_tag_t tag;
+    logic error;
+  } dma_done_t;
+
   // ---------------------------------------------------------------------------
   // Configuration, events and errors
   // ---------------------------------------------------------------------------
@@ -487,7 +513,8 @@ package pyl2_pkg;
 
   // Every error source reports straight to the logs, so errors in one cycle are all counted
   parameter int unsigned PIPE_ERR_SRCS = 3;  // decision, data read, poison in
-  parameter int unsigned MSHR_ERR_SRCS = 3 + MEM_PORTS;  // E, probe ack, fill per lane, writeback
+  parameter int unsigned MSHR_ERR_SRCS = 4 + MEM_PORTS;  // E, probe ack, fill per lane, writeback,
+                                                         // DMA write miss
   parameter int unsigned BANK_ERR_SRCS = PIPE_ERR_SRCS + MSHR_ERR_SRCS;
 
   function automatic bit err_correctable(input err_kind_e kind);

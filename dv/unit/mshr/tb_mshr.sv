@@ -30,6 +30,18 @@ module tb_mshr;
       .b_out(b_out),
       .fill_d(fill_d),
       .mem(mem),
+      .dma_wr_valid_o(),  // no DMA operations in this bench
+      .dma_wr_free_i(1'b1),
+      .dma_wr_o(),
+      .dma_wr_data_i('0),
+      .dma_wr_strb_i('0),
+      .dma_rd_valid_o(),
+      .dma_rd_o(),
+      .dma_rd_last_o(),
+      .dma_rd_grant_i(1'b0),
+      .dma_done_valid_o(),
+      .dma_done_o(),
+      .dma_done_grant_i(1'b0),
       .err_o(err)
   );
 

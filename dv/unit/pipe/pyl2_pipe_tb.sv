@@ -72,6 +72,17 @@ module pyl2_pipe_tb;
       .tagdir(tagdir_bus),
       .data(data_bus),
       .mshr(mshr),
+      .dma_req_valid_i(1'b0),  // no DMA requests in this bench
+      .dma_req_i('0),
+      .dma_req_ready_o(),
+      .dma_wr_claim_o(),
+      .dma_wr_o(),
+      .dma_wr_data_i('0),
+      .dma_wr_strb_i('0),
+      .dma_rd_valid_o(),
+      .dma_rd_o(),
+      .dma_done_valid_o(),
+      .dma_done_o(),
       .evt_o(evt),
       .err_o(err)
   );
