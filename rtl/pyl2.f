@@ -19,7 +19,7 @@ common/pyl2_sram_1r1w.sv
 -F mshr/mshr.f
 -F bank/bank.f
 -F fabric/fabric.f
+-F fabric/dma.f
 -F mem/mem.f
 -F csr/csr.f
-top/pyl2_dma_stub.sv
 top/pyl2_top.sv

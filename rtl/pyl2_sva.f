@@ -6,6 +6,7 @@ sva/pyl2_fifo_sva.sv
 -F mshr/mshr_sva.f
 -F bank/bank_sva.f
 -F fabric/fabric_sva.f
+-F fabric/dma_sva.f
 -F mem/mem_sva.f
 -F csr/csr_sva.f
 -F top/top_sva.f

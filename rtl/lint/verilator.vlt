@@ -11,3 +11,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/pyl2_rr_arb.sv" -match "*at_or_b
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/if/pyl2_mem_if.sv" -match "*r_last*"
 // The MSHR unit does not need the ack's param (the pipe already applied it to the row).
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/if/pyl2_pipe_mshr_if.sv" -match "*'ack'*"
+// The I/O adapter's beat helpers take a whole burst record and use some of its fields.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/fabric/pyl2_dma_pkg.sv"

@@ -187,19 +187,6 @@ module pyl2_top
   pyl2_mem_if mem_bus[BANKS] ();
   pyl2_dma_if dma_bus[BANKS] ();
 
-  // DMA line operations into the banks: idle until the I/O adapter drives them
-  for (genvar b = 0; b < BANKS; b++) begin : g_dma_idle
-    assign dma_bus[b].req_valid = 1'b0;
-    assign dma_bus[b].req = '0;
-    assign dma_bus[b].wr_data = '0;
-    assign dma_bus[b].wr_strb = '0;
-    logic unused_dma_bank;
-    assign unused_dma_bank = ^{dma_bus[b].req_ready, dma_bus[b].wr_lookup, dma_bus[b].wr_tag,
-                               dma_bus[b].wr_beat, dma_bus[b].rd_valid, dma_bus[b].rd_tag,
-                               dma_bus[b].rd_beat, dma_bus[b].rd_data, dma_bus[b].rd_error,
-                               dma_bus[b].done_valid, dma_bus[b].done_tag, dma_bus[b].done_error};
-  end
-
   localparam int unsigned MEM_ERR_SRCS = 2 * MEM_PORTS;
 
   cfg_t cfg;
@@ -346,8 +333,8 @@ module pyl2_top
       .irq_o(irq_o)
   );
 
-  // I/O port placeholder until the DMA adapter is built
-  pyl2_dma_stub u_dma (
+  // I/O adapter: AXI4 slave DMA port to line operations in the banks
+  pyl2_dma u_dma (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .dma_awid_i(dma_awid_i),
@@ -385,6 +372,7 @@ module pyl2_top
       .dma_rlast_o(dma_rlast_o),
       .dma_rvalid_o(dma_rvalid_o),
       .dma_rready_i(dma_rready_i),
+      .dma(dma_bus),
       .err_o(dma_err)
   );
 

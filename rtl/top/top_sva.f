@@ -1,4 +1,3 @@
 // top unit bound checkers
-pyl2_dma_stub_sva.sv
 pyl2_top_sva.sv
 pyl2_bank_d_sva.sv

@@ -1,0 +1,2 @@
+// I/O adapter bound checkers
+pyl2_dma_sva.sv
