@@ -152,7 +152,7 @@ module pyl2_pipe_dpath
   always_comb begin
     case (cur.op)
       BURST_WRITE: data.req_op = DATA_WRITE;
-      BURST_RMW: data.req_op = DATA_RMW;
+      BURST_RMW, BURST_LINE_RMW: data.req_op = DATA_RMW;
       BURST_SCRUB: data.req_op = DATA_SCRUB;
       default: data.req_op = DATA_READ;
     endcase
