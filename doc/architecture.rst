@@ -423,7 +423,8 @@ holder                  holds                                  frees when
 MSHR                    its request line; its victim line      outcome DONE, or fill
                         while evicting                         handed over, or DMA B
 fill-queue entry        the filled line                        fill pass written and its
-                                                               D slot done
+                                                               D slot done (DMA read: every
+                                                               beat sent)
 grant-ack entry         the granted line and way               E arrives (any time after
                                                                the grant started)
 writeback entry         the victim line, for memory writes     memory B
@@ -486,6 +487,39 @@ Hits with probes: an AcquireS of a line owned elsewhere gets OUT_PROBE
 MSHR collects acks and replays; the replay ignores its own MSHR in the cam and
 now hits clean. AMOs recall every copy (ProbeI, the requester too), fill on a
 miss, and do one RMW pass; the line ends L2 Dirty with no sharers.
+
+DMA line operations. Each line operation of the I/O adapter (``pyl2_dma_if``:
+request, write-byte lookup, read beats, done) is the I/O candidate of S0 and
+reserves an MSHR like an acquire; it needs no D slot.
+
+==================  ==========================================================================
+S2 finds            then
+==================  ==========================================================================
+tag parity error    OUT_DMA_ERR: the MSHR sends done with SLVERR; no beats, nothing changes
+line locked         park, replay when woken
+read, owner in L1   OUT_PROBE: ProbeS to the owner; its dirty data lands in the array (R3);
+                    replay
+write, any holder   OUT_PROBE: ProbeI to every holder, dirty data merged first; replay
+read hit            BEATS beats from S5 to the adapter (rd_error per uncorrectable word);
+                    done with the last beat; MSHR frees at S2
+write hit           BEATS RMW beats with the adapter's bytes and strobes (a partial write
+                    keeps a poisoned word poisoned); line Dirty; done at S5 of the last beat
+read miss           OUT_MISS without a victim: AR (or the writeback entry's line) into a
+                    fill entry, which sends the beats to the adapter and frees without a
+                    FILL pass; no allocation, PLRU untouched
+write miss          OUT_DMA_WRITE: after any writeback entry of the line frees, one memory
+                    write with the adapter's strobes (AW tag {1, MSHR}); MSHR and lock held
+                    until B (R4); done with SLVERR on a BRESP error
+==================  ==========================================================================
+
+Booking: a read books BEATS data cycles like an acquire; a write books its
+BEATS request cycles and the sub-bank from the first read to the last RMW
+write (BEATS + RMW_LAT cycles). The lookup, read-beat and done ports go to the
+pipe first (its cycles are fixed at S0); fill entries and MSHRs take the
+cycles left, so a continuous stream of DMA hits in one bank delays read-miss
+beats, write-miss W beats and B dones (no bound is enforced). Memory writes
+of the writeback buffer and of DMA write misses share the bank's write port,
+AW alternating when both wait, W in AW order.
 
 
 8. Other units

@@ -10,6 +10,7 @@
 ../../rtl/if/pyl2_tagdir_if.sv
 ../../rtl/if/pyl2_data_if.sv
 ../../rtl/if/pyl2_pipe_mshr_if.sv
+../../rtl/if/pyl2_dma_if.sv
 ../../rtl/common/pyl2_fifo.sv
 ../../rtl/common/pyl2_rr_arb.sv
 ../../rtl/common/pyl2_sram_1p.sv
