@@ -535,10 +535,46 @@ AW alternating when both wait, W in AW order.
   directory image to the MSHR.
 - AMO: RISC-V AMOs on the data path's RMW (``pyl2_amo_alu`` in the data
   pipeline), after the MSHR has recalled all L1 copies.
-- I/O adapter (fabric): splits bursts into line operations that reserve MSHRs
-  like acquires; a reorder buffer returns responses in order per ID. Read:
-  ProbeS to an owner, data from L2 or memory (no allocation). Write: ProbeI
-  to all holders, merge into the L2 line or write memory with strobes.
+- I/O adapter (``pyl2_dma``, fabric): splits AXI4 bursts into line
+  operations, one per line a burst touches, each sent to its bank (address
+  hash) and serving as that bank's I/O candidate of S0:
+
+  ::
+
+     AW -> burst table (8) -> W walker -> write line buffers (16) -+
+     AR -> AR queue (2) -> splitter -> runs (18) -> R sender -> R  |
+                              |        read line buffers (16) <----+-- per bank:
+                              +-> per-bank read / write tag queues -> request
+                                                       (alternating)
+
+  ===================  =========================================================
+  part                 behaviour
+  ===================  =========================================================
+  tags                 ``{0, index}`` read, ``{1, index}`` write; a tag names a
+                       line buffer in flops (bytes, strobes or read beats and
+                       per-word errors) from its request to its done
+  W walker             beat addresses come from the burst, one beat a cycle; a
+                       buffer takes beats while the burst stays in its line and
+                       closes when it leaves it or at WLAST (request the next
+                       cycle); W waits only for its AW and a free buffer
+  splitter             one beat a cycle; a run is the beats of a burst in one
+                       line; its line read is sent when the run opens
+  R sender             head run waits for its done, then sends its beats from
+                       the buffer through a two-entry register slice; SLVERR
+                       where the beat's bytes meet a flagged 64-bit word
+  B                    in AW order, once every line operation of the burst is
+                       done; SLVERR on a refused burst or any done with error
+  refused bursts       rules of the DMA port table: no line operation; W beats
+                       taken and dropped, R beats of zeros; logged as DMA
+                       protocol errors (source 3), AR held a cycle when a read
+                       and a write error meet
+  ===================  =========================================================
+
+  R and B leave in burst order over all IDs, which keeps same-ID order; a
+  slow line (a miss) therefore also delays later bursts of other IDs. Two
+  operations of one line (two bursts, or a WRAP that comes back to its first
+  line) reach the bank in issue order and are served in order by the line
+  lock.
 - pyl2_cmo: line operations each take an MSHR and the line lock, probe
   holders (ProbeS for clean, ProbeI otherwise) and write back dirty data
   unless invalidating; whole-cache walks run in all banks in parallel at CMO
