@@ -105,6 +105,12 @@ package pyl2_dma_pkg;
     return from_lane & container;
   endfunction
 
+  // A WRAP window over several lines that starts inside a line comes back to that line
+  function automatic logic wrap_returns(input burst_t b);
+    return (b.burst == BURST_WRAP) && (b.wrap_mask[PAGE_BITS-1:OFFSET_BITS] != '0) &&
+        (b.addr[OFFSET_BITS-1:0] != '0);
+  endfunction
+
   function automatic line_t line_of_addr(input logic [ADDR_BITS-1:0] addr);
     return line_t'(addr >> OFFSET_BITS);
   endfunction

@@ -53,6 +53,7 @@ module pyl2_dma_read
     burst_t burst;  // addr: the run's first beat
     logic [BEAT_COUNT_W-1:0] beats;
     logic last;  // ends its burst
+    logic keep_tag;  // a later run of the burst (WRAP coming back) reads the same line
     tag_idx_t idx;  // unused for a refused burst
   } run_t;
 
@@ -120,13 +121,21 @@ module pyl2_dma_read
   logic beat_last;
   line_t beat_line;
 
+  // A WRAP that comes back to its first line reads it once: the return run takes the held tag
   logic open_valid_q;
   logic open_last_q;
+  logic open_first_q;  // the run is the burst's first
   run_t open_run_q;
   line_t open_line_q;
-  logic need_new;
+  logic held_valid_q;
+  tag_idx_t held_idx_q;
+  line_t held_line_q;
+  logic same_line;
+  logic to_held;
   logic close;
   logic alloc;
+  logic reopen;
+  logic park;
   logic step;  // a beat of a legal burst is taken
   logic refuse;  // a refused burst becomes one run
 
@@ -146,13 +155,16 @@ module pyl2_dma_read
   assign beats_left = split_first_q ? BEAT_COUNT_W'(cur.len) + 1'b1 : split_left_q;
   assign beat_last = (beats_left == BEAT_COUNT_W'(1));
   assign beat_line = line_of_addr(beat_addr);
-  assign need_new = !open_valid_q || open_last_q || (open_line_q != beat_line);
+  assign same_line = open_valid_q && !open_last_q && (open_line_q == beat_line);
+  assign to_held = !same_line && held_valid_q && (held_line_q == beat_line);
   assign room = (run_count + RUN_COUNT_W'(open_valid_q)) < RUN_COUNT_W'(RUNS);
 
-  assign step = ar_valid && !cur.illegal && (!need_new || ((free_q != '0) && room));
+  assign step = ar_valid && !cur.illegal && (same_line || (room && (to_held || (free_q != '0))));
   assign refuse = ar_valid && cur.illegal && !open_valid_q && room;
-  assign alloc = step && need_new;
-  assign close = open_valid_q && (open_last_q || alloc);
+  assign alloc = step && !same_line && !to_held;
+  assign reopen = step && to_held;
+  assign park = open_valid_q && !open_last_q && open_first_q && wrap_returns(cur) && alloc;
+  assign close = open_valid_q && (open_last_q || alloc || reopen);
   assign ar_pop = (step && beat_last) || refuse;
 
   always_comb begin
@@ -164,6 +176,7 @@ module pyl2_dma_read
 
   always_comb begin
     run_in = open_run_q;
+    run_in.keep_tag = park;
     if (refuse) begin
       run_in.burst = cur;
       run_in.beats = BEAT_COUNT_W'(cur.len) + 1'b1;
@@ -185,23 +198,36 @@ module pyl2_dma_read
       split_left_q <= '0;
       open_valid_q <= 1'b0;
       open_last_q <= 1'b0;
+      open_first_q <= 1'b0;
       open_run_q <= '0;
       open_line_q <= '0;
+      held_valid_q <= 1'b0;
+      held_idx_q <= '0;
+      held_line_q <= '0;
     end else begin
       if (step) begin
         split_first_q <= beat_last;
         split_addr_q  <= next_addr(beat_addr, cur);
         split_left_q  <= beats_left - 1'b1;
       end
-      if (alloc) begin
+      if (park) begin
+        held_valid_q <= 1'b1;
+        held_idx_q   <= open_run_q.idx;
+        held_line_q  <= open_line_q;
+      end else if (reopen) begin
+        held_valid_q <= 1'b0;
+      end
+      if (alloc || reopen) begin
         open_valid_q <= 1'b1;
         open_last_q <= beat_last;
+        open_first_q <= alloc && split_first_q;
         open_line_q <= beat_line;
         open_run_q.burst <= cur;
         open_run_q.burst.addr <= beat_addr;
         open_run_q.beats <= BEAT_COUNT_W'(1);
         open_run_q.last <= beat_last;
-        open_run_q.idx <= alloc_idx;
+        open_run_q.keep_tag <= 1'b0;
+        open_run_q.idx <= reopen ? held_idx_q : alloc_idx;
       end else if (close) begin
         open_valid_q <= 1'b0;
         open_last_q  <= 1'b0;
@@ -329,7 +355,7 @@ module pyl2_dma_read
   // Tags: taken when a run opens, free once the run's last beat is sent
   logic free_sent;
 
-  assign free_sent = run_pop && !run.burst.illegal;
+  assign free_sent = run_pop && !run.burst.illegal && !run.keep_tag;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

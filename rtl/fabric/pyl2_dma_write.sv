@@ -99,15 +99,23 @@ module pyl2_dma_write
   logic w_take_legal;
   logic w_done_burst;
 
-  // The open line buffer takes beats until the burst leaves its line or ends
+  // The open line buffer takes beats until the burst leaves its line or ends. A WRAP that
+  // will come back to its first line holds that buffer aside, so each line is one operation.
   logic open_valid_q;
   logic open_last_q;  // its burst's last beat is in: close next cycle
+  logic open_first_q;  // it holds the burst's first line
   tag_idx_t open_idx_q;
   line_t open_line_q;
   burst_ptr_t open_burst_q;
-  logic need_new;
-  logic close;
+  logic held_valid_q;
+  tag_idx_t held_idx_q;
+  line_t held_line_q;
+  logic same_line;
+  logic to_held;
   logic alloc;
+  logic reopen;
+  logic park;
+  logic close;
 
   logic [DIR_TAGS-1:0] free_q;
   tag_idx_t alloc_idx;
@@ -118,13 +126,16 @@ module pyl2_dma_write
   assign w_have = (w_pending_q != '0);
   assign beat_addr = w_first_q ? w_burst.addr : w_addr_q;
   assign beat_line = line_of_addr(beat_addr);
-  assign need_new = !open_valid_q || open_last_q || (open_line_q != beat_line);
-  assign dma_wready_o = w_have && (w_burst.illegal || !need_new || (free_q != '0));
+  assign same_line = open_valid_q && !open_last_q && (open_line_q == beat_line);
+  assign to_held = !same_line && held_valid_q && (held_line_q == beat_line);
+  assign dma_wready_o = w_have && (w_burst.illegal || same_line || to_held || (free_q != '0));
   assign w_take = dma_wvalid_i && dma_wready_o;
   assign w_take_legal = w_take && !w_burst.illegal;
   assign w_done_burst = w_take && dma_wlast_i;
-  assign alloc = w_take_legal && need_new;
-  assign close = open_valid_q && (open_last_q || alloc);
+  assign alloc = w_take_legal && !same_line && !to_held;
+  assign reopen = w_take_legal && to_held;
+  assign park = open_valid_q && !open_last_q && open_first_q && wrap_returns(w_burst) && alloc;
+  assign close = open_valid_q && (open_last_q || ((alloc || reopen) && !park));
 
   always_comb begin
     alloc_idx = '0;
@@ -144,18 +155,30 @@ module pyl2_dma_write
       w_addr_q <= '0;
       open_valid_q <= 1'b0;
       open_last_q <= 1'b0;
+      open_first_q <= 1'b0;
       open_idx_q <= '0;
       open_line_q <= '0;
       open_burst_q <= '0;
+      held_valid_q <= 1'b0;
+      held_idx_q <= '0;
+      held_line_q <= '0;
     end else begin
       if (w_take) begin
         w_first_q <= dma_wlast_i;
         w_addr_q  <= next_addr(beat_addr, w_burst);
       end
-      if (alloc) begin
+      if (park) begin
+        held_valid_q <= 1'b1;
+        held_idx_q   <= open_idx_q;
+        held_line_q  <= open_line_q;
+      end else if (reopen) begin
+        held_valid_q <= 1'b0;
+      end
+      if (alloc || reopen) begin
         open_valid_q <= 1'b1;
         open_last_q  <= dma_wlast_i;
-        open_idx_q   <= alloc_idx;
+        open_first_q <= alloc && w_first_q;
+        open_idx_q   <= reopen ? held_idx_q : alloc_idx;
         open_line_q  <= beat_line;
         open_burst_q <= w_ptr_q;
       end else if (close) begin
@@ -196,7 +219,7 @@ module pyl2_dma_write
   lane_mask_t lanes;
   line_strb_t placed;
 
-  assign write_idx = alloc ? alloc_idx : open_idx_q;
+  assign write_idx = alloc ? alloc_idx : (reopen ? held_idx_q : open_idx_q);
   assign chunk = beat_addr[OFFSET_BITS-1:LANE_BITS];
   assign lanes = lane_mask(beat_addr[LANE_BITS-1:0], w_burst.size) & dma_wstrb_i;
   assign placed = line_strb_t'(lanes) << (chunk * DMA_STRB_BITS);

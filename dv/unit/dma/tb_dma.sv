@@ -233,6 +233,19 @@ module tb_dma;
   r_expect_t r_expect[IDS][$];
   int unsigned refused_sent;
   int unsigned refused_logged;
+  int unsigned expected_ops;  // one line operation per line a legal burst touches
+
+  function automatic int unsigned lines_touched(input ax_t b);
+    bit seen[longint unsigned];
+    longint unsigned addr;
+    int unsigned lower;
+    int unsigned upper;
+    for (int unsigned n = 0; n <= b.len; n++) begin
+      ref_beat(b, n, addr, lower, upper);
+      seen[addr>>OFFSET_BITS] = 1;
+    end
+    return seen.num();
+  endfunction
 
   function automatic void queue_write(input ax_t b, input bit random_strobes);
     bit refused = ref_refused(b);
@@ -260,6 +273,7 @@ module tb_dma;
     end
     b_expect[b.id].push_back((refused || failed) ? 2'b10 : 2'b00);
     if (refused) refused_sent++;
+    else expected_ops += lines_touched(b);
   endfunction
 
   function automatic void queue_read(input ax_t b);
@@ -288,6 +302,7 @@ module tb_dma;
       r_expect[b.id].push_back(beat);
     end
     if (refused) refused_sent++;
+    else expected_ops += lines_touched(b);
   endfunction
 
   // A random legal (or, if asked, refused) burst inside [base, base + span)
@@ -608,6 +623,10 @@ module tb_dma;
     end
     repeat (20) @(posedge clk);
     if (responses_pending()) fail("responses still owed after the time limit");
+    if (bank_ops != expected_ops)
+      fail($sformatf("%0d line operations, expected %0d (one per line touched)", bank_ops,
+                     expected_ops));
+    checked();
   endtask
 
   function automatic ax_t make_burst(input int unsigned id, input longint unsigned addr,
@@ -640,6 +659,15 @@ module tb_dma;
     queue_read(make_burst(7, BASE + 128 + 32, 15, 2, 2));
     queue_read(make_burst(8, BASE + 200, 3, 2, 0));
     queue_read(make_burst(9, BASE + 61, 0, 4, 1));
+    wait_idle();
+    // WRAP windows over two and four lines that start inside a line: one operation per line
+    queue_write(make_burst(10, BASE + 256 + 96, 7, 4, 2), 1);
+    queue_write(make_burst(11, BASE + 512 + 40, 15, 4, 2), 0);
+    queue_write(make_burst(12, BASE + 768 + 4, 15, 3, 2), 1);
+    wait_idle();
+    queue_read(make_burst(13, BASE + 256 + 80, 7, 4, 2));
+    queue_read(make_burst(14, BASE + 512 + 200, 15, 4, 2));
+    queue_read(make_burst(15, BASE + 768 + 60, 15, 2, 2));
     wait_idle();
   endtask
 
@@ -745,6 +773,7 @@ module tb_dma;
     refused_sent = 0;
     refused_logged = 0;
     bank_ops = 0;
+    expected_ops = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
