@@ -34,6 +34,7 @@ module pyl2_bank
 
   // DMA port: pipe and MSHR unit sides
   logic dma_req_valid;
+  logic dma_hold;
   req_t dma_req;
   logic dma_req_ready;
   logic pipe_dma_wr_claim;
@@ -56,8 +57,11 @@ module pyl2_bank
   beat_strb_t dma_wr_strb;
 
   pyl2_bank_dma u_dma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .dma(dma),
       .pipe_req_valid_o(dma_req_valid),
+      .pipe_hold_o(dma_hold),
       .pipe_req_o(dma_req),
       .pipe_req_ready_i(dma_req_ready),
       .pipe_wr_claim_i(pipe_dma_wr_claim),
@@ -92,6 +96,7 @@ module pyl2_bank
       .data(data_bus),
       .mshr(pipe_mshr),
       .dma_req_valid_i(dma_req_valid),
+      .dma_hold_i(dma_hold),
       .dma_req_i(dma_req),
       .dma_req_ready_o(dma_req_ready),
       .dma_wr_claim_o(pipe_dma_wr_claim),

@@ -1,14 +1,19 @@
 // One bank's DMA port: requests to the pipe's S0; the write-byte lookup, read beats
 // and completions shared by the pipe (first: its slots are fixed by S0 booking) and
-// the MSHR unit (fill entries of read misses, write misses, SLVERR answers).
+// the MSHR unit (fill entries of read misses, write misses, SLVERR answers). An MSHR-side
+// user kept waiting holds new DMA requests out of S0 until it is served.
 
 module pyl2_bank_dma
   import pyl2_pkg::*;
 (
+    input logic clk_i,
+    input logic rst_ni,
+
     pyl2_dma_if.bank dma,
 
     // pipe
     output logic        pipe_req_valid_o,
+    output logic        pipe_hold_o,        // S0 takes no DMA request (MSHR side starved)
     output req_t        pipe_req_o,
     input  logic        pipe_req_ready_i,
     input  logic        pipe_wr_claim_i,
@@ -73,5 +78,24 @@ module pyl2_bank_dma
   assign dma.done_valid = pipe_done_valid_i || fill_done || mshr_done_grant_o;
   assign dma.done_tag   = done.tag;
   assign dma.done_error = done.error;
+
+  // Starvation guard: back-to-back DMA hits can fill every lookup, beat or done cycle
+  localparam int unsigned WAIT_LIMIT = 8;
+  localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
+  logic mshr_side_waits;
+  logic mshr_side_served;
+  logic [WAIT_W-1:0] wait_q;
+
+  assign mshr_side_waits = (fill_rd_valid_i && !fill_rd_grant_o) ||
+      (mshr_done_valid_i && !mshr_done_grant_o) || (mshr_wr_valid_i && !mshr_wr_free_o);
+  assign mshr_side_served = fill_rd_grant_o || mshr_done_grant_o ||
+      (mshr_wr_valid_i && mshr_wr_free_o);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) wait_q <= '0;
+    else if (mshr_side_served || !mshr_side_waits) wait_q <= '0;
+    else if (wait_q != WAIT_W'(WAIT_LIMIT)) wait_q <= wait_q + 1'b1;
+  end
+  assign pipe_hold_o = (wait_q == WAIT_W'(WAIT_LIMIT));
 
 endmodule

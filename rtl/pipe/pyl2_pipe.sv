@@ -20,6 +20,7 @@ module pyl2_pipe
 
     // DMA line operations: the I/O candidate of S0, write bytes, S5 read beats and done
     input  logic        dma_req_valid_i,
+    input  logic        dma_hold_i,        // take no DMA request now: the MSHR side waits
     input  req_t        dma_req_i,
     output logic        dma_req_ready_o,
     output logic        dma_wr_claim_o,
@@ -157,7 +158,7 @@ module pyl2_pipe
   always_comb begin
     acand_io.valid = acand.valid;
     acand_io.req = acand.req;
-    acand_io.valid[CLIENTS] = dma_req_valid_i;
+    acand_io.valid[CLIENTS] = dma_req_valid_i && !dma_hold_i;
     acand_io.req[CLIENTS] = dma_req_i;
     acand.take = acand_io.take;
     acand.take[CLIENTS] = 1'b0;

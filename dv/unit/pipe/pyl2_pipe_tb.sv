@@ -73,6 +73,7 @@ module pyl2_pipe_tb;
       .data(data_bus),
       .mshr(mshr),
       .dma_req_valid_i(1'b0),  // no DMA requests in this bench
+      .dma_hold_i(1'b0),
       .dma_req_i('0),
       .dma_req_ready_o(),
       .dma_wr_claim_o(),
