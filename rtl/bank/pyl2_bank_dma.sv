@@ -79,23 +79,35 @@ module pyl2_bank_dma
   assign dma.done_tag   = done.tag;
   assign dma.done_error = done.error;
 
-  // Starvation guard: back-to-back DMA hits can fill every lookup, beat or done cycle
+  // Starvation guard: back-to-back DMA hits can fill every lookup, beat or done cycle;
+  // one counter per MSHR-side user
   localparam int unsigned WAIT_LIMIT = 8;
   localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
-  logic mshr_side_waits;
-  logic mshr_side_served;
-  logic [WAIT_W-1:0] wait_q;
+  localparam int unsigned USERS = 3;  // fill-entry beats, write-miss W lookups, MSHR dones
+  logic [USERS-1:0] user_waits;
+  logic [USERS-1:0][WAIT_W-1:0] wait_q;
+  logic [USERS-1:0] starved;
 
-  assign mshr_side_waits = (fill_rd_valid_i && !fill_rd_grant_o) ||
-      (mshr_done_valid_i && !mshr_done_grant_o) || (mshr_wr_valid_i && !mshr_wr_free_o);
-  assign mshr_side_served = fill_rd_grant_o || mshr_done_grant_o ||
-      (mshr_wr_valid_i && mshr_wr_free_o);
+  assign user_waits = {
+    mshr_done_valid_i && !mshr_done_grant_o,
+    mshr_wr_valid_i && !mshr_wr_free_o,
+    fill_rd_valid_i && !fill_rd_grant_o
+  };
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) wait_q <= '0;
-    else if (mshr_side_served || !mshr_side_waits) wait_q <= '0;
-    else if (wait_q != WAIT_W'(WAIT_LIMIT)) wait_q <= wait_q + 1'b1;
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int u = 0; u < USERS; u++) begin
+        if (!user_waits[u]) wait_q[u] <= '0;
+        else if (!starved[u]) wait_q[u] <= wait_q[u] + 1'b1;
+      end
+    end
   end
-  assign pipe_hold_o = (wait_q == WAIT_W'(WAIT_LIMIT));
+
+  always_comb begin
+    for (int u = 0; u < USERS; u++) starved[u] = (wait_q[u] == WAIT_W'(WAIT_LIMIT));
+  end
+  assign pipe_hold_o = |starved;
 
 endmodule
