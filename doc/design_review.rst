@@ -47,7 +47,7 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - critical
      - The array holds the one copy of a present line: probe data is written
        there before any data pass.
-     - top: ``amo_shared3``, ``rand_amo`` (AMO part); DMA part none yet (DMA port not built)
+     - top: ``amo_shared3``, ``rand_amo`` (AMO part); ``dma_read_dirty_l1`` (DMA part)
    * - R4
      - A 4-byte DMA write to an uncached line goes to memory with strobes; an
        AcquireS of that line before B takes 60 never-loaded bytes from the
@@ -55,7 +55,7 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - critical
      - A DMA write miss holds its MSHR and line lock until B and never enters
        the writeback buffer; only whole victim lines forward.
-     - none yet (DMA port not built)
+     - top: ``dma_write_miss_acquire``, ``dma_random``
    * - R5
      - A client holding S sends AcquireM fromS and then drops the line
        silently; the stale sharer bit earns a dataless Grant and the client

@@ -355,12 +355,6 @@ holder remains.
 Signals ``dma_*``: AW, W, B, AR, R with 4-bit IDs, ADDR_BITS addresses, 128-bit
 data, 16 strobes. No user, QoS or region signals.
 
-*Current RTL: the I/O adapter is not built. The port accepts every burst and
-answers SLVERR to each (reads: ARLEN+1 beats of SLVERR with RLAST on the last;
-writes: all W beats taken, one SLVERR B). A burst that breaks the rules of
-the "SLVERR, no access" row below is also logged as a DMA protocol error.
-Everything below is the specified behaviour.*
-
 ===================  =============================================================
 item                 behaviour
 ===================  =============================================================

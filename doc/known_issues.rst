@@ -24,12 +24,30 @@ Failing tests
 - ``test:err_burst@max``: the same.
 - ``test:err_burst@solo``: the same.
 - ``test:err_bad_inputs@solo``: the same.
-- ``test:dma_read_hit_miss@all``, ``test:dma_write_hit_miss@all``,
-  ``test:dma_narrow@all``, ``test:dma_id_order@all``,
-  ``test:dma_read_dirty_l1@all``, ``test:dma_write_dirty_l1@all``,
-  ``test:dma_write_miss_acquire@all``, ``test:dma_refused@all``,
-  ``test:dma_random@all``: the DMA port is not built yet (``dma-port``):
-  every legal burst is answered SLVERR.
+- ``test:dma_slverr@all``: checks the placeholder that answered SLVERR to
+  every burst; the I/O adapter answers legal bursts OKAY as the DMA port
+  table specifies, so the test fails on its first legal burst (min, odd).
+  The test's expectation is no longer the specification's.
+- ``test:dma_read_hit_miss@default``, ``test:dma_write_hit_miss@default``,
+  ``test:dma_narrow@default``, ``test:dma_id_order@default``,
+  ``test:dma_read_dirty_l1@default``, ``test:dma_write_dirty_l1@default``,
+  ``test:dma_write_miss_acquire@default``, ``test:dma_refused@default``,
+  ``test:dma_random@default``, ``test:dma_read_hit_miss@max``,
+  ``test:dma_write_hit_miss@max``, ``test:dma_narrow@max``,
+  ``test:dma_id_order@max``, ``test:dma_read_dirty_l1@max``,
+  ``test:dma_write_dirty_l1@max``, ``test:dma_write_miss_acquire@max``,
+  ``test:dma_refused@max``, ``test:dma_random@max``,
+  ``test:dma_read_hit_miss@solo``, ``test:dma_write_hit_miss@solo``,
+  ``test:dma_narrow@solo``, ``test:dma_id_order@solo``,
+  ``test:dma_read_dirty_l1@solo``, ``test:dma_write_dirty_l1@solo``,
+  ``test:dma_write_miss_acquire@solo``, ``test:dma_refused@solo``,
+  ``test:dma_random@solo``, ``test:dma_read_hit_miss@crowd``,
+  ``test:dma_write_hit_miss@crowd``, ``test:dma_narrow@crowd``,
+  ``test:dma_id_order@crowd``, ``test:dma_read_dirty_l1@crowd``,
+  ``test:dma_write_dirty_l1@crowd``, ``test:dma_write_miss_acquire@crowd``,
+  ``test:dma_refused@crowd``, ``test:dma_random@crowd``:
+  not yet run with the I/O adapter on these builds (they pass on min and odd,
+  and on pnr before the last adapter change); listed until a run shows them.
 - ``test:cmo_addr@all``, ``test:cmo_setway@all``, ``test:cmo_all@all``,
   ``test:cmo_all_traffic@all``, ``test:cmo_setway_mask@all``,
   ``test:cmo_done_after_b@all``, ``test:cmo_busy@all``: the maintenance
@@ -63,9 +81,6 @@ Missed targets
 Features not built
 ------------------
 
-- ``dma-port``: the I/O adapter is not built; the DMA port answers SLVERR to
-  every burst (one burst at a time) and logs bursts that break the port's
-  burst rules. The MSHR unit has no DMA line operations.
 - ``cmo``: the maintenance engine is not built; every CMO_CMD write ends at
   once with CMO_STATUS.ERROR and IRQ CMO_ERR. The rule that DONE waits for
   earlier victims' writebacks (design review R16) is specified and in the
@@ -127,9 +142,34 @@ Implementation
   fault: ``one_evictor_per_victim``, ``gack_taken_only_when_free``, the bank
   D-slot rules other than ``grant_holds_its_entry``, the memory R, port, lane
   and one-burst rules, the A/C/E and DMA handshakes, the FIFO valid/ready
-  rules. A planted fault that issues AR for a line being forwarded from the
+  rules, and the I/O adapter checker's rules other than
+  ``rlast_on_last_beat`` and ``req_tag_free`` (each of those two fired on a
+  planted fault in the adapter's unit bench). A planted fault that issues AR for a line being forwarded from the
   writeback buffer survived ``read_after_evict`` (no assertion fired, the
   test passed): a test that counts memory reads of such a line is missing.
+- ``dma-errors``: the banks' DMA SLVERR paths (tag parity at S2, RRESP or
+  RUSER error on a read miss, a double-bit or poisoned word on a read hit,
+  BRESP error on a write miss) and the poison rule of a partial DMA write are
+  built, but no committed top-level test reaches them: the top-level DMA
+  model counts any SLVERR on a legal burst as an error. The adapter's side
+  (SLVERR only on R beats whose bytes meet a flagged word, B SLVERR on an
+  errored line) is checked by its unit bench against a bank model only.
+- ``dma-guard``: the S0 hold of DMA requests (fill-entry beats, write-miss W
+  beats or MSHR dones kept waiting 8 cycles by back-to-back DMA hits) is not
+  reached by any test.
+- ``dma-bank-bench``: the bank unit bench and the formal bank harness tie the
+  DMA port off; the bank reference model has no DMA.
+- ``dma-order``: the I/O adapter sends R bursts and B responses in burst
+  order over all IDs (AR order, AW order), which keeps same-ID order; a burst
+  waiting on a miss therefore also delays later bursts of other IDs. No DMA
+  bandwidth or latency figure is measured, and no target is set.
+- ``dma-buffers``: the adapter's 32 line buffers (16 read, 16 write: 64 bytes
+  each, write strobes, per-word read errors) are flops, with one read mux per
+  bank on the write side; the adapter has not been synthesized or timed
+  (``make synth`` was not run with it).
+- ``dma-empty-strobes``: a line that a write burst touches only with beats
+  whose strobes are all zero still becomes a line write operation: its L1
+  copies get ProbeI, although no byte changes.
 - ``dpool-beats``: a draft assertion that a valid D-pool slot's beats are only
   added until done fired in min runs with traffic (pipe slots 1 to 3; golden
   data correct); the cause (a slot reopened in the cycle its done pulses is

@@ -75,9 +75,9 @@ Top-level tests written from the interface specification (DMA port; registers:
 maintenance commands, CTRL, PF_THRESHOLD, counters) before the three features
 were built. Expected data is the golden memory's or is computed in the test
 from the written bytes; memory accesses are counted per line by the memory
-model (AR, AW, B with cycles). Status: min build, on the branch these tests
-were written on, where the DMA port answers SLVERR, every command ends with
-ERROR and the prefetcher does nothing.
+model (AR, AW, B with cycles). Status of the maintenance and prefetcher
+tests: min build, where every command ends with ERROR and the prefetcher does
+nothing. The DMA tests were run with the I/O adapter on the builds named.
 
 .. list-table::
    :header-rows: 1
@@ -90,44 +90,44 @@ ERROR and the prefetcher does nothing.
        reads memory); hit reads no memory; a four-line INCR half present;
        DMA_READS counts line operations
      - ``dma_read_hit_miss``
-     - fails: DMA port not built
+     - passes (min, odd)
    * - DMA write miss: full line written to memory with no read, partial
        line with strobes; B after the memory B; no allocation; write hit
        merges into L2 with no memory write; DMA_WRITES
      - ``dma_write_hit_miss``
-     - fails: DMA port not built
+     - passes (min, odd)
    * - Narrow (sizes 0..4), unaligned, line-crossing INCR, WRAP 2/4/8/16,
        FIXED, random and empty strobes; absent and present lines; reads of
        every burst kind against per-byte expected data, then acquires
      - ``dma_narrow``
-     - fails: DMA port not built
+     - passes (min, odd)
    * - Order per ID with slow memory: a same-ID hit after a miss is answered
        after it (writes and reads); different IDs complete
      - ``dma_id_order``
-     - fails: DMA port not built
+     - passes (min, odd)
    * - Read of a line M (and E) in an L1 returns the L1's data; owner to S;
        a later store is seen by the next read
      - ``dma_read_dirty_l1``
-     - fails: DMA port not built
+     - passes (min, odd)
    * - Partial DMA write to a line dirty in an L1 (requirements corner case):
        merged over the L1's data, owner invalidated, no memory write
      - ``dma_write_dirty_l1``
-     - fails: DMA port not built
+     - passes (min, odd)
    * - Partial DMA write miss, then AcquireS or AcquireM of the line before
        its memory B: merged bytes over old memory data, no AR before that B
      - ``dma_write_miss_acquire``
-     - fails: DMA port not built
+     - passes (min, odd)
    * - Refused bursts (4 KiB-crossing INCR, WRAP of 3 or unaligned, FIXED of
        17, AxBURST 3, AxSIZE 5 and 7) between legal ones: SLVERR, no probe, no
        memory access, no change, one DMA protocol error each, counters count
        legal line operations only
      - ``dma_refused``
-     - fails: DMA port not built (legal bursts answered SLVERR)
+     - passes (min, odd)
    * - Random legal bursts beside random client traffic on the same lines;
        DMA writes placed in each line's golden order; reads checked against
        the versions since their AR; counters against line operations
      - ``dma_random`` (two seeds)
-     - fails: DMA port not built
+     - passes (min, odd)
    * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS
@@ -176,3 +176,46 @@ ERROR and the prefetcher does nothing.
        cycles): AcquireS and AcquireM get the data with no memory read
      - ``wb_forward``
      - pass on min
+
+
+I/O adapter unit bench
+----------------------
+
+``dv/unit/dma``: the adapter alone, against an AXI4 master with a golden byte
+memory (beat addresses and lanes from the AXI4 rules) and a bank model per
+bank (random accept, latency and beat order; poisoned words and failing
+writes by line). Every test also checks one line operation per line touched.
+Status: all seven pass on the default, min, pnr, odd, solo and crowd
+configurations, seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - case
+     - test
+     - status
+   * - Full, narrow, unaligned, line-crossing INCR; WRAP of two and four lines
+       starting inside a line; FIXED with later beats winning; reads back
+     - ``directed``
+     - pass
+   * - Rounds of random legal writes (random strobes) then reads, 16 IDs
+     - ``random``
+     - pass
+   * - Reads of one region while another is written
+     - ``concurrent``
+     - pass
+   * - Refused bursts among legal ones: SLVERR, no operation, one DMA
+       protocol error each
+     - ``refused``
+     - pass
+   * - Poisoned words on reads (SLVERR only where the beat's bytes meet one),
+       failing line writes (B SLVERR)
+     - ``errors``
+     - pass
+   * - Slow banks (15 % accept, up to 120 cycles) and 30 % BREADY/RREADY
+     - ``slow_bank``
+     - pass
+   * - 256-beat INCR bursts: more lines than line buffers
+     - ``long``
+     - pass

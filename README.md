@@ -53,10 +53,12 @@ table, probes with back-invalidation, writeback buffer with read-after-evict
 forwarding, background scrub with a queue of corrected beats), far atomics
 through the bank, the two AXI4 memory ports with ID pools, and the APB
 register block (error logs fed by every error source, data-error injection,
-interrupt, partition masks, counters).
+interrupt, partition masks, counters). The I/O-coherent DMA port (the AXI4
+slave adapter and the banks' DMA line operations) is built; its top-level
+tests pass on the min and odd builds (`dma_slverr`, written for the former
+placeholder, fails: see the known issues).
 
-Not built yet: the DMA port (answers SLVERR to every burst and logs
-malformed ones), maintenance commands and the prefetcher; coverage and mutant
+Not built yet: maintenance commands and the prefetcher; coverage and mutant
 targets. `make formal` runs bounded checks of one bank and fails on its
 undecided progress task. `doc/known_issues.rst` is the list, with the failing
 tests and the missed miss-bandwidth target.
