@@ -153,17 +153,22 @@ module pyl2_pipe
       .queue_valid_o(scrub_queue_valid)
   );
 
-  // The I/O port's candidate slot (CLIENTS) carries this bank's DMA requests
+  // The I/O port's candidate slot (CLIENTS) carries this bank's DMA requests; the fabric's
+  // own slot there (idle at the top level, used by the pipe bench) goes when DMA is idle
   pyl2_acand_if acand_io ();
+  logic io_from_dma;
+  assign io_from_dma = dma_req_valid_i && !dma_hold_i;
   always_comb begin
     acand_io.valid = acand.valid;
-    acand_io.req = acand.req;
-    acand_io.valid[CLIENTS] = dma_req_valid_i && !dma_hold_i;
-    acand_io.req[CLIENTS] = dma_req_i;
+    acand_io.req   = acand.req;
+    if (io_from_dma) begin
+      acand_io.valid[CLIENTS] = 1'b1;
+      acand_io.req[CLIENTS]   = dma_req_i;
+    end
     acand.take = acand_io.take;
-    acand.take[CLIENTS] = 1'b0;
+    acand.take[CLIENTS] = acand_io.take[CLIENTS] && !io_from_dma;
   end
-  assign dma_req_ready_o = acand_io.take[CLIENTS];
+  assign dma_req_ready_o = acand_io.take[CLIENTS] && io_from_dma;
 
   logic unbook_line_rmw;
 
@@ -501,6 +506,6 @@ module pyl2_pipe
   logic unused_pipe;
   assign unused_pipe = ^{s4_wr_set, dpath_busy, dslot_booked, mshr.can_alloc_pf, cfg_i.pf_enable,
                         cfg_i.pf_threshold, cfg_i.inject_arm, cfg_i.inject_double, scrub_issue,
-                        scrub_queue_valid, acand.valid[CLIENTS], acand.req[CLIENTS]};
+                        scrub_queue_valid};
 
 endmodule
