@@ -26,7 +26,7 @@ Failing tests
 - ``test:err_bad_inputs@solo``: the same.
 - ``test:dma_slverr@all``: checks the placeholder that answered SLVERR to
   every burst; the I/O adapter answers legal bursts OKAY as the DMA port
-  table specifies, so the test fails on its first legal burst (min, odd, crowd).
+  table specifies, so the test fails on its first legal burst (min, odd, solo, crowd).
   The test's expectation is no longer the specification's.
 - ``test:dma_read_hit_miss@default``, ``test:dma_write_hit_miss@default``,
   ``test:dma_narrow@default``, ``test:dma_id_order@default``,
@@ -36,15 +36,10 @@ Failing tests
   ``test:dma_write_hit_miss@max``, ``test:dma_narrow@max``,
   ``test:dma_id_order@max``, ``test:dma_read_dirty_l1@max``,
   ``test:dma_write_dirty_l1@max``, ``test:dma_write_miss_acquire@max``,
-  ``test:dma_refused@max``, ``test:dma_random@max``,
-  ``test:dma_read_hit_miss@solo``, ``test:dma_write_hit_miss@solo``,
-  ``test:dma_narrow@solo``, ``test:dma_id_order@solo``,
-  ``test:dma_read_dirty_l1@solo``, ``test:dma_write_dirty_l1@solo``,
-  ``test:dma_write_miss_acquire@solo``, ``test:dma_refused@solo``,
-  ``test:dma_random@solo``:
-  not yet run with the I/O adapter on these builds (they pass on min, odd and
-  crowd, and on pnr before the last adapter change); listed until a run shows
-  them.
+  ``test:dma_refused@max``, ``test:dma_random@max``:
+  not yet run with the I/O adapter on these builds (they pass on min, odd,
+  solo and crowd, and on pnr before the last adapter change); listed until a
+  run shows them.
 - ``test:cmo_addr@all``, ``test:cmo_setway@all``, ``test:cmo_all@all``,
   ``test:cmo_all_traffic@all``, ``test:cmo_setway_mask@all``,
   ``test:cmo_done_after_b@all``, ``test:cmo_busy@all``: the maintenance

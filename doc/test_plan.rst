@@ -90,44 +90,44 @@ nothing. The DMA tests were run with the I/O adapter on the builds named.
        reads memory); hit reads no memory; a four-line INCR half present;
        DMA_READS counts line operations
      - ``dma_read_hit_miss``
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - DMA write miss: full line written to memory with no read, partial
        line with strobes; B after the memory B; no allocation; write hit
        merges into L2 with no memory write; DMA_WRITES
      - ``dma_write_hit_miss``
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - Narrow (sizes 0..4), unaligned, line-crossing INCR, WRAP 2/4/8/16,
        FIXED, random and empty strobes; absent and present lines; reads of
        every burst kind against per-byte expected data, then acquires
      - ``dma_narrow``
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - Order per ID with slow memory: a same-ID hit after a miss is answered
        after it (writes and reads); different IDs complete
      - ``dma_id_order``
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - Read of a line M (and E) in an L1 returns the L1's data; owner to S;
        a later store is seen by the next read
      - ``dma_read_dirty_l1``
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - Partial DMA write to a line dirty in an L1 (requirements corner case):
        merged over the L1's data, owner invalidated, no memory write
      - ``dma_write_dirty_l1``
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - Partial DMA write miss, then AcquireS or AcquireM of the line before
        its memory B: merged bytes over old memory data, no AR before that B
      - ``dma_write_miss_acquire``
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - Refused bursts (4 KiB-crossing INCR, WRAP of 3 or unaligned, FIXED of
        17, AxBURST 3, AxSIZE 5 and 7) between legal ones: SLVERR, no probe, no
        memory access, no change, one DMA protocol error each, counters count
        legal line operations only
      - ``dma_refused``
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - Random legal bursts beside random client traffic on the same lines;
        DMA writes placed in each line's golden order; reads checked against
        the versions since their AR; counters against line operations
      - ``dma_random`` (two seeds)
-     - passes (min, odd, crowd)
+     - passes (min, odd, solo, crowd)
    * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS

@@ -55,7 +55,7 @@ through the bank, the two AXI4 memory ports with ID pools, and the APB
 register block (error logs fed by every error source, data-error injection,
 interrupt, partition masks, counters). The I/O-coherent DMA port (the AXI4
 slave adapter and the banks' DMA line operations) is built; its top-level
-tests pass on the min, odd and crowd builds (`dma_slverr`, written for the former
+tests pass on the min, odd, solo and crowd builds (`dma_slverr`, written for the former
 placeholder, fails: see the known issues).
 
 Not built yet: maintenance commands and the prefetcher; coverage and mutant
