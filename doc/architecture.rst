@@ -427,7 +427,8 @@ holder                  holds                                  frees when
 MSHR                    its request line; its victim line      outcome DONE, or fill
                         while evicting                         handed over, or DMA B
 fill-queue entry        the filled line                        fill pass written and its
-                                                               D slot done
+                                                               D slot done (DMA read: every
+                                                               beat sent)
 grant-ack entry         the granted line and way               E arrives (any time after
                                                                the grant started)
 writeback entry         the victim line, for memory writes     memory B
@@ -491,6 +492,39 @@ MSHR collects acks and replays; the replay ignores its own MSHR in the cam and
 now hits clean. AMOs recall every copy (ProbeI, the requester too), fill on a
 miss, and do one RMW pass; the line ends L2 Dirty with no sharers.
 
+DMA line operations. Each line operation of the I/O adapter (``pyl2_dma_if``:
+request, write-byte lookup, read beats, done) is the I/O candidate of S0 and
+reserves an MSHR like an acquire; it needs no D slot.
+
+==================  ==========================================================================
+S2 finds            then
+==================  ==========================================================================
+tag parity error    OUT_DMA_ERR: the MSHR sends done with SLVERR; no beats, nothing changes
+line locked         park, replay when woken
+read, owner in L1   OUT_PROBE: ProbeS to the owner; its dirty data lands in the array (R3);
+                    replay
+write, any holder   OUT_PROBE: ProbeI to every holder, dirty data merged first; replay
+read hit            BEATS beats from S5 to the adapter (rd_error per uncorrectable word);
+                    done with the last beat; MSHR frees at S2
+write hit           BEATS RMW beats with the adapter's bytes and strobes (a partial write
+                    keeps a poisoned word poisoned); line Dirty; done at S5 of the last beat
+read miss           OUT_MISS without a victim: AR (or the writeback entry's line) into a
+                    fill entry, which sends the beats to the adapter and frees without a
+                    FILL pass; no allocation, PLRU untouched
+write miss          OUT_DMA_WRITE: after any writeback entry of the line frees, one memory
+                    write with the adapter's strobes (AW tag {1, MSHR}); MSHR and lock held
+                    until B (R4); done with SLVERR on a BRESP error
+==================  ==========================================================================
+
+Booking: a read books BEATS data cycles like an acquire; a write books its
+BEATS request cycles and the sub-bank from the first read to the last RMW
+write (BEATS + RMW_LAT cycles). The lookup, read-beat and done ports go to the
+pipe first (its cycles are fixed at S0); fill entries and MSHRs take the
+cycles left, so a continuous stream of DMA hits in one bank delays read-miss
+beats, write-miss W beats and B dones (no bound is enforced). Memory writes
+of the writeback buffer and of DMA write misses share the bank's write port,
+AW alternating when both wait, W in AW order.
+
 
 8. Other units
 --------------
@@ -505,10 +539,46 @@ miss, and do one RMW pass; the line ends L2 Dirty with no sharers.
   directory image to the MSHR.
 - AMO: RISC-V AMOs on the data path's RMW (``pyl2_amo_alu`` in the data
   pipeline), after the MSHR has recalled all L1 copies.
-- I/O adapter (fabric): splits bursts into line operations that reserve MSHRs
-  like acquires; a reorder buffer returns responses in order per ID. Read:
-  ProbeS to an owner, data from L2 or memory (no allocation). Write: ProbeI
-  to all holders, merge into the L2 line or write memory with strobes.
+- I/O adapter (``pyl2_dma``, fabric): splits AXI4 bursts into line
+  operations, one per line a burst touches, each sent to its bank (address
+  hash) and serving as that bank's I/O candidate of S0:
+
+  ::
+
+     AW -> burst table (8) -> W walker -> write line buffers (16) -+
+     AR -> AR queue (2) -> splitter -> runs (18) -> R sender -> R  |
+                              |        read line buffers (16) <----+-- per bank:
+                              +-> per-bank read / write tag queues -> request
+                                                       (alternating)
+
+  ===================  =========================================================
+  part                 behaviour
+  ===================  =========================================================
+  tags                 ``{0, index}`` read, ``{1, index}`` write; a tag names a
+                       line buffer in flops (bytes, strobes or read beats and
+                       per-word errors) from its request to its done
+  W walker             beat addresses come from the burst, one beat a cycle; a
+                       buffer takes beats while the burst stays in its line and
+                       closes when it leaves it or at WLAST (request the next
+                       cycle); W waits only for its AW and a free buffer
+  splitter             one beat a cycle; a run is the beats of a burst in one
+                       line; its line read is sent when the run opens
+  R sender             head run waits for its done, then sends its beats from
+                       the buffer through a two-entry register slice; SLVERR
+                       where the beat's bytes meet a flagged 64-bit word
+  B                    in AW order, once every line operation of the burst is
+                       done; SLVERR on a refused burst or any done with error
+  refused bursts       rules of the DMA port table: no line operation; W beats
+                       taken and dropped, R beats of zeros; logged as DMA
+                       protocol errors (source 3), AR held a cycle when a read
+                       and a write error meet
+  ===================  =========================================================
+
+  R and B leave in burst order over all IDs, which keeps same-ID order; a
+  slow line (a miss) therefore also delays later bursts of other IDs. Two
+  operations of one line (two bursts, or a WRAP that comes back to its first
+  line) reach the bank in issue order and are served in order by the line
+  lock.
 - pyl2_cmo: line operations each take an MSHR and the line lock, probe
   holders (ProbeS for clean, ProbeI otherwise) and write back dirty data
   unless invalidating; whole-cache walks run in all banks in parallel at CMO

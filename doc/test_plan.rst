@@ -74,10 +74,8 @@ Top-level tests written from the interface specification (DMA port; registers:
 maintenance commands, CTRL, PF_THRESHOLD, counters) before the three features
 were built. Expected data is the golden memory's or is computed in the test
 from the written bytes; memory accesses are counted per line by the memory
-model (AR, AW, B with cycles). Status: min and odd builds, on the branch these
-tests were written on, where the DMA port answers SLVERR, every command ends
-with ERROR and the prefetcher does nothing; the rest of the suite passed on both
-builds with the extended testbench.
+model (AR, AW, B with cycles). Status: as each row says, with the DMA port,
+maintenance engine and prefetcher built.
 
 .. list-table::
    :header-rows: 1
@@ -90,49 +88,49 @@ builds with the extended testbench.
        reads memory); hit reads no memory; a four-line INCR half present;
        DMA_READS counts line operations
      - ``dma_read_hit_miss``
-     - fails: DMA port not built
+     - passes (min, odd, solo, crowd)
    * - DMA write miss: full line written to memory with no read, partial
        line with strobes; B after the memory B; no allocation; write hit
        merges into L2 with no memory write; DMA_WRITES
      - ``dma_write_hit_miss``
-     - fails: DMA port not built
+     - passes (min, odd, solo, crowd)
    * - Narrow (sizes 0..4), unaligned, line-crossing INCR, WRAP 2/4/8/16,
        FIXED, random and empty strobes; absent and present lines; reads of
        every burst kind against per-byte expected data, then acquires
      - ``dma_narrow``
-     - fails: DMA port not built
+     - passes (min, odd, solo, crowd)
    * - Order per ID with slow memory: a same-ID hit after a miss is answered
        after it (writes and reads); different IDs complete
      - ``dma_id_order``
-     - fails: DMA port not built
+     - passes (min, odd, solo, crowd)
    * - Read of a line M (and E) in an L1 returns the L1's data; owner to S;
        a later store is seen by the next read
      - ``dma_read_dirty_l1``
-     - fails: DMA port not built
+     - passes (min, odd, solo, crowd)
    * - Partial DMA write to a line dirty in an L1 (requirements corner case):
        merged over the L1's data, owner invalidated, no memory write
      - ``dma_write_dirty_l1``
-     - fails: DMA port not built
+     - passes (min, odd, solo, crowd)
    * - Partial DMA write miss, then AcquireS or AcquireM of the line before
        its memory B: merged bytes over old memory data, no AR before that B
      - ``dma_write_miss_acquire``
-     - fails: DMA port not built
+     - passes (min, odd, solo, crowd)
    * - Refused bursts (4 KiB-crossing INCR, WRAP of 3 or unaligned, FIXED of
        17, AxBURST 3, AxSIZE 5 and 7) between legal ones: SLVERR, no probe, no
        memory access, no change, one DMA protocol error each, counters count
        legal line operations only
      - ``dma_refused``
-     - fails: DMA port not built (legal bursts answered SLVERR)
+     - passes (min, odd, solo, crowd)
    * - Random legal bursts beside random client traffic on the same lines;
        DMA writes placed in each line's golden order; reads checked against
        the versions since their AR; counters against line operations
      - ``dma_random`` (two seeds)
-     - fails: DMA port not built
+     - passes (min, odd, solo, crowd)
    * - DMA read of a line in the writeback buffer (memory B delayed 2,000
        cycles) takes the victim's data with no memory read; a DMA partial
        write of it writes memory only after the victim's B, merged over it
      - ``dma_wb_race``
-     - fails: DMA port not built
+     - not yet run with the adapter
    * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS
@@ -185,34 +183,6 @@ builds with the extended testbench.
      - ``wb_forward``
      - pass on min and odd
 
-Runs with each feature's branch merged into a copy of the test branch (one
-feature at a time, as of this writing; main has none of them):
-
-=======================  =========================================================
-feature branch           result
-=======================  =========================================================
-DMA port                 min: every DMA test run there passes (``dma_wb_race``
-                         not run on min) except ``dma_random`` seed 80739's
-                         counter check, which then wanted one operation per line
-                         touched (it now accepts one per run of beats in a line;
-                         not rerun on min); four more ``dma_random`` seeds at
-                         length 300 showed no data error. odd: all pass but
-                         ``dma_random`` seed 80739: a grant showed part of a WRAP
-                         burst's bytes in one line (the burst came back to the
-                         line and was written in two line operations, against
-                         "atomicity per line"). ``dma_slverr`` fails there, as it
-                         checks the old placeholder.
-maintenance engine       min: all seven pass; odd: all but ``cmo_setway``, which
-                         found set/way commands on ways 8..11 going to way - 8 and
-                         WAY 12 and 15 not refused (fixed on that branch since,
-                         not rerun here)
-prefetcher               min: all three pass (stride 1: 250 of 256 lines
-                         prefetched and used); odd: all three pass, after
-                         ``pf_stream``'s second stream became a bank-local stride
-                         (an address stride of two lines is no stride inside a
-                         bank of a two-bank build)
-=======================  =========================================================
-
 Not covered yet by these tests: DMA error responses (double-bit error or
 poison on a read beat, memory read error on a read miss, BRESP error on a
 write miss, tag parity); a maintenance command ended with ERROR by a BRESP or
@@ -229,3 +199,44 @@ allocate, no memory writes, registers read 0): every data check passes there,
 and its two planted faults (``+stub_bug=5``: a DMA read does not snoop the
 owner; ``+stub_bug=6``: WSTRB ignored) are caught by ``dma_read_dirty_l1``,
 ``dma_write_dirty_l1``, ``dma_narrow`` and ``dma_random``.
+
+I/O adapter unit bench
+----------------------
+
+``dv/unit/dma``: the adapter alone, against an AXI4 master with a golden byte
+memory (beat addresses and lanes from the AXI4 rules) and a bank model per
+bank (random accept, latency and beat order; poisoned words and failing
+writes by line). Every test also checks one line operation per line touched.
+Status: all seven pass on each of the seven configurations, seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - case
+     - test
+     - status
+   * - Full, narrow, unaligned, line-crossing INCR; WRAP of two and four lines
+       starting inside a line; FIXED with later beats winning; reads back
+     - ``directed``
+     - pass
+   * - Rounds of random legal writes (random strobes) then reads, 16 IDs
+     - ``random``
+     - pass
+   * - Reads of one region while another is written
+     - ``concurrent``
+     - pass
+   * - Refused bursts among legal ones: SLVERR, no operation, one DMA
+       protocol error each
+     - ``refused``
+     - pass
+   * - Poisoned words on reads (SLVERR only where the beat's bytes meet one),
+       failing line writes (B SLVERR)
+     - ``errors``
+     - pass
+   * - Slow banks (15 % accept, up to 120 cycles) and 30 % BREADY/RREADY
+     - ``slow_bank``
+     - pass
+   * - 256-beat INCR bursts: more lines than line buffers
+     - ``long``
+     - pass

@@ -10,6 +10,7 @@ if/pyl2_tagdir_if.sv
 if/pyl2_data_if.sv
 if/pyl2_pipe_mshr_if.sv
 if/pyl2_cmo_if.sv
+if/pyl2_dma_if.sv
 common/pyl2_fifo.sv
 common/pyl2_rr_arb.sv
 common/pyl2_sram_1p.sv
@@ -20,8 +21,8 @@ common/pyl2_sram_1r1w.sv
 -F pf/pf.f
 -F bank/bank.f
 -F fabric/fabric.f
+-F fabric/dma.f
 -F mem/mem.f
 -F csr/csr.f
 -F cmo/cmo.f
-top/pyl2_dma_stub.sv
 top/pyl2_top.sv

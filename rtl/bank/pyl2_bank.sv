@@ -1,5 +1,5 @@
 // One cache bank, structural: lookup pipeline, tag/directory and data arrays,
-// MSHR unit, prefetcher. The bank's D slots are the pipe's pool (0..DPOOL-1) and the fill
+// MSHR unit, prefetcher, DMA port. The bank's D slots are the pipe's pool (0..DPOOL-1) and the fill
 // queue (DPOOL..DSLOTS-1).
 
 module pyl2_bank
@@ -16,6 +16,7 @@ module pyl2_bank
     pyl2_b_if.bank b_out,
     pyl2_dslot_if.bank d_out,  // SLOTS = DSLOTS
     pyl2_mem_if.bank mem,
+    pyl2_dma_if.bank dma,
 
     output evt_t                         evt_o,
     output err_rpt_t [BANK_ERR_SRCS-1:0] err_o,      // pipe sources, then MSHR unit sources
@@ -48,6 +49,58 @@ module pyl2_bank
   client_t train_client;
   line_t train_line;
 
+  // DMA port: pipe and MSHR unit sides
+  logic dma_req_valid;
+  logic dma_hold;
+  req_t dma_req;
+  logic dma_req_ready;
+  logic pipe_dma_wr_claim;
+  dma_lookup_t pipe_dma_wr;
+  logic pipe_dma_rd_valid;
+  dma_beat_t pipe_dma_rd;
+  logic pipe_dma_done_valid;
+  dma_done_t pipe_dma_done;
+  logic mshr_dma_wr_valid;
+  logic mshr_dma_wr_free;
+  dma_lookup_t mshr_dma_wr;
+  logic fill_dma_rd_valid;
+  dma_beat_t fill_dma_rd;
+  logic fill_dma_rd_last;
+  logic fill_dma_rd_grant;
+  logic mshr_dma_done_valid;
+  dma_done_t mshr_dma_done;
+  logic mshr_dma_done_grant;
+  beat_data_t dma_wr_data;
+  beat_strb_t dma_wr_strb;
+
+  pyl2_bank_dma u_dma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .dma(dma),
+      .pipe_req_valid_o(dma_req_valid),
+      .pipe_hold_o(dma_hold),
+      .pipe_req_o(dma_req),
+      .pipe_req_ready_i(dma_req_ready),
+      .pipe_wr_claim_i(pipe_dma_wr_claim),
+      .pipe_wr_i(pipe_dma_wr),
+      .pipe_rd_valid_i(pipe_dma_rd_valid),
+      .pipe_rd_i(pipe_dma_rd),
+      .pipe_done_valid_i(pipe_dma_done_valid),
+      .pipe_done_i(pipe_dma_done),
+      .mshr_wr_valid_i(mshr_dma_wr_valid),
+      .mshr_wr_free_o(mshr_dma_wr_free),
+      .mshr_wr_i(mshr_dma_wr),
+      .fill_rd_valid_i(fill_dma_rd_valid),
+      .fill_rd_i(fill_dma_rd),
+      .fill_rd_last_i(fill_dma_rd_last),
+      .fill_rd_grant_o(fill_dma_rd_grant),
+      .mshr_done_valid_i(mshr_dma_done_valid),
+      .mshr_done_i(mshr_dma_done),
+      .mshr_done_grant_o(mshr_dma_done_grant),
+      .wr_data_o(dma_wr_data),
+      .wr_strb_o(dma_wr_strb)
+  );
+
   pyl2_pipe u_pipe (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -69,6 +122,18 @@ module pyl2_bank
       .train_valid_o(train_valid),
       .train_client_o(train_client),
       .train_line_o(train_line),
+      .dma_req_valid_i(dma_req_valid),
+      .dma_hold_i(dma_hold),
+      .dma_req_i(dma_req),
+      .dma_req_ready_o(dma_req_ready),
+      .dma_wr_claim_o(pipe_dma_wr_claim),
+      .dma_wr_o(pipe_dma_wr),
+      .dma_wr_data_i(dma_wr_data),
+      .dma_wr_strb_i(dma_wr_strb),
+      .dma_rd_valid_o(pipe_dma_rd_valid),
+      .dma_rd_o(pipe_dma_rd),
+      .dma_done_valid_o(pipe_dma_done_valid),
+      .dma_done_o(pipe_dma_done),
       .evt_o(evt_o),
       .err_o(pipe_err)
   );
@@ -111,6 +176,18 @@ module pyl2_bank
       .b_out(b_out),
       .fill_d(fill_d),
       .mem(mem),
+      .dma_wr_valid_o(mshr_dma_wr_valid),
+      .dma_wr_free_i(mshr_dma_wr_free),
+      .dma_wr_o(mshr_dma_wr),
+      .dma_wr_data_i(dma_wr_data),
+      .dma_wr_strb_i(dma_wr_strb),
+      .dma_rd_valid_o(fill_dma_rd_valid),
+      .dma_rd_o(fill_dma_rd),
+      .dma_rd_last_o(fill_dma_rd_last),
+      .dma_rd_grant_i(fill_dma_rd_grant),
+      .dma_done_valid_o(mshr_dma_done_valid),
+      .dma_done_o(mshr_dma_done),
+      .dma_done_grant_i(mshr_dma_done_grant),
       .err_o(mshr_err),
       .cmo_done_o(cmo_done_o),
       .wb_await_b_o(wb_await_b_o),

@@ -30,6 +30,19 @@ module pyl2_pipe
     output logic    train_valid_o,   // demand miss, or first demand hit of a prefetched line
     output client_t train_client_o,
     output line_t   train_line_o,
+    // DMA line operations: the I/O candidate of S0, write bytes, S5 read beats and done
+    input  logic        dma_req_valid_i,
+    input  logic        dma_hold_i,        // take no DMA request now: the MSHR side waits
+    input  req_t        dma_req_i,
+    output logic        dma_req_ready_o,
+    output logic        dma_wr_claim_o,
+    output dma_lookup_t dma_wr_o,
+    input  beat_data_t  dma_wr_data_i,
+    input  beat_strb_t  dma_wr_strb_i,
+    output logic        dma_rd_valid_o,
+    output dma_beat_t   dma_rd_o,
+    output logic        dma_done_valid_o,
+    output dma_done_t   dma_done_o,
 
     output evt_t                         evt_o,
     output err_rpt_t [PIPE_ERR_SRCS-1:0] err_o   // decision, data read, poison in
@@ -152,6 +165,25 @@ module pyl2_pipe
       .queue_valid_o(scrub_queue_valid)
   );
 
+  // The I/O port's candidate slot (CLIENTS) carries this bank's DMA requests; the fabric's
+  // own slot there (idle at the top level, used by the pipe bench) goes when DMA is idle
+  pyl2_acand_if acand_io ();
+  logic io_from_dma;
+  assign io_from_dma = dma_req_valid_i && !dma_hold_i;
+  always_comb begin
+    acand_io.valid = acand.valid;
+    acand_io.req   = acand.req;
+    if (io_from_dma) begin
+      acand_io.valid[CLIENTS] = 1'b1;
+      acand_io.req[CLIENTS]   = dma_req_i;
+    end
+    acand.take = acand_io.take;
+    acand.take[CLIENTS] = acand_io.take[CLIENTS] && !io_from_dma;
+  end
+  assign dma_req_ready_o = acand_io.take[CLIENTS] && io_from_dma;
+
+  logic unbook_line_rmw;
+
   pyl2_pipe_s0_arb u_s0 (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -172,7 +204,7 @@ module pyl2_pipe
       .alloc_id_i(mshr.alloc_id),
       .alloc_valid_o(mshr.alloc_valid),
       .alloc_req_o(mshr.alloc_req),
-      .acand(acand),
+      .acand(acand_io),
       .cmo_valid_i(cmo_valid_i),
       .cmo_req_i(cmo_req_i),
       .cmo_take_o(cmo_take_o),
@@ -190,6 +222,7 @@ module pyl2_pipe
       .s3_wr_set_i(s3_wr_set),
       .unbook_i(unbook),
       .unbook_rmw_i(unbook_rmw),
+      .unbook_line_rmw_i(unbook_line_rmw),
       .unbook_subbank_i(subbank_of_line(op_s2.line)),
       .op_o(op_s0),
       .tag_rd_valid_o(tagdir.rd_valid),
@@ -314,6 +347,7 @@ module pyl2_pipe
       .burst_o(burst_s2),
       .unbook_o(unbook),
       .unbook_rmw_o(unbook_rmw),
+      .unbook_line_rmw_o(unbook_line_rmw),
       .cin_free_o(cin_free_s2),
       .miss_dirty_o(miss_dirty),
       .hit_o(s2_hit),
@@ -431,6 +465,8 @@ module pyl2_pipe
       .s1_fill_line_i(op_s1.line),
       .s2_c_data_i(op_s2.valid && (op_s2.kind == OPK_C) && op_s2.c_data),
       .s2_c_entry_i(op_s2.c_entry),
+      .s2_dma_write_i(op_s2.valid && (op_s2.kind == OPK_DMA) && (op_s2.req.kind == REQ_DMA_WRITE)),
+      .s2_dma_tag_i(op_s2.req.dma_tag),
       .busy_o(dpath_busy),
       .data(data),
       .cin_rd_id_o(cin_rd_id),
@@ -462,6 +498,14 @@ module pyl2_pipe
       .scrub_push_set_o(scrub_push_set),
       .scrub_push_way_o(scrub_push_way),
       .scrub_push_beat_o(scrub_push_beat),
+      .dma_wr_claim_o(dma_wr_claim_o),
+      .dma_wr_o(dma_wr_o),
+      .dma_wr_data_i(dma_wr_data_i),
+      .dma_wr_strb_i(dma_wr_strb_i),
+      .dma_rd_valid_o(dma_rd_valid_o),
+      .dma_rd_o(dma_rd_o),
+      .dma_done_valid_o(dma_done_valid_o),
+      .dma_done_o(dma_done_o),
       .err_o(err_s5),
       .poison_err_o(err_poison)
   );
