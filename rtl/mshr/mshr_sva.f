@@ -1,2 +1,3 @@
 // mshr unit bound checkers
 pyl2_mshr_sva.sv
+pyl2_fillq_sva.sv

@@ -1,7 +1,6 @@
-// Fill queue of one bank: FILLQ lines in flops. An entry is taken at a line's
-// first beat (either memory lane or the writeback-buffer forward lane), streams
-// GrantData from its D slot as beats arrive, and writes the line through a FILL
-// pass once its MSHR hands over (all beats in, victim done).
+// Fill queue of one bank: FILLQ lines in flops. A read (AR or writeback-buffer
+// forward) starts only with a fill credit, so its first beat always has an entry;
+// the entry streams GrantData as beats arrive and writes the line by a FILL pass.
 
 module pyl2_fillq
   import pyl2_pkg::*;
@@ -24,6 +23,12 @@ module pyl2_fillq
     input  mshr_id_t   fwd_mshr_i,
     input  beat_data_t fwd_data_i,
     input  logic       fwd_poison_i,
+
+    // fill credits: one per entry neither live nor reserved by a started read
+    output logic rd_credit_o,       // a memory read may start this cycle
+    input  logic rd_credit_take_i,
+    output logic fwd_credit_o,      // a forward may start this cycle (taken first)
+    input  logic fwd_credit_take_i,
 
     // the MSHRs' requests, read at a line's first beat
     input line_t   [MSHRS-1:0] mshr_line_i,
@@ -103,6 +108,7 @@ module pyl2_fillq
   // A Release that hit an entry in the cam acks by S2+BEATS-1: hold the FILL that long
   localparam int unsigned GUARD_CYCLES = BEATS + 3;
   localparam int unsigned GUARD_W = $clog2(GUARD_CYCLES + 1);
+  localparam int unsigned CREDIT_W = $clog2(FILLQ + 1);
 
   // entry state
   logic         [FILLQ-1:0]              live_q;
@@ -247,6 +253,22 @@ module pyl2_fillq
       !(gack_freed_i && (gack_freed_id_i == gack_id_q[free_pick]));
   assign freed_gack_id_o = gack_id_q[free_pick];
   assign freed_replay_o = replay_q[free_pick];
+
+  // Credits: reads in flight plus live entries never exceed FILLQ, so memory R is
+  // never held off and a partial burst never waits on an entry (design review R13)
+  logic [CREDIT_W-1:0] credits_q;
+
+  assign fwd_credit_o = (credits_q != '0);
+  assign rd_credit_o  = (credits_q > CREDIT_W'(fwd_credit_take_i));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      credits_q <= CREDIT_W'(FILLQ);
+    end else begin
+      credits_q <= credits_q + CREDIT_W'(freed_o) - CREDIT_W'(rd_credit_take_i) -
+          CREDIT_W'(fwd_credit_take_i);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

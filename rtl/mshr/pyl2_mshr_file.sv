@@ -53,7 +53,9 @@ module pyl2_mshr_file
     input  logic [MSHRS-1:0] replay_load_i,
     input  logic [MSHRS-1:0] victim_load_i,
 
-    // memory reads
+    // memory reads, each started with a fill credit
+    input  logic                  rd_credit_i,
+    output logic                  rd_credit_take_o,
     output logic                  rd_valid_o,
     input  logic                  rd_ready_i,
     output line_t                 rd_line_o,
@@ -197,8 +199,8 @@ module pyl2_mshr_file
   assign alloc_id_o = alloc_id_q;
 
   // ---------------------------------------------------------------------------
-  // memory reads: straight from the outcome when the request register is free,
-  // else queued and picked round-robin
+  // memory reads: straight from the outcome when the request register is free
+  // and a fill credit is there, else queued and picked round-robin
   // ---------------------------------------------------------------------------
   logic new_read;
   logic rd_slot_free;
@@ -213,8 +215,9 @@ module pyl2_mshr_file
 
   assign new_read = out_valid_i && (outcome_i.kind == OUT_MISS) && !outcome_i.wb_hit;
   assign rd_slot_free = !rd_valid_q || rd_ready_i;
-  assign rd_load_queued = rd_slot_free && (rd_pend_q != '0);
-  assign rd_load_new = rd_slot_free && (rd_pend_q == '0) && new_read;
+  assign rd_load_queued = rd_slot_free && rd_credit_i && (rd_pend_q != '0);
+  assign rd_load_new = rd_slot_free && rd_credit_i && (rd_pend_q == '0) && new_read;
+  assign rd_credit_take_o = rd_load_queued || rd_load_new;
   always_comb begin
     rd_queue = '0;
     if (new_read && !rd_load_new) rd_queue[outcome_i.mshr] = 1'b1;

@@ -135,6 +135,10 @@ module pyl2_mshr_unit
   mshr_id_t fwd_mshr;
   beat_data_t fwd_data;
   logic fwd_poison;
+  logic rd_credit;  // fill credits (a read starts only with a free fill entry)
+  logic rd_credit_take;
+  logic fwd_credit;
+  logic fwd_credit_take;
   logic wb_err_valid;
   line_t wb_err_line;
 
@@ -172,6 +176,8 @@ module pyl2_mshr_unit
       .victim_ready_o(victim_ready),
       .replay_load_i(replay_load),
       .victim_load_i(victim_load),
+      .rd_credit_i(rd_credit),
+      .rd_credit_take_o(rd_credit_take),
       .rd_valid_o(mem.rd_valid),
       .rd_ready_i(mem.rd_ready),
       .rd_line_o(mem.rd_line),
@@ -341,6 +347,10 @@ module pyl2_mshr_unit
       .fwd_mshr_i(fwd_mshr),
       .fwd_data_i(fwd_data),
       .fwd_poison_i(fwd_poison),
+      .rd_credit_o(rd_credit),
+      .rd_credit_take_i(rd_credit_take),
+      .fwd_credit_o(fwd_credit),
+      .fwd_credit_take_i(fwd_credit_take),
       .mshr_line_i(mshr_line),
       .mshr_way_i(mshr_way),
       .mshr_client_i(mshr_client),
@@ -419,6 +429,8 @@ module pyl2_mshr_unit
       .fwd_req_valid_i(fwd_req_valid),
       .fwd_req_mshr_i(fwd_req_mshr),
       .fwd_req_id_i(fwd_req_id),
+      .fwd_credit_i(fwd_credit),
+      .fwd_credit_take_o(fwd_credit_take),
       .fwd_valid_o(fwd_valid),
       .fwd_ready_i(fwd_ready),
       .fwd_mshr_o(fwd_mshr),

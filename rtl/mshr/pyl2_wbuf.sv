@@ -37,6 +37,8 @@ module pyl2_wbuf
     input  logic       fwd_req_valid_i,
     input  mshr_id_t   fwd_req_mshr_i,
     input  wb_id_t     fwd_req_id_i,
+    input  logic       fwd_credit_i,       // a fill entry is free for a new forward
+    output logic       fwd_credit_take_o,
     output logic       fwd_valid_o,
     input  logic       fwd_ready_i,
     output mshr_id_t   fwd_mshr_o,
@@ -198,10 +200,12 @@ module pyl2_wbuf
       .count_o(fwd_req_count)
   );
 
-  // the forwarded entry must hold the whole line first
+  // the forwarded entry must hold the whole line first; beat 0 needs a fill credit
   assign fwd_can_read = fwd_req_out_valid && (beats_q[fwd_req_head.entry] == COUNT_W'(BEATS)) &&
-      ((2'(fwd_fifo_count) + 2'(fwd_inflight_q)) < 2'd2);
+      ((2'(fwd_fifo_count) + 2'(fwd_inflight_q)) < 2'd2) &&
+      ((fwd_beat_q != '0) || fwd_credit_i);
   assign fwd_read = fwd_can_read;
+  assign fwd_credit_take_o = fwd_read && (fwd_beat_q == '0);
   assign fwd_req_pop = fwd_read && (fwd_beat_q == BEAT_W'(BEATS - 1));
 
   assign w_can_read = order_out_valid && ((2'(w_fifo_count) + 2'(w_inflight_q)) < 2'd2);
