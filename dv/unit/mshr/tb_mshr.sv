@@ -202,6 +202,7 @@ module tb_mshr;
   int d_beat[FILLQ];
   grant_t d_current[FILLQ];
   bit hold_e = 1'b0;
+  bit hold_d = 1'b0;  // the client port takes no D beats
   int unsigned e_delay = 3;
   typedef struct {
     client_t client;
@@ -222,7 +223,7 @@ module tb_mshr;
   always @(negedge clk) begin
     fill_d.done = '0;
     #1;
-    if (rst_n) begin
+    if (rst_n && !hold_d) begin
       for (int n = 0; n < FILLQ; n++) begin
         int f;
         f = (fabric_slot + n) % FILLQ;
@@ -1133,6 +1134,45 @@ module tb_mshr;
     wait_idle("stream", 1000);
   endtask
 
+  // Fills whose D is held keep their entries after their MSHRs free: a new miss
+  // gets its MSHR but sends no AR until an entry frees (one fill credit per entry)
+  task automatic test_fill_credit();
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    bit ok;
+    int unsigned reads_before;
+    bit r_held;
+    grants.delete();
+    works.delete();
+    hold_d = 1'b1;
+    reads_before = reads_seen;
+    for (int n = 0; n < 2 * FILLQ; n++) begin
+      line_t line;
+      line = line_in_set(8 + n % 8, 300 + n);
+      alloc(make_req(REQ_ACQUIRE_S, client_t'(n % CLIENTS), source_t'(n), line), id);
+      cam(line, 1'b0, id, cr);
+      outcome(miss_out(id, line, way_t'(n % WAYS), MESI_E), 1'b0, '0, gack);
+      if (n == FILLQ - 1) tick(MEM_LAT + 4 * BEATS + 20);  // first fills in, their MSHRs free
+    end
+    r_held = 1'b0;
+    for (int n = 0; n < MEM_LAT + 4 * BEATS + 20; n++) begin
+      for (int p = 0; p < MEM_PORTS; p++) if (mem.r_valid[p] && !mem.r_ready[p]) r_held = 1'b1;
+      tick();
+    end
+    check(reads_seen - reads_before == FILLQ, $sformatf(
+          "fill credit: %0d reads sent with %0d entries held by D", reads_seen - reads_before, FILLQ
+          ));
+    check(!r_held, "fill credit: memory R never held off");
+    hold_d = 1'b0;
+    wait_grants(2 * FILLQ, 2000, ok);
+    check(ok, "fill credit: every miss granted once D drains");
+    check(reads_seen - reads_before == 2 * FILLQ, "fill credit: the held reads go out");
+    grants.delete();
+    wait_idle("fill credit", 1000);
+    works.delete();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1154,6 +1194,7 @@ module tb_mshr;
     test_write_order();
     test_early_e();
     test_stream(3 * MSHRS);
+    test_fill_credit();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
