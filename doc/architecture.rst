@@ -467,13 +467,17 @@ Steps:
 1. S0 takes the A with its MSHR reserved. S2 finds a miss, picks the victim
    and reports OUT_MISS; a Clean victim with no sharers is cleared at S3 and
    needs no eviction.
-2. The MSHR sends AR at once (no second pass), or forwards from the
-   writeback buffer on a writeback match. In parallel it evicts: ProbeI to
-   the victim's sharers (back-invalidation); once every ack is in, a VICTIM
-   pass reads a Dirty line into a writeback entry, taken then, and clears
-   the way.
-3. R beats land in a fill-queue entry, taken at a line's first beat; RREADY
-   is low only while no entry is free. GrantData may stream from the first
+2. The MSHR sends AR at once (no second pass; it waits only for a fill
+   credit), or forwards from the writeback buffer on a writeback match. In
+   parallel it evicts: ProbeI to the victim's sharers (back-invalidation);
+   once every ack is in, a VICTIM pass reads a Dirty line into a writeback
+   entry, taken then, and clears the way.
+3. R beats land in a fill-queue entry, taken at a line's first beat. A read
+   (AR or forward) starts only with a fill credit, an entry neither live nor
+   reserved by an earlier read, so every beat has a place and RREADY stays
+   high: a partial burst never waits on an entry, and an entry that waits on
+   its D slot (which a client's D return may hold behind a partial burst)
+   delays only later reads, never R. GrantData may stream from the first
    beat, with the grant-ack entry taken before it.
 4. At the last R beat, or when the victim is done if later, the MSHR frees
    and the fill entry carries the rest: the FILL pass writes the directory
@@ -588,7 +592,8 @@ ports and registers have unit tests in ``dv/unit/<unit>``.
        writeback-buffer forward) is issued only with a fill credit
      - AXI interleaves R bursts: with 4 lines held by partial bursts, a fifth
        burst's first beat blocked the port and the partial bursts' beats
-       behind it (design review R13)
+       behind it; without the credit, entries left by freed MSHRs and waiting
+       on their D slots did the same with FILLQ = MSHRS (design review R13)
    * - Release meeting a fill (section 6)
      - merged into the live fill entry (data and directory image); the FILL
        pass rewrites the line if a merge lands after it was loaded

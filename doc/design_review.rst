@@ -133,10 +133,19 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - critical
      - One fill-queue line per MSHR (FILLQ = MSHRS) and a read is issued only
        with a fill credit, so every R beat has a place and RREADY never
-       needs to drop.
+       needs to drop. The credit also counts entries whose MSHR has freed:
+       without it the pnr build hung when new reads of freed MSHRs took the
+       last entries, the port's next beat was a first beat with none free,
+       and a finished fill could not leave its entry because its client's D
+       return was held by one of the partial bursts behind that beat.
      - bank: ``miss_burst`` (interleaved bursts, default build); top:
        ``interleaved_r_beats`` (memory returns the first beat of every
-       outstanding burst before any second beat)
+       outstanding burst before any second beat); mshr unit:
+       ``test_fill_credit`` (fills held by D, no AR without a credit);
+       fill-queue checker: ``memory_r_never_held`` and
+       ``fill_credits_account_for_every_entry`` (with the credit check
+       removed from a copy, the first fires on the pnr hang and the second
+       in the mshr unit test)
    * - R14
      - A fill's GrantData completes before the fill is written (the victim is
        slow); the client stores and sends ReleaseData; the data is absorbed

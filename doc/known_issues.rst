@@ -12,11 +12,6 @@ Failing tests
 
 - ``test:bench_miss_bw@default``: streaming read misses reach 80.6 % of the two
   ports' read bandwidth (best 80.7 %) against the 85 % target (see ``targets``).
-- ``test:interleaved_r_beats@pnr``: with one memory port returning the first
-  beat of every outstanding burst before any second beat (four beats a line,
-  eight MSHRs), an acquire gets no D within 20,000 cycles: a hang that the
-  default, min and odd builds do not show; not yet analysed (fill queue and
-  its D slots are suspected). Design review R13 is open for 128-bit builds.
 - ``test:err_burst@default``: malformed A messages, now logged by the client
   port, logged BANK 0 instead of their line's bank in the last full run; the
   register block takes the bank from the line since (odd build rerun: pass),
@@ -45,7 +40,9 @@ Missed targets
   of the gap is in the MSHR hold (about 80 cycles against the 75.3-cycle budget
   of the architecture), to which the memory ports' register slices add one
   cycle on AR and one on R. A trial with four more fill-queue lines than MSHRs
-  gave the same 80.72 %, so fill-queue lines are not the limit. The other three
+  gave the same 80.72 %, so fill-queue lines are not the limit. Since then a
+  read waits for a fill credit (an entry of a finished fill frees only after
+  its D slot); the figure has not been remeasured with it. The other three
   targets are met (README).
 
 Features not built
