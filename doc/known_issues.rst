@@ -10,8 +10,9 @@ unit tests appear as ``unit:<folder>/<test>@<config>``.
 Failing tests
 -------------
 
-- ``test:bench_miss_bw@default``: streaming read misses reach 80.6 % of the two
-  ports' read bandwidth (best 80.7 %) against the 85 % target (see ``targets``).
+- ``test:bench_miss_bw@default``: streaming read misses reach 78.1 % of the two
+  ports' read bandwidth (80.6 % before fill credits) against the 85 % target
+  (see ``targets``).
 - ``test:err_burst@default``: malformed A messages, now logged by the client
   port, logged BANK 0 instead of their line's bank in the last full run; the
   register block takes the bank from the line since (odd build rerun: pass),
@@ -42,8 +43,10 @@ Missed targets
   cycle on AR and one on R. A trial with four more fill-queue lines than MSHRs
   gave the same 80.72 %, so fill-queue lines are not the limit. Since then a
   read waits for a fill credit (an entry of a finished fill frees only after
-  its D slot); the figure has not been remeasured with it. The other three
-  targets are met (README).
+  its D slot): with it ``bench_miss_bw`` measured 78.1 % (``make test``'s
+  runner, ``dv/run_tests.py --only bench_miss_bw``, default build), so finished
+  fills waiting on D now hold back reads. The other three targets are met
+  (README).
 
 Features not built
 ------------------
