@@ -105,7 +105,8 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - The MSHR is reserved when the acquire enters S0 and frees at the last
        R beat (or when its victim is done), handing grant and fill write to
        its fill-queue entry: about 70 cycles plus queueing.
-     - top: ``bench_miss_bw`` (80.7 %, target missed: known issue ``targets``)
+     - top: ``bench_miss_bw`` (78.1 % with fill credits, 80.7 % before; target
+       missed: known issue ``targets``)
    * - R11
      - Hit bandwidth: FIFO D outputs into eight client ports saturate near
        0.82 beat a cycle per bank; tag sub-bank conflicts cap the pipe near

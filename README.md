@@ -87,7 +87,7 @@ build unless noted).
 |---|---|---|
 | idle load hit, first beat after the accepted acquire | <= 12 cycles | 9 cycles |
 | uniform random hits, 8 clients | >= 96 B/cycle | 102.5 B/cycle |
-| streaming read misses, 8 clients, 64-cycle memory | >= 85% of the two ports | 80.6% (best 80.7%; missed, known issue) |
+| streaming read misses, 8 clients, 64-cycle memory | >= 85% of the two ports | 78.1% with fill credits (80.6% before; missed, known issue) |
 | worst wait, min build, saturating random test (memory latency 32..96 cycles) | <= 2,000 cycles | 330 cycles |
 | worst wait, crowd build | reported | 1,772 cycles |
 | protocol model check (`make protocol`) | no invariant violation or deadlock | three reduced configurations pass (dv/protocol/README.rst) |
