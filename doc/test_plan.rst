@@ -26,8 +26,8 @@ clients column).
        outstanding burst before any second beat, with more misses in flight
        to one bank than MSHRS/4; every grant arrives with the right data
      - ``interleaved_r_beats``
-     - with the fill credit, pass on default, min, odd, pnr and crowd (max
-       and solo not rerun since)
+     - with the fill credit, pass on default, min, odd, pnr, solo and crowd
+       (max not rerun since)
    * - S0 starvation: one bank, clients 0 and 1 hit sets of tag sub-bank 0,
        client 2 sets of sub-bank 1, clean hits back to back, four in flight
        per client; client 1's worst A-valid to first-beat latency stays
