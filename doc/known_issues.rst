@@ -33,8 +33,12 @@ Missed targets
   of the gap is in the MSHR hold (about 80 cycles against the 75.3-cycle budget
   of the architecture), to which the memory ports' register slices add one
   cycle on AR and one on R. A trial with four more fill-queue lines than MSHRs
-  gave the same 80.72 %, so fill-queue lines are not the limit. The other three
-  targets are met (README).
+  gave the same 80.72 %, so fill-queue lines are not the limit. Since then a
+  read waits for a fill credit (an entry of a finished fill frees only after
+  its D slot): with it ``bench_miss_bw`` measured 78.1 % (``make test``'s
+  runner, ``dv/run_tests.py --only bench_miss_bw``, default build), so finished
+  fills waiting on D now hold back reads. The other three targets are met
+  (README).
 
 Features not built
 ------------------
