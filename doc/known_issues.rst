@@ -10,17 +10,48 @@ unit tests appear as ``unit:<folder>/<test>@<config>``.
 Failing tests
 -------------
 
-- ``test:bench_miss_bw@default``: streaming read misses reach 80.6 % of the two
-  ports' read bandwidth (best 80.7 %) against the 85 % target (see ``targets``).
-- ``test:interleaved_r_beats@pnr``: with one memory port returning the first
-  beat of every outstanding burst before any second beat (four beats a line,
-  eight MSHRs), an acquire gets no D within 20,000 cycles: a hang that the
-  default, min and odd builds do not show; not yet analysed (fill queue and
-  its D slots are suspected). Design review R13 is open for 128-bit builds.
+- ``test:bench_miss_bw@default``: streaming read misses reach 78.1 % of the two
+  ports' read bandwidth (80.6 % before fill credits) against the 85 % target
+  (see ``targets``).
 - ``test:err_burst@max``: malformed A messages, logged by the client port,
   logged BANK 0 instead of their line's bank in a full run; the register block
   takes the bank from the line since (rerun passes on default, odd and solo),
   but this build has not been rerun.
+- ``test:dma_slverr@all``: checks the placeholder that answered SLVERR to
+  every burst; the I/O adapter answers legal bursts OKAY as the DMA port
+  table specifies, so the test fails on its first legal burst. The test's
+  expectation is no longer the specification's; it stays in the suite, and
+  ``err_dma_bad`` and ``dma_refused`` check the SLVERR rows that remain.
+- Not yet run since the DMA port, maintenance engine, prefetcher and fill
+  credits were merged together (each passed on the builds its branch ran):
+  ``test:dma_read_hit_miss@default``, ``test:dma_write_hit_miss@default``,
+  ``test:dma_narrow@default``, ``test:dma_id_order@default``,
+  ``test:dma_read_dirty_l1@default``, ``test:dma_write_dirty_l1@default``,
+  ``test:dma_write_miss_acquire@default``, ``test:dma_refused@default``,
+  ``test:dma_random@default``, ``test:dma_read_hit_miss@max``,
+  ``test:dma_write_hit_miss@max``, ``test:dma_narrow@max``,
+  ``test:dma_id_order@max``, ``test:dma_read_dirty_l1@max``,
+  ``test:dma_write_dirty_l1@max``, ``test:dma_write_miss_acquire@max``,
+  ``test:dma_refused@max``, ``test:dma_random@max``, ``test:dma_wb_race@all``,
+  ``test:cmo_addr@default``, ``test:cmo_setway@default``,
+  ``test:cmo_all@default``, ``test:cmo_all_traffic@default``,
+  ``test:cmo_setway_mask@default``, ``test:cmo_done_after_b@default``,
+  ``test:cmo_busy@default``, ``test:cmo_addr@max``, ``test:cmo_setway@max``,
+  ``test:cmo_all@max``, ``test:cmo_all_traffic@max``,
+  ``test:cmo_setway_mask@max``, ``test:cmo_done_after_b@max``,
+  ``test:cmo_busy@max``, ``test:cmo_addr@pnr``, ``test:cmo_setway@pnr``,
+  ``test:cmo_all@pnr``, ``test:cmo_all_traffic@pnr``,
+  ``test:cmo_setway_mask@pnr``, ``test:cmo_done_after_b@pnr``,
+  ``test:cmo_busy@pnr``, ``test:cmo_addr@solo``, ``test:cmo_setway@solo``,
+  ``test:cmo_all@solo``, ``test:cmo_all_traffic@solo``,
+  ``test:cmo_setway_mask@solo``, ``test:cmo_done_after_b@solo``,
+  ``test:cmo_busy@solo``, ``test:cmo_addr@crowd``, ``test:cmo_setway@crowd``,
+  ``test:cmo_all@crowd``, ``test:cmo_all_traffic@crowd``,
+  ``test:cmo_setway_mask@crowd``, ``test:cmo_done_after_b@crowd``,
+  ``test:cmo_busy@crowd``, ``test:pf_stream@odd``, ``test:pf_stream@pnr``,
+  ``test:pf_random@pnr``, ``test:pf_stream@max``, ``test:pf_random@max``,
+  ``test:pf_stream@solo``, ``test:pf_random@solo``, ``test:pf_stream@crowd``,
+  ``test:pf_random@crowd``, ``test:interleaved_r_beats@max``.
 
 Missed targets
 --------------
@@ -43,11 +74,6 @@ Missed targets
 Features not built
 ------------------
 
-- ``dma-port``: the I/O adapter is not built; the DMA port answers SLVERR to
-  every burst (one burst at a time) and logs bursts that break the port's
-  burst rules. The MSHR unit has no DMA line operations.
-- ``prefetch``: the stride prefetcher is not built; CTRL.PF_EN has no effect
-  and the prefetch counters stay 0.
 - ``coverage``: ``make coverage`` (doc/coverage.rst) was run once on the min,
   odd and pnr builds only (``BUILDS="min odd pnr"``): 97.2 % of Verilator line
   points and 97.2 % of branch points against the 90 % target; the default,
@@ -89,16 +115,52 @@ Features not built
 Implementation
 --------------
 
-- ``cmo-builds``: the top-level maintenance tests (``cmo_*``) were run on
-  the min and odd builds only; default, max, pnr, solo and crowd have not
-  run them yet.
 - ``cmo-untested``: no test reaches a tag parity error on a CMO operation,
   and ERROR from a BRESP error is tested only at the engine's unit level
   (stand-in banks).
 - ``cmo-walk-time``: the whole-cache walk takes one pipe slot per set and way
   of each bank, plus a second pass and any probes per valid line; its time
   under traffic has not been measured.
-
+- ``fill-credit-bw``: a memory read or writeback-buffer forward starts only
+  with a fill credit (an entry neither live nor promised), and a finished
+  fill's entry frees only after its D slot, so reads wait on finished fills
+  waiting for D: ``bench_miss_bw`` fell from 80.6 % to 78.1 %. Untried: hand
+  over in the cycle of the last R beat, and let the allocation pick include
+  MSHRs handing over in that cycle (about 2 cycles a miss, by reading);
+  FILLQ above MSHRS costs D slots (``fill-slots``).
+- ``dma-errors``: the banks' DMA SLVERR paths (tag parity at S2, RRESP or
+  RUSER error on a read miss, a double-bit or poisoned word on a read hit,
+  BRESP error on a write miss) and the poison rule of a partial DMA write are
+  built, but no committed top-level test reaches them: the top-level DMA
+  model counts any SLVERR on a legal burst as an error. The adapter's side
+  (SLVERR only on R beats whose bytes meet a flagged word, B SLVERR on an
+  errored line) is checked by its unit bench against a bank model only.
+- ``dma-guard``: the S0 hold of DMA requests (fill-entry beats, write-miss W
+  beats or MSHR dones kept waiting 8 cycles by back-to-back DMA hits) is not
+  reached by any test.
+- ``dma-bank-bench``: the bank unit bench and the formal bank harness tie the
+  DMA port off; the bank reference model has no DMA.
+- ``dma-order``: the I/O adapter sends R bursts and B responses in burst
+  order over all IDs (AR order, AW order), which keeps same-ID order; a burst
+  waiting on a miss therefore also delays later bursts of other IDs. No DMA
+  bandwidth or latency figure is measured, and no target is set.
+- ``dma-buffers``: the adapter's 32 line buffers (16 read, 16 write: 64 bytes
+  each, write strobes, per-word read errors) are flops, with one read mux per
+  bank on the write side; the adapter has not been synthesized or timed
+  (``make synth`` was not run with it).
+- ``dma-empty-strobes``: a line that a write burst touches only with beats
+  whose strobes are all zero still becomes a line write operation: its L1
+  copies get ProbeI, although no byte changes.
+- ``dma-read-check``: the testbench accepts a DMA read beat if it matches any
+  version of its line that was the latest at some time since the read's AR,
+  not one serialization point.
+- ``dma-miss-lock``: when S2 sends a DMA miss to its MSHR, the lock cam treats
+  way 0 of that set as locked for one cycle; this only narrows the victim
+  choice of a same-set miss in that cycle.
+- ``pf-review``: the prefetcher, its tag-row bit and its S0 rules have not
+  been through a design review of their own; nor have the DMA line operations
+  and the maintenance engine's set/way and walk rules (architecture,
+  departures).
 - ``synth``: ``make synth`` synthesizes the full default build hierarchically
   (one bank module mapped once, syn/README.rst): 1,181,992 cells, 424 macros,
   1.06 mm^2, in about 110 minutes. Its netlist was timed with the target's
@@ -113,7 +175,13 @@ Implementation
   rows with 10 um channels (syn/macro_grid.tcl) a rerun passed floorplan,
   placement, clock-tree synthesis and global route; detail routing was killed
   by the out-of-memory killer after 19 minutes at 14 GB, with other builds
-  running on the machine. Wrappers exist for data, tagdir and csr.
+  running on the machine. A layout of the csr unit (``make pnr-check
+  PNR_UNIT=csr``, on the RTL before the maintenance engine) passed placement,
+  clock-tree synthesis and global route; its detail routing was at 60 %
+  with 1,431 violations after 39 minutes of its own on a machine with a load
+  above 30, and was stopped to free memory for simulation. Wrappers exist for
+  data, tagdir and csr (the csr wrapper does not yet carry the maintenance
+  engine's ports, so its command can never finish there).
 - ``fill-slots``: one fill-queue line per MSHR (interleaved R bursts must
   never block a port) makes every bank expose DPOOL + MSHRS D slots, so each
   client's D return arbiter selects over BANKS * (4 + MSHRS) slots; in the max
@@ -149,10 +217,10 @@ Implementation
   ahead; every bank unit test passed on min) and ``d_return_youngest`` (each
   client's D return takes a bank's youngest slot; ``rand_evict`` on min
   passed): no test makes two misses of one set back to back, or leaves two
-  ReleaseAcks of one client waiting in one bank. A planted fault that issues AR for a line being
-  forwarded from the writeback buffer survived ``read_after_evict`` (no
-  assertion fired, the test passed): a test that counts memory reads of such a
-  line is missing.
+  ReleaseAcks of one client waiting in one bank. A planted fault that issues
+  AR for a line being forwarded from the writeback buffer survived
+  ``read_after_evict``; ``wb_forward`` now counts memory reads of such a line,
+  but that fault has not been rerun against it.
 - ``verilator-past``: Verilator 5.052 evaluates ``$past`` of a signal declared
   inside a generate loop from the loop's first iteration (a draft D-pool
   assertion fired on slots 1 to 3 for that reason alone). Checkers use
