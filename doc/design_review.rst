@@ -7,7 +7,9 @@ covers it. R13 and R14 were found later, by the bank testbench and by the
 protocol model, and changed the architecture in the same way. A second review
 of the plan against the requirements found five cases: two were R13 and R14
 again (their rows name the top-level tests added for them) and three are R15
-to R17. Test names are
+to R17. A third review, of the DMA port, maintenance engine, prefetcher and
+fill credits as planned, found R18 to R21; each was then checked against the
+RTL. Test names are
 top-level tests (``dv/tests/cases``), bank testbench tests (``dv/unit/bank``),
 unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
 
@@ -198,3 +200,45 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        (and C and MSHR work) issue.
      - pipe unit: ``s0_fairness``; top: ``s0_starvation`` (worst hit
        latency of the squeezed client within its bound)
+   * - R18
+     - Fill credits all taken by fills waiting on D; a miss of L matches
+       writeback entry E and waits for a credit to forward; E gets its B and
+       frees, a new victim M takes E; the forward then copies M's data into
+       L's fill: wrong data granted (a DMA read miss the same).
+     - critical
+     - None needed in the RTL: an entry with B seen frees only when no
+       forward of it is pending or pinned and no cam hit or forward request
+       for it is in the cycle, so it keeps its line from the match to the
+       forward's last beat.
+     - top: ``wb_forward_after_b`` (D backpressure, fast B, slow R, dirty
+       lines evicted and read again at once)
+   * - R19
+     - A clean CMO writes back L from entry W1; L is stored again in an L1
+       and evicted into W2 while W1 waits for B; a read of L matches both
+       entries and a lowest-index pick forwards W1's stale data.
+     - critical
+     - None needed in the RTL: an older entry of the same line is marked
+       superseded when the younger entry's VICTIM pass has its data, and only
+       an entry not superseded matches; writes still go in order (an entry's
+       AW waits for older entries of its line).
+     - top: ``wb_two_entries_same_line``
+   * - R20
+     - A miss grants L into way w while its victim there is still evicting
+       (or already cleared); a set/way or whole-cache flush reads w, finds
+       the victim (or nothing), ends, and sets DONE; L's store stays in the
+       L1.
+     - major
+     - A set/way or walk operation whose way is held by a lock holder, or by
+       an op one or two stages ahead, parks on the set (OUT_PARK_WAY) and
+       repeats its first pass when woken; a line granted before the command
+       counts as valid at its start (interface specification, section 6).
+     - top: ``cmo_flush_pending_fill`` (victim ProbeAck 500 cycles late,
+       flushes by set/way, whole cache and address in the window)
+   * - R21
+     - The whole-cache walk was documented at one S0 slot per set and way;
+       a valid way takes two passes, a dirty one a VICTIM pass more, holders
+       probe passes: a test written from the figure fails.
+     - minor
+     - Cost stated per invalid way, valid way, dirty line, probe and park
+       (interface specification, section 6; architecture, maintenance).
+     - none (documentation)

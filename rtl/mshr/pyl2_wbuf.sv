@@ -1,7 +1,8 @@
 // Writeback buffer of one bank: WB_ENTRIES victim lines in a 1R1W register file.
 // An entry is reserved with its VICTIM pass, written by the pipe's S5 beats,
-// sent as AW/W and freed on B only; it also forwards its line to a miss of the
-// same line (read-after-evict). A write waits for the B of an older write of its line.
+// sent as AW/W and freed after its B once no forward of it is pending; it also
+// forwards its line to a miss of the same line (read-after-evict). A write waits for
+// the B of an older write of its line.
 
 module pyl2_wbuf
   import pyl2_pkg::*;
