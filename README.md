@@ -96,7 +96,7 @@ build unless noted).
 | protocol model check (`make protocol`) | no invariant violation or deadlock | three reduced configurations pass (dv/protocol/README.rst) |
 | synthesis, pnr build (`make pnr-synth`, `make pnr-synth-sta`) | no negative slack | 147,191 cells; netlist-only setup slack +1079 ps at the slow corner; hold -52 ps before clock tree and repair |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | 1,181,992 cells, 424 macros; netlist-only setup slack +861 ps at the slow corner; hold -52 ps before clock tree and repair (timing run by hand on that netlist, syn/README.rst) |
-| layout (`make pnr`) | routed, no DRC, no negative slack | no unit routed yet; the data unit's layout passed clock-tree synthesis and global route, and detail routing ran out of memory (known issue) |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | csr unit (`make pnr-check PNR_UNIT=csr`): 8,374 cells routed, 0 DRC violations, 0 unrouted nets, setup slack +1164 ps (slow corner) and +1673 ps (fast), hold +52.9 ps and +1.1 ps; no other unit routed yet (known issue) |
 | line and branch coverage (`make coverage`, min, odd and pnr builds only) | >= 90%, every cover point | 97.2% lines, 97.2% branches; 3 of 15 cover points not hit (known issue) |
 | formal (`make formal`) | proved | bounded only: single writer and one MSHR per line to depth 18..26 in one bank; completion undecided (known issue) |
 | mutants (`make mutants`) | 30, at most 2 waived | run not finished: 23 of 30 killed, 1 waived, 2 survivors, 4 not run (known issue) |
