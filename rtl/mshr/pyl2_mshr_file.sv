@@ -349,6 +349,9 @@ module pyl2_mshr_file
                   state_q[i] <= M_PARK_SET;
                   waits_q[i] <= 1'b1;
                 end
+                // set/way CMO behind the holder of its way: its line is a placeholder,
+                // so it is no waiter of that line
+                OUT_PARK_WAY: state_q[i] <= M_PARK_SET;
                 OUT_RETRY: begin
                   state_q[i] <= M_RETRY;
                   waits_q[i] <= 1'b1;

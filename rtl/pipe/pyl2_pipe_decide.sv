@@ -210,7 +210,9 @@ module pyl2_pipe_decide
   dir_entry_t cmo_way_entry;
   client_mask_t cmo_probe_mask;
   logic cmo_keeps_line;
+  logic cmo_way_held;  // a miss, fill, probe or grant-ack holds the set/way op's way
   assign cmo_way_entry = row_i.ways[op_i.req.way];
+  assign cmo_way_held = cam_i.set_locked_ways[op_i.req.way] || ahead_ways[op_i.req.way];
   assign cmo_keeps_line = (op_i.req.kind == REQ_CMO_CLEAN);
   assign cmo_probe_mask = cmo_keeps_line ? (hit_entry.owned ? hit_entry.sharers : '0) :
       hit_entry.sharers;
@@ -425,6 +427,10 @@ module pyl2_pipe_decide
               err_o.valid = 1'b1;
               err_o.kind  = ERR_TAG_PARITY;
               cmo_err_o   = 1'b1;
+            end else if (cmo_way_held) begin
+              // A holder (miss, fill, probe) may bring a line into the way: meet it,
+              // so wait for the holder and repeat this first pass
+              outcome_o.kind = OUT_PARK_WAY;
             end else if (cmo_way_entry.state != L2_INVALID) begin
               outcome_o.kind = OUT_RELINE;
               outcome_o.line = line_of_tag(bank_id_i, cmo_way_entry.tag, op_set);

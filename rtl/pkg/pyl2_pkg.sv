@@ -377,7 +377,8 @@ package pyl2_pkg;
     OUT_RELINE    = 4'd6,  // CMO by set/way found a valid way: replay by address on line
     OUT_CMO_WB    = 4'd7,  // CMO: VICTIM pass of the Dirty line in way (kept Clean for clean)
     OUT_DMA_WRITE = 4'd8,  // DMA write miss: memory write with the DMA strobes; hold until B
-    OUT_DMA_ERR   = 4'd9   // DMA op answered SLVERR (tag parity): the MSHR sends the done
+    OUT_DMA_ERR   = 4'd9,  // DMA op answered SLVERR (tag parity): the MSHR sends the done
+    OUT_PARK_WAY  = 4'd10  // CMO by set/way: its way is held; wait on the set, not as a waiter
   } outcome_e;
 
   typedef struct packed {
