@@ -605,8 +605,10 @@ Maintenance (``pyl2_cmo``, ``pyl2_cmo_if`` per bank):
                                                  | per bank: req (valid/take), at most
                                                  | MSHRS/2 in flight, walk set-fastest
                       S0: one more A candidate  <+  (round-robin, MSHR reserved)
-                      S2: by set/way -> OUT_RELINE (replay by address on the way's line)
-                          by address: absent -> done; locked -> park; holders -> OUT_PROBE
+                      S2: by set/way: way held -> OUT_PARK_WAY (park on the set, repeat
+                          this pass when woken); valid -> OUT_RELINE (replay by address on
+                          the way's line); invalid -> done
+                          by address: locked -> park; absent -> done; holders -> OUT_PROBE
                           (ProbeS to an owner for clean, ProbeI to all otherwise), replay;
                           Dirty and not invalidate -> OUT_CMO_WB; else invalid (or Clean kept)
                       MSHR M_CMO_WB: VICTIM pass reads the line into a writeback entry and
@@ -711,13 +713,22 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
      - the RMW pass already reads, corrects and re-encodes the word there
    * - CMO by set/way (section 8)
      - a first pass reads the way and, if valid, replays as an operation by
-       address on its line (OUT_RELINE)
-     - the S1 lock cam needs the line address, known only after the tag read
+       address on its line (OUT_RELINE); a way held by a miss, fill, probe or
+       grant-ack entry (``set_locked_ways`` or the ops in S3, S4) parks on
+       the set (OUT_PARK_WAY, no waiter of any line) and repeats the first
+       pass when a holder of the set frees
+     - the S1 lock cam needs the line address, known only after the tag read;
+       a fill may be granted before its FILL pass writes the way, so a way
+       read as invalid or as the evicting victim can still receive a line
+       granted before the command (R20)
    * - whole-cache walk (section 8)
      - one operation per (set, way) of each bank, valid or not; an invalid way
        ends at its first S2 pass without taking the line lock
-     - issuing only valid lines needs a search of the tag row; the walk costs
-       SETS x WAYS S0 slots per bank (8,192 in the default build)
+     - issuing only valid lines needs a search of the tag row; S0 passes per
+       bank: 1 per invalid way, 2 per valid way, 1 VICTIM pass per Dirty line
+       under clean or flush, 1 per ProbeAck and 1 replay after a line's
+       probes, 1 per park (R21); at least
+       16,384 for a full clean default cache, 24,576 for a full dirty one
    * - CMO in flight
      - at most MSHRS/2 line operations per bank
      - leaves MSHRs to demand traffic while a walk runs

@@ -613,12 +613,28 @@ traffic; lines allocated behind the walk are not covered. A command finishes
 when all its line operations are done and every writeback that was in the
 writeback buffer when its last line operation finished (its own, and victims
 of demand misses, which may hold lines the walk found already gone) has its
-memory B; a BRESP error or a tag parity error ends it with ERROR.
+memory B; a BRESP error or a tag parity error ends it with ERROR. A line
+granted to a client before the command starts counts as present and valid at
+its start, even while L2 is still writing it into its way.
 
 DONE and ERROR stay set until cleared (W1C); a tag parity error found by a
-line operation does not stop the command. A whole-cache walk takes one pipe
-slot per set and way of each bank and keeps at most MSHRS/2 line operations
-per bank in flight, so demand traffic keeps running.
+line operation does not stop the command. A whole-cache walk keeps at most
+MSHRS/2 line operations per bank in flight, so demand traffic keeps running.
+Its pipe slots per bank:
+
+=======================================  =====
+per                                      slots
+=======================================  =====
+invalid way                              1
+valid way                                2
+Dirty line (clean, flush)                +1
+ProbeAck from an L1 holder               +1
+replay after a line's probes             +1
+wait behind a holder of the line or way  +1
+=======================================  =====
+
+A full default cache with no L1 holders takes at least 16,384 slots per bank
+when clean and 24,576 when dirty under clean or flush.
 
 
 7. Interrupt

@@ -118,9 +118,12 @@ Implementation
 - ``cmo-untested``: no test reaches a tag parity error on a CMO operation,
   and ERROR from a BRESP error is tested only at the engine's unit level
   (stand-in banks).
-- ``cmo-walk-time``: the whole-cache walk takes one pipe slot per set and way
-  of each bank, plus a second pass and any probes per valid line; its time
-  under traffic has not been measured.
+- ``cmo-walk-time``: the whole-cache walk's pipe-slot count (interface
+  specification, section 6) is worked out by reading, not counted by a test;
+  its time under traffic has not been measured.
+- ``cmo-park-way``: no unit bench aims a set/way operation at a way held by a
+  pending miss or fill, and whether the random CMO tests reach the park
+  (OUT_PARK_WAY) has not been measured.
 - ``fill-credit-bw``: a memory read or writeback-buffer forward starts only
   with a fill credit (an entry neither live nor promised), and a finished
   fill's entry frees only after its D slot, so reads wait on finished fills
