@@ -121,9 +121,11 @@ Implementation
 - ``cmo-walk-time``: the whole-cache walk's pipe-slot count (interface
   specification, section 6) is worked out by reading, not counted by a test;
   its time under traffic has not been measured.
-- ``cmo-park-way``: no unit bench aims a set/way operation at a way held by a
-  pending miss or fill, and whether the random CMO tests reach the park
-  (OUT_PARK_WAY) has not been measured.
+- ``cmo-park-way``: the park of a set/way operation on a held way
+  (OUT_PARK_WAY) is checked at S2 by the pipe bench (``cmo_held_way``, a
+  scripted lock); no bank bench test drives a set/way flush against a pending
+  miss and its fill, and whether the random CMO tests reach the park has not
+  been measured.
 - ``fill-credit-bw``: a memory read or writeback-buffer forward starts only
   with a fill credit (an entry neither live nor promised), and a finished
   fill's entry frees only after its D slot, so reads wait on finished fills

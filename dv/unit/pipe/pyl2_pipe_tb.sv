@@ -58,6 +58,9 @@ module pyl2_pipe_tb;
   pyl2_pipe_mshr_if mshr ();
 
   cfg_t cfg;
+  logic cmo_valid = 1'b0;
+  req_t cmo_req = '0;
+  logic cmo_take;
   evt_t evt;
   err_rpt_t [PIPE_ERR_SRCS-1:0] err;
 
@@ -72,6 +75,10 @@ module pyl2_pipe_tb;
       .tagdir(tagdir_bus),
       .data(data_bus),
       .mshr(mshr),
+      .cmo_valid_i(cmo_valid),
+      .cmo_req_i(cmo_req),
+      .cmo_take_o(cmo_take),
+      .cmo_err_o(),
       .pf_valid_i(1'b0),  // no prefetcher here
       .pf_req_i('0),
       .pf_take_o(),
@@ -280,6 +287,27 @@ module pyl2_pipe_tb;
     step();
     acand.valid[which] = 1'b0;
   endtask
+
+  // Offer one CMO line operation, wait for S0 to take it
+  task automatic send_cmo(input req_t req);
+    cmo_valid = 1'b1;
+    cmo_req   = req;
+    forever begin
+      @(negedge clk);
+      if (cmo_take) break;
+    end
+    step();
+    cmo_valid = 1'b0;
+  endtask
+
+  function automatic req_t cmo_way_op(input req_kind_e kind, input int set, input int way);
+    req_t req = '0;
+    req.kind = kind;
+    req.cmo_by_way = 1'b1;
+    req.line = make_line(0, set);  // the set only: tag 0 is a placeholder
+    req.way = way_t'(way);
+    return req;
+  endfunction
 
   task automatic send_c(input c_hdr_t hdr, input beat_data_t beats[BEATS], input bit corrupt);
     int n = ((hdr.opcode == C_PROBE_ACK_DATA) || (hdr.opcode == C_RELEASE_DATA)) ? BEATS : 1;
@@ -925,6 +953,42 @@ module pyl2_pipe_tb;
   endtask
 
   // A miss right behind a grant in the same set must not take the granted way
+  // Set/way CMO on a way held by a miss or fill: it parks on the set whether the way reads
+  // valid (the evicting victim) or invalid (a clean victim already dropped), so it meets
+  // the line the fill writes; an unheld way goes on by address or ends
+  task automatic test_cmo_held_way();
+    outcome_t out;
+    way_t way;
+    int set = 19;  // unused by the other tests: the ways beside the line are invalid
+    int empty_way;
+    line_t line = make_line(60, set);
+    start_test();
+    install(0, line, dir_of(line, L2_CLEAN, 1'b0, '0), 3, way);
+    empty_way = (int'(way) + 1) % WAYS;
+    set_ways_locked[set] = way_mask_t'(1) << way;
+    send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, int'(way)));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK_WAY, $sformatf("held valid way: %s", out.kind.name()));
+    mshr_busy = '0;
+    set_ways_locked[set] = way_mask_t'(1) << empty_way;
+    send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, empty_way));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK_WAY, $sformatf("held invalid way: %s", out.kind.name()));
+    mshr_busy = '0;
+    set_ways_locked.delete();
+    send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, int'(way)));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_RELINE && out.line == line && out.way == way, $sformatf(
+                "free valid way: %s", out.kind.name()));
+    mshr_busy = '0;
+    send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, empty_way));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, $sformatf("free invalid way: %s", out.kind.name()));
+    mshr_busy = '0;
+    wait_quiet();
+    end_test("cmo_held_way");
+  endtask
+
   task automatic test_victim_behind_grant();
     outcome_t out;
     d_msg_t msg;
@@ -1348,6 +1412,7 @@ module pyl2_pipe_tb;
     test_poison();
     test_array_errors();
     test_victim_behind_grant();
+    test_cmo_held_way();
     test_hit_stream();
     test_s0_fairness();
     test_scrub_queue();
