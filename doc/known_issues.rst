@@ -53,6 +53,27 @@ Failing tests
   ``test:pf_stream@solo``, ``test:pf_random@solo``, ``test:pf_stream@crowd``,
   ``test:pf_random@crowd``, ``test:interleaved_r_beats@max``.
 
+- ``test:cmo_flush_pending_fill@min``, ``test:cmo_flush_pending_fill@pnr``:
+  design review 3, R20. A flush started while a fill waits for its victim
+  (the victim's holder answers its probe late; the line is already granted M
+  and stored) ends with DONE while the store is only in the L1 or, once
+  released, in the fill entry: the set/way flush of the fill's way fails on
+  both builds, the whole-cache flush on min; by address passes. First error
+  (min, seed 43673, cycle 5053): round 1 (set/way flush), memory copy of line
+  0x2251 byte 8 is 82, expected 01; client 0 still holds the line in M. The
+  test takes a line granted before the command as valid when the command
+  starts, as the review's fix proposes; the interface specification does not
+  say so yet.
+- New tests of design review 3 not yet run on these builds:
+  ``test:wb_forward_after_b@default``, ``test:wb_forward_after_b@odd``,
+  ``test:wb_forward_after_b@solo``, ``test:wb_forward_after_b@crowd``,
+  ``test:wb_forward_after_b@max``, ``test:wb_two_entries_same_line@default``,
+  ``test:wb_two_entries_same_line@odd``, ``test:wb_two_entries_same_line@solo``,
+  ``test:wb_two_entries_same_line@crowd``, ``test:wb_two_entries_same_line@max``,
+  ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@odd``,
+  ``test:cmo_flush_pending_fill@solo``, ``test:cmo_flush_pending_fill@crowd``,
+  ``test:cmo_flush_pending_fill@max``.
+
 Missed targets
 --------------
 
@@ -221,6 +242,13 @@ Implementation
   AR for a line being forwarded from the writeback buffer survived
   ``read_after_evict``; ``wb_forward`` now counts memory reads of such a line,
   but that fault has not been rerun against it.
+- ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
+  that every fill credit was taken while a reread waited; it shows only that
+  each reread was asked while its victim's write was open and answered after
+  that write's B (fast B, 1..3 cycles), under 70 % random D backpressure and
+  150..300-cycle R. No cover point counts two live writeback entries of one
+  line (design review 3, R19); ``wb_two_entries_same_line`` infers the case
+  from one open memory write and one AW of the line when the read starts.
 - ``verilator-past``: Verilator 5.052 evaluates ``$past`` of a signal declared
   inside a generate loop from the loop's first iteration (a draft D-pool
   assertion fired on slots 1 to 3 for that reason alone). Checkers use

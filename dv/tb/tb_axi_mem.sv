@@ -173,7 +173,8 @@ module tb_axi_mem
     mem_rerr[aw.line] = rerr;
     b.id = aw.id;
     b.line = aw.line;
-    b.due = cycle + (mem_fixed ? 8 : longint'($urandom_range(mem_lat_max / 2, 1))) + longint'(mem_b_extra);
+    b.due = cycle + (mem_fixed ? 8 : longint'($urandom_range((mem_b_lat_max > 0) ? mem_b_lat_max : mem_lat_max / 2, 1))) +
+            longint'(mem_b_extra);
     b.resp = ($urandom_range(99) < mem_bresp_err_pct) ? RESP_SLVERR : RESP_OKAY;
     bq.push_back(b);
   endfunction

@@ -185,6 +185,7 @@ package tb_pkg;
   int mem_writes_open[u64];  // AW accepted, B not yet sent
   longint mem_last_b[u64];  // cycle of the line's last B handshake
   int mem_b_extra = 0;  // added to every write response latency
+  int mem_b_lat_max = 0;  // write response latency drawn from 1..this; 0: 1..mem_lat_max/2
 
   function automatic void mem_event(input mem_ev_kind_e kind, input u64 line);
     mem_ev_t e;

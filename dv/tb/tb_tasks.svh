@@ -52,6 +52,7 @@ function void init_knobs();
   mem_partial_max[1] = 0;
   lat_on = 1'b0;
   mem_b_extra = 0;
+  mem_b_lat_max = 0;
   mem_events = {};
 endfunction
 
@@ -272,5 +273,6 @@ task run_test(input string name);
   if (!found) run_dma_test(name, found);
   if (!found) run_cmo_test(name, found);
   if (!found) run_pf_test(name, found);
+  if (!found) run_race_test(name, found);
   if (!found) tb_error($sformatf("unknown test %s", name));
 endtask

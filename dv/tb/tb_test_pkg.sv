@@ -14,6 +14,7 @@ package tb_test_pkg;
 `include "tests_dma.svh"
 `include "tests_cmo.svh"
 `include "tests_pf.svh"
+`include "tests_races.svh"
   endclass
 
 endpackage
