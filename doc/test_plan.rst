@@ -200,7 +200,7 @@ maintenance engine and prefetcher built.
        fill's way, by address; then the same with the line released before
        the command. At DONE memory holds the store, no L1 holds the line
      - ``cmo_flush_pending_fill``
-     - fails on min (set/way, whole cache) and pnr (set/way): known issue
+     - pass on min, odd and pnr (set/way ops park on a held way)
 
 Not covered yet by these tests: DMA error responses (double-bit error or
 poison on a read beat, memory read error on a read miss, BRESP error on a
