@@ -54,10 +54,9 @@ Failing tests
   ``test:pf_random@crowd``, ``test:interleaved_r_beats@max``.
 
 - New tests of design review 3 not yet run on these builds:
-  ``test:wb_forward_after_b@default``, ``test:wb_forward_after_b@odd``,
-  ``test:wb_forward_after_b@solo``, ``test:wb_forward_after_b@crowd``,
-  ``test:wb_forward_after_b@max``, ``test:wb_two_entries_same_line@default``,
-  ``test:wb_two_entries_same_line@odd``, ``test:wb_two_entries_same_line@solo``,
+  ``test:wb_forward_after_b@default``, ``test:wb_forward_after_b@solo``,
+  ``test:wb_forward_after_b@crowd``, ``test:wb_forward_after_b@max``,
+  ``test:wb_two_entries_same_line@default``, ``test:wb_two_entries_same_line@solo``,
   ``test:wb_two_entries_same_line@crowd``, ``test:wb_two_entries_same_line@max``,
   ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@solo``,
   ``test:cmo_flush_pending_fill@crowd``, ``test:cmo_flush_pending_fill@max``.

@@ -188,13 +188,13 @@ maintenance engine and prefetcher built.
        B (1..3 cycles), the entry then free for the next dirty victim:
        client AcquireS and DMA reads get the victim's data
      - ``wb_forward_after_b``
-     - pass on min and pnr
+     - pass on min, odd and pnr
    * - Two writeback entries of one line (memory B delayed 3,000 cycles):
        a clean by address or an eviction makes the first, client 0 stores
        again and the line is evicted into the second; a client or DMA read
        gets the second's data with no memory read, and memory ends with it
      - ``wb_two_entries_same_line``
-     - pass on min and pnr
+     - pass on min, odd and pnr
    * - Flush while a fill waits for its victim (victim's probe answer held
        500 cycles, grant and store before it): whole cache, set/way of the
        fill's way, by address; then the same with the line released before
