@@ -53,6 +53,14 @@ Failing tests
   ``test:pf_stream@solo``, ``test:pf_random@solo``, ``test:pf_stream@crowd``,
   ``test:pf_random@crowd``, ``test:interleaved_r_beats@max``.
 
+- New tests of design review 3 not yet run on these builds:
+  ``test:wb_forward_after_b@default``, ``test:wb_forward_after_b@solo``,
+  ``test:wb_forward_after_b@crowd``, ``test:wb_forward_after_b@max``,
+  ``test:wb_two_entries_same_line@default``, ``test:wb_two_entries_same_line@solo``,
+  ``test:wb_two_entries_same_line@crowd``, ``test:wb_two_entries_same_line@max``,
+  ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@solo``,
+  ``test:cmo_flush_pending_fill@crowd``, ``test:cmo_flush_pending_fill@max``.
+
 Missed targets
 --------------
 
@@ -118,9 +126,14 @@ Implementation
 - ``cmo-untested``: no test reaches a tag parity error on a CMO operation,
   and ERROR from a BRESP error is tested only at the engine's unit level
   (stand-in banks).
-- ``cmo-walk-time``: the whole-cache walk takes one pipe slot per set and way
-  of each bank, plus a second pass and any probes per valid line; its time
-  under traffic has not been measured.
+- ``cmo-walk-time``: the whole-cache walk's pipe-slot count (interface
+  specification, section 6) is worked out by reading, not counted by a test;
+  its time under traffic has not been measured.
+- ``cmo-park-way``: the park of a set/way operation on a held way
+  (OUT_PARK_WAY) is checked at S2 by the pipe bench (``cmo_held_way``, a
+  scripted lock); no bank bench test drives a set/way flush against a pending
+  miss and its fill, and whether the random CMO tests reach the park has not
+  been measured.
 - ``fill-credit-bw``: a memory read or writeback-buffer forward starts only
   with a fill credit (an entry neither live nor promised), and a finished
   fill's entry frees only after its D slot, so reads wait on finished fills
@@ -220,6 +233,13 @@ Implementation
   AR for a line being forwarded from the writeback buffer survived
   ``read_after_evict``; ``wb_forward`` now counts memory reads of such a line,
   but that fault has not been rerun against it.
+- ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
+  that every fill credit was taken while a reread waited; it shows only that
+  each reread was asked while its victim's write was open and answered after
+  that write's B (fast B, 1..3 cycles), under 70 % random D backpressure and
+  150..300-cycle R. No cover point counts two live writeback entries of one
+  line (design review 3, R19); ``wb_two_entries_same_line`` infers the case
+  from one open memory write and one AW of the line when the read starts.
 - ``verilator-past``: Verilator 5.052 evaluates ``$past`` of a signal declared
   inside a generate loop from the loop's first iteration (a draft D-pool
   assertion fired on slots 1 to 3 for that reason alone). Checkers use
