@@ -4,8 +4,9 @@
 // ---------------------------------------------------------------------------------------
 // A reread of a dirty victim waits for a fill credit (random D backpressure, slow R keep them
 // all taken) while the victim's write gets a fast B and its entry is reused by the next dirty
-// victim. Catches a forward that reads the reused entry: the client's GrantData or the DMA
-// R beats then carry another line's bytes (golden memory check in the client and DMA models).
+// victim (the next round's, or the background's). Catches a forward that reads the reused
+// entry: the client's GrantData or the DMA R beats then carry another line's bytes (golden
+// memory check in the client and DMA models).
 // ---------------------------------------------------------------------------------------
 task t_wb_forward_after_b();
   int rounds = (len > 0) ? len : 16;
@@ -37,7 +38,9 @@ task t_wb_forward_after_b();
     longint t0;
     store(0, line, 8 * (k % 8), value);
     t0 = cycle;
-    void'(push(0, OP_LOAD, evictor));  // way 0 again: the M line goes to the writeback buffer
+    // way 0 again: the M line goes to the writeback buffer; the evictor is stored to, so the
+    // next round's miss makes a dirty victim just after this victim's B
+    void'(push(0, OP_STORE, evictor, 8 * ((k + 3) % 8), 8, ~value));
     while (!(mem_writes_open.exists(line) || mem_last_b.exists(line)) && cycle - t0 < 30000) tick(1);
     if (!(mem_writes_open.exists(line) || mem_last_b.exists(line))) begin
       tb_error($sformatf("round %0d: victim %h not written back in 30000 cycles", k, line));
