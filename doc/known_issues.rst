@@ -53,24 +53,25 @@ Failing tests
   ``test:pf_stream@solo``, ``test:pf_random@solo``, ``test:pf_stream@crowd``,
   ``test:pf_random@crowd``, ``test:interleaved_r_beats@max``.
 
-- ``test:cmo_flush_pending_fill@min``, ``test:cmo_flush_pending_fill@pnr``:
+- ``test:cmo_flush_pending_fill@min``, ``test:cmo_flush_pending_fill@pnr``,
+  ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@odd``:
   design review 3, R20. A flush started while a fill waits for its victim
   (the victim's holder answers its probe late; the line is already granted M
   and stored) ends with DONE while the store is only in the L1 or, once
   released, in the fill entry: the set/way flush of the fill's way fails on
-  both builds, the whole-cache flush on min; by address passes. First error
-  (min, seed 43673, cycle 5053): round 1 (set/way flush), memory copy of line
-  0x2251 byte 8 is 82, expected 01; client 0 still holds the line in M. The
-  test takes a line granted before the command as valid when the command
-  starts, as the review's fix proposes; the interface specification does not
-  say so yet.
-- New tests of design review 3 not yet run on these builds:
-  ``test:wb_forward_after_b@default``, ``test:wb_forward_after_b@odd``,
-  ``test:wb_forward_after_b@solo``, ``test:wb_forward_after_b@crowd``,
-  ``test:wb_forward_after_b@max``, ``test:wb_two_entries_same_line@default``,
-  ``test:wb_two_entries_same_line@odd``, ``test:wb_two_entries_same_line@solo``,
-  ``test:wb_two_entries_same_line@crowd``, ``test:wb_two_entries_same_line@max``,
-  ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@odd``,
+  all four builds, the whole-cache flush of a released line on min; by
+  address passes. First error (min, seed 43673, cycle 5053; default cycle
+  9143, odd 9163, pnr 5072, the same round): round 1 (set/way flush), memory
+  copy of line 0x2251 byte 8 is 82, expected 01; client 0 still holds the
+  line in M. The test takes a line granted before the command as valid when
+  the command starts, as the review's fix proposes; the interface
+  specification does not say so yet.
+- New tests of design review 3 not run on these builds (their testbench
+  builds did not finish in the session): ``test:wb_forward_after_b@solo``,
+  ``test:wb_forward_after_b@crowd``, ``test:wb_forward_after_b@max``,
+  ``test:wb_two_entries_same_line@solo``,
+  ``test:wb_two_entries_same_line@crowd``,
+  ``test:wb_two_entries_same_line@max``,
   ``test:cmo_flush_pending_fill@solo``, ``test:cmo_flush_pending_fill@crowd``,
   ``test:cmo_flush_pending_fill@max``.
 
