@@ -54,8 +54,8 @@ Failing tests
   ``test:pf_random@crowd``, ``test:interleaved_r_beats@max``.
 
 - ``test:cmo_flush_pending_fill@min``, ``test:cmo_flush_pending_fill@pnr``,
-  ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@odd``:
-  design review 3, R20. A flush started while a fill waits for its victim
+  ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@odd``,
+  ``test:cmo_flush_pending_fill@max``: design review 3, R20. A flush started while a fill waits for its victim
   (the victim's holder answers its probe late; the line is already granted M
   and stored) ends with DONE while the store is only in the L1 or, once
   released, in the fill entry: the set/way flush of the fill's way fails on
@@ -65,15 +65,14 @@ Failing tests
   copy of line 0x2251 byte 8 is 82, expected 01; client 0 still holds the
   line in M. The test takes a line granted before the command as valid when
   the command starts, as the review's fix proposes; the interface
-  specification does not say so yet.
+  specification does not say so yet. On max the first error is another:
+  cycle 17408, inclusion: client 0 holds line 0x2228d in M, the directory
+  has the line absent.
 - New tests of design review 3 not run on these builds (their testbench
   builds did not finish in the session): ``test:wb_forward_after_b@solo``,
-  ``test:wb_forward_after_b@crowd``, ``test:wb_forward_after_b@max``,
-  ``test:wb_two_entries_same_line@solo``,
+  ``test:wb_forward_after_b@crowd``, ``test:wb_two_entries_same_line@solo``,
   ``test:wb_two_entries_same_line@crowd``,
-  ``test:wb_two_entries_same_line@max``,
-  ``test:cmo_flush_pending_fill@solo``, ``test:cmo_flush_pending_fill@crowd``,
-  ``test:cmo_flush_pending_fill@max``.
+  ``test:cmo_flush_pending_fill@solo``, ``test:cmo_flush_pending_fill@crowd``.
 
 Missed targets
 --------------
