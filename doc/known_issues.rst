@@ -55,7 +55,8 @@ Failing tests
 
 - ``test:cmo_flush_pending_fill@min``, ``test:cmo_flush_pending_fill@pnr``,
   ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@odd``,
-  ``test:cmo_flush_pending_fill@max``: design review 3, R20. A flush started while a fill waits for its victim
+  ``test:cmo_flush_pending_fill@max``, ``test:cmo_flush_pending_fill@solo``:
+  design review 3, R20. A flush started while a fill waits for its victim
   (the victim's holder answers its probe late; the line is already granted M
   and stored) ends with DONE while the store is only in the L1 or, once
   released, in the fill entry: the set/way flush of the fill's way fails on
@@ -67,12 +68,11 @@ Failing tests
   the command starts, as the review's fix proposes; the interface
   specification does not say so yet. On max the first error is another:
   cycle 17408, inclusion: client 0 holds line 0x2228d in M, the directory
-  has the line absent.
+  has the line absent. On solo (one client, the released rounds not run)
+  the whole-cache round fails first: cycle 674: round 0 (scope 2): memory copy of line 0000000000002281: byte 0 is 55, expected 00.
 - New tests of design review 3 not run on these builds (their testbench
-  builds did not finish in the session): ``test:wb_forward_after_b@solo``,
-  ``test:wb_forward_after_b@crowd``, ``test:wb_two_entries_same_line@solo``,
-  ``test:wb_two_entries_same_line@crowd``,
-  ``test:cmo_flush_pending_fill@solo``, ``test:cmo_flush_pending_fill@crowd``.
+  builds did not finish in the session): ``test:wb_forward_after_b@crowd``,
+  ``test:wb_two_entries_same_line@crowd``, ``test:cmo_flush_pending_fill@crowd``.
 
 Missed targets
 --------------

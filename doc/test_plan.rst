@@ -188,13 +188,13 @@ maintenance engine and prefetcher built.
        B (1..3 cycles), the entry then free for the next dirty victim:
        client AcquireS and DMA reads get the victim's data
      - ``wb_forward_after_b``
-     - pass on min, pnr, odd, default and max (solo, crowd not run)
+     - pass on min, pnr, odd, default, max and solo (crowd not run)
    * - Two writeback entries of one line (memory B delayed 3,000 cycles):
        a clean by address or an eviction makes the first, client 0 stores
        again and the line is evicted into the second; a client or DMA read
        gets the second's data with no memory read, and memory ends with it
      - ``wb_two_entries_same_line``
-     - pass on min, pnr, odd, default and max (solo, crowd not run)
+     - pass on min, pnr, odd, default, max and solo (crowd not run)
    * - Flush while a fill waits for its victim (victim's probe answer held
        500 cycles, grant and store before it): whole cache, set/way of the
        fill's way, by address; then the same with the line released before
@@ -202,7 +202,7 @@ maintenance engine and prefetcher built.
      - ``cmo_flush_pending_fill``
      - fails on min, pnr, odd and default (set/way; on min also the whole
        cache after a release; max fails first on inclusion): known issue
-       (solo, crowd not run)
+       (fails on solo too; crowd not run)
 
 Not covered yet by these tests: DMA error responses (double-bit error or
 poison on a read beat, memory read error on a read miss, BRESP error on a
