@@ -13,53 +13,33 @@ Failing tests
 - ``test:bench_miss_bw@default``: streaming read misses reach 78.1 % of the two
   ports' read bandwidth (80.6 % before fill credits) against the 85 % target
   (see ``targets``).
-- ``test:err_burst@max``: malformed A messages, logged by the client port,
-  logged BANK 0 instead of their line's bank in a full run; the register block
-  takes the bank from the line since (rerun passes on default, odd and solo),
-  but this build has not been rerun.
 - ``test:dma_slverr@all``: checks the placeholder that answered SLVERR to
   every burst; the I/O adapter answers legal bursts OKAY as the DMA port
   table specifies, so the test fails on its first legal burst. The test's
   expectation is no longer the specification's; it stays in the suite, and
   ``err_dma_bad`` and ``dma_refused`` check the SLVERR rows that remain.
-- Not yet run since the DMA port, maintenance engine, prefetcher and fill
-  credits were merged together (each passed on the builds its branch ran):
-  ``test:dma_read_hit_miss@default``, ``test:dma_write_hit_miss@default``,
-  ``test:dma_narrow@default``, ``test:dma_id_order@default``,
-  ``test:dma_read_dirty_l1@default``, ``test:dma_write_dirty_l1@default``,
-  ``test:dma_write_miss_acquire@default``, ``test:dma_refused@default``,
-  ``test:dma_random@default``, ``test:dma_read_hit_miss@max``,
-  ``test:dma_write_hit_miss@max``, ``test:dma_narrow@max``,
-  ``test:dma_id_order@max``, ``test:dma_read_dirty_l1@max``,
-  ``test:dma_write_dirty_l1@max``, ``test:dma_write_miss_acquire@max``,
-  ``test:dma_refused@max``, ``test:dma_random@max``, ``test:dma_wb_race@all``,
-  ``test:cmo_addr@default``, ``test:cmo_setway@default``,
-  ``test:cmo_all@default``, ``test:cmo_all_traffic@default``,
-  ``test:cmo_setway_mask@default``, ``test:cmo_done_after_b@default``,
-  ``test:cmo_busy@default``, ``test:cmo_addr@max``, ``test:cmo_setway@max``,
-  ``test:cmo_all@max``, ``test:cmo_all_traffic@max``,
-  ``test:cmo_setway_mask@max``, ``test:cmo_done_after_b@max``,
-  ``test:cmo_busy@max``, ``test:cmo_addr@pnr``, ``test:cmo_setway@pnr``,
-  ``test:cmo_all@pnr``, ``test:cmo_all_traffic@pnr``,
-  ``test:cmo_setway_mask@pnr``, ``test:cmo_done_after_b@pnr``,
-  ``test:cmo_busy@pnr``, ``test:cmo_addr@solo``, ``test:cmo_setway@solo``,
-  ``test:cmo_all@solo``, ``test:cmo_all_traffic@solo``,
-  ``test:cmo_setway_mask@solo``, ``test:cmo_done_after_b@solo``,
-  ``test:cmo_busy@solo``, ``test:cmo_addr@crowd``, ``test:cmo_setway@crowd``,
-  ``test:cmo_all@crowd``, ``test:cmo_all_traffic@crowd``,
-  ``test:cmo_setway_mask@crowd``, ``test:cmo_done_after_b@crowd``,
-  ``test:cmo_busy@crowd``, ``test:pf_stream@odd``, ``test:pf_stream@pnr``,
-  ``test:pf_random@pnr``, ``test:pf_stream@max``, ``test:pf_random@max``,
-  ``test:pf_stream@solo``, ``test:pf_random@solo``, ``test:pf_stream@crowd``,
-  ``test:pf_random@crowd``, ``test:interleaved_r_beats@max``.
-
-- New tests of design review 3 not yet run on these builds:
-  ``test:wb_forward_after_b@default``, ``test:wb_forward_after_b@solo``,
-  ``test:wb_forward_after_b@crowd``, ``test:wb_forward_after_b@max``,
-  ``test:wb_two_entries_same_line@default``, ``test:wb_two_entries_same_line@solo``,
-  ``test:wb_two_entries_same_line@crowd``, ``test:wb_two_entries_same_line@max``,
-  ``test:cmo_flush_pending_fill@default``, ``test:cmo_flush_pending_fill@solo``,
-  ``test:cmo_flush_pending_fill@crowd``, ``test:cmo_flush_pending_fill@max``.
+- ``test:wb_forward@solo``, ``test:dma_wb_race@solo``: from round 4 (round 0
+  for ``dma_wb_race``) the test sees no memory write of the victim it made
+  ("the victim's writeback never started"); both pass on the other six
+  builds. Not analysed: the solo build (8 banks, 4 ways, 64 sets, one client)
+  may not form the test's dirty victim, or the victim is not written back.
+- ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
+  runner, not the testbench's cycle watchdog: the whole-cache walks of the
+  max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
+  than that in simulation. Passes on the other six builds.
+- ``test:cmo_flush_pending_fill@solo``: with the set/way park (design review
+  R20) the test passes on min, odd, pnr, default and crowd; on solo it stops
+  at cycle 2048 (seed 43673) on the testbench's inclusion check: client 0
+  holds line 0x2291 in M while the directory has it absent. Before the park
+  it failed there at cycle 674 on a whole-cache round's memory data. Not
+  analysed.
+- Not run on the max build since the set/way park (they passed there
+  before it, except ``cmo_all_traffic``): ``test:cmo_setway@max``,
+  ``test:cmo_all@max``, ``test:cmo_setway_mask@max``,
+  ``test:cmo_done_after_b@max``, ``test:cmo_all_traffic@max``,
+  ``test:cmo_flush_pending_fill@max`` (before the park it failed there at
+  cycle 17408 on the inclusion check, client 0 holding line 0x2228d in M
+  with the directory absent, and then on memory data).
 
 Missed targets
 --------------
@@ -202,11 +182,12 @@ Implementation
   passed lint on all builds and the default and min suites, but is not
   merged: it cost one cycle on every fill's GrantData (miss bandwidth 80.46 %
   against 80.7 %), and the bank testbench and elab were not run on it.
-- ``ci-time``: ``.ci/run`` took 53 minutes on an 8-core machine against the
-  ten-minute aim (the session's last full run, with other jobs on the
-  machine): lint and elab about 20 (the max build's elab alone most of it,
-  about 9 GB), the protocol runs 5, ``make test`` about 28 (seven testbench
-  builds and the unit testbenches).
+- ``ci-time``: ``.ci/run`` took 75 minutes on an 8-core machine against the
+  ten-minute aim (a clean clone before the last merges, with two other
+  simulation jobs and a layout on the machine): lint and elab about 22 (the
+  max build's elab alone most of it, about 10 GB), the protocol runs 5,
+  ``make test`` about 48 (seven testbench builds, 1,830 test runs and the
+  unit benches).
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).

@@ -1,6 +1,14 @@
 Test plan
 =========
 
+Last full run: ``.ci/run`` on a clean clone with the DMA port, maintenance
+engine, prefetcher and fill credits merged, all seven builds: 1,830 test runs
+passed, one failed (``wb_forward`` on solo) and ten were listed known failures
+(doc/known_issues.rst). The set/way park of design review R20 and the tests
+``wb_forward_after_b``, ``wb_two_entries_same_line`` and
+``cmo_flush_pending_fill`` came after it and were run on the builds their rows
+name. Status lines below that name fewer builds predate that run.
+
 Review cases, error injection and scrub
 ---------------------------------------
 
