@@ -254,7 +254,10 @@ Implementation
 - ``sram-tables``: the two RAM wrappers repeat their macro tables (duplicates
   report); a shared package is written but not merged because every unit
   file list would change with it.
-- ``duplicates``: the duplicates report over this session's changes lists 87
-  pairs, mostly bound checkers whose port lists repeat those of the module
-  they bind to, and repeated directed sequences in the arrays and formal
-  benches; none is factored yet.
+- ``duplicates``: the duplicates report over the changes since c535ee2 lists
+  189 pairs: mostly port lists of the DMA adapter, its unit-bench harness and
+  checker repeating those of ``pyl2_top``, unit-bench Makefiles and harnesses
+  copied from one another, and repeated directed sequences in the benches. In
+  the RTL, the prefetch miss decision repeats the acquire miss decision in
+  ``pyl2_pipe_decide`` (about 16 lines), and the DMA write-miss W path
+  repeats the writeback buffer's beat loop; none is factored yet.
