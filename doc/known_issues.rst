@@ -18,11 +18,6 @@ Failing tests
   table specifies, so the test fails on its first legal burst. The test's
   expectation is no longer the specification's; it stays in the suite, and
   ``err_dma_bad`` and ``dma_refused`` check the SLVERR rows that remain.
-- ``test:wb_forward@solo``, ``test:dma_wb_race@solo``: from round 4 (round 0
-  for ``dma_wb_race``) the test sees no memory write of the victim it made
-  ("the victim's writeback never started"); both pass on the other six
-  builds. Not analysed: the solo build (8 banks, 4 ways, 64 sets, one client)
-  may not form the test's dirty victim, or the victim is not written back.
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
   runner, not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer

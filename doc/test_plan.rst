@@ -7,7 +7,9 @@ passed, one failed (``wb_forward`` on solo) and ten were listed known failures
 (doc/known_issues.rst). The set/way park of design review R20 and the tests
 ``wb_forward_after_b``, ``wb_two_entries_same_line`` and
 ``cmo_flush_pending_fill`` came after it and were run on the builds their rows
-name. Status lines below that name fewer builds predate that run.
+name. ``wb_forward`` and ``dma_wb_race`` then failed on solo because they used
+set numbers above its 64 sets; with the set taken modulo the build's sets they
+pass on solo and min. Status lines below that name fewer builds predate that run.
 
 Review cases, error injection and scrub
 ---------------------------------------

@@ -276,7 +276,7 @@ task t_wb_forward();
   mem_b_extra = 3000;
   csr_write_ok(12'h100, 32'h1);  // client 0 allocates only into way 0
   for (int k = 0; k < rounds; k++) begin
-    int bank = k % NBANKS, set = 60 + k;
+    int bank = k % NBANKS, set = (60 + k) % NSETS;  // solo has 64 sets
     u64 line = line_in_set(bank, set, 0), evictor = line_in_set(bank, set, 1);
     logic [63:0] value = 64'hF0E0_0000_0000_0000 + u64'(k);
     longint t0, t_aw;

@@ -624,7 +624,7 @@ task t_dma_wb_race();
   mem_b_extra = 2000;
   csr_write_ok(12'h100, 32'h1);  // client 0 allocates only into way 0
   for (int k = 0; k < rounds; k++) begin
-    int bank = k % NBANKS, set = 110 + k;
+    int bank = k % NBANKS, set = (110 + k) % NSETS;  // solo has 64 sets
     u64 line = line_in_set(bank, set, 0), evictor = line_in_set(bank, set, 1);
     line_data_t exp[u64];
     longint t0, t_aw, t_dma_aw;
