@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-# Applies each fault of mutants.tsv to its own copy of the tree, runs the test named for it
-# and reports killed or survived; the cycle watchdog counts as a kill, a build error or time-out not.
+# Applies each fault of mutants.tsv to its own copy of the tree and runs what the row names: a test
+# (killed or survived; the cycle watchdog is a kill, a build error or time-out not) or an eqy proof.
 
 import argparse
 import concurrent.futures as cf
@@ -13,7 +13,6 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COPIED = ["rtl", "dv", "doc", "include", "Makefile"]
-TIME_LIMIT = 3600  # seconds of wall time per mutant run (a shared, loaded machine)
 MAX_WAIVED = 2
 
 
@@ -49,7 +48,7 @@ def make_copy(dest):
     for item in COPIED:
         src = os.path.join(ROOT, item)
         if os.path.isdir(src):
-            shutil.copytree(src, os.path.join(dest, item))
+            shutil.copytree(src, os.path.join(dest, item), ignore=shutil.ignore_patterns("__pycache__"))
         elif os.path.exists(src):
             shutil.copy2(src, dest)
 
@@ -76,34 +75,63 @@ def build_config(name):
 
 
 def split_test(test):
-    # top:<name>@<build> or unit:<folder>/<name>@<config> -> (kind, folder, name, config)
+    # top:<name>@<build>, unit:<folder>/<name>@<config> or eqy:<file> -> (kind, folder, name, config)
     kind, _, rest = test.partition(":")
+    if kind == "eqy":
+        return kind, "", rest, ""
     name, _, config = rest.partition("@")
     folder = ""
     if kind == "unit":
         folder, _, name = name.partition("/")
+    if kind not in ("top", "unit") or not name or not config:
+        sys.exit(f"FAIL unreadable test '{test}' in mutants.tsv")
     return kind, folder, name, config
 
 
-def run_tests(dest, kind, folder, config, names):
+def run_command(cmd, dest, log_name, time_limit):
+    try:
+        proc = subprocess.run(cmd, cwd=dest, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              errors="replace", timeout=time_limit)
+        out = proc.stdout
+    except subprocess.TimeoutExpired as e:
+        out = (e.stdout or b"").decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
+        out += f"\nwall-clock limit of {time_limit} s reached\n"
+        proc = None
+    with open(os.path.join(dest, log_name), "w") as f:
+        f.write(out)
+    return proc, out
+
+
+def run_tests(dest, kind, folder, config, names, time_limit):
     # runs tests of one build or unit bench on a copy; returns {name: (verdict, detail)}
     if kind == "top":
         cmd = ["python3", "-u", "dv/run_tests.py", "--build-root", os.path.join(dest, "build", "t"), "--jobs", "2",
                "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names), "--opt=-O0"]
     else:
-        cmd = ["make", "-C", os.path.join("dv", "unit", folder), f"CONFIGS={config}"]
-    try:
-        proc = subprocess.run(cmd, cwd=dest, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              errors="replace", timeout=TIME_LIMIT)
-        out = proc.stdout
-    except subprocess.TimeoutExpired:
-        return {n: ("timeout", f"no verdict within {TIME_LIMIT} s") for n in names}
-    with open(os.path.join(dest, f"run-{kind}-{folder or config}.log"), "w") as f:
-        f.write(out)
-    results = {}
-    for name in names:
-        results[name] = top_verdict(out, name, config) if kind == "top" else unit_verdict(out, name)
-    return results
+        cmd = ["make", "-C", os.path.join("dv", "unit", folder), f"CONFIGS={config}",
+               f"BUILD={os.path.join(dest, 'build', 'unit', folder)}"]
+    proc, out = run_command(cmd, dest, f"run-{kind}-{folder or config}.log", time_limit)
+    if proc is None:
+        return {n: ("timeout", f"no verdict within {time_limit} s") for n in names}
+    return {n: top_verdict(out, n, config) if kind == "top" else unit_verdict(out, n) for n in names}
+
+
+def run_proof(dest, template, time_limit):
+    # an eqy file with @GOLD@ (unchanged tree) and @GATE@ (the copy with the fault) in its scripts
+    with open(os.path.join(ROOT, template)) as f:
+        text = f.read().replace("@GOLD@", ROOT).replace("@GATE@", dest)
+    config = os.path.join(dest, "proof.eqy")
+    with open(config, "w") as f:
+        f.write(text)
+    proc, out = run_command(["eqy", "-f", "-d", os.path.join(dest, "eqy"), config], dest, "run-eqy.log",
+                            time_limit)
+    if proc is None:
+        return "timeout", f"no verdict within {time_limit} s"
+    if proc.returncode == 0 and re.search(r"\bPASS\b", out):
+        return "proved", "eqy: equivalent"
+    if re.search(r"\bFAIL\b", out):
+        return "survived", "eqy: not equivalent"
+    return "error", "eqy gave no verdict"
 
 
 def top_verdict(out, name, config):
@@ -127,11 +155,11 @@ def top_verdict(out, name, config):
 def unit_verdict(out, name):
     if not re.search(r"^== ", out, re.M):  # unit Makefiles head each run with '== <unit> <config>'
         return "build error", "unit bench did not build"
-    m = re.search(rf"^(PASS|FAIL) {re.escape(name)}\b.*$", out, re.M)
+    m = re.search(rf"^(PASS|FAIL):? {re.escape(name)}\b.*$", out, re.M)
     if m:
         return ("survived" if m.group(1) == "PASS" else "killed"), m.group(0)[:120]
-    if re.search(r"Assertion failed|\$fatal|%Error", out):
-        return "killed", "assertion or fatal error before the test's verdict"
+    if re.search(r"Assertion failed|\$fatal|%Error|watchdog", out):
+        return "killed", "assertion, watchdog or fatal error before the test's verdict"
     return "error", "no verdict line for the test"
 
 
@@ -139,61 +167,89 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--work", required=True, help="folder for the copies: <work>/<id>")
     ap.add_argument("--only", default="", help="comma-separated mutant ids")
+    ap.add_argument("--units", default="", help="units whose share runs (default: all); the rest are to come")
     ap.add_argument("--baseline", action="store_true", help="run each named test on an unchanged copy first")
     ap.add_argument("--update", action="store_true", help="write the results into mutants.tsv")
-    ap.add_argument("--parallel", type=int, default=1, help="mutants run at once")
+    ap.add_argument("--parallel", type=int, default=1, help="runs at once")
+    ap.add_argument("--time-limit", type=int, default=1200, help="wall-clock seconds per run")
     args = ap.parse_args()
     header, rows, comments = read_table(TABLE)
+    units = args.units.split() if args.units else sorted({r["unit"] for r in rows})
     order = args.only.split(",") if args.only else [r["id"] for r in rows]
-    selected = sorted((r for r in rows if r["id"] in order), key=lambda r: order.index(r["id"]))
-    failures = 0
+    selected = sorted((r for r in rows if r["id"] in order and r["unit"] in units),
+                      key=lambda r: order.index(r["id"]))
+    for r in selected:
+        if not r["test"]:
+            print(f"FAIL mutant {r['id']}: no test named")
+            return 1
+    work = os.path.abspath(args.work)
 
     if args.baseline:
-        base = os.path.join(os.path.abspath(args.work), "base")
+        base = os.path.join(work, "base")
         make_copy(base)
         groups = {}
-        for test in sorted({r["test"] for r in selected}):
+        for test in sorted({r["test"] for r in selected if not r["test"].startswith("eqy:")}):
             kind, folder, name, config = split_test(test)
             groups.setdefault((kind, folder, config), []).append(name)
-        for (kind, folder, config), names in sorted(groups.items()):
-            for name, (verdict, detail) in run_tests(base, kind, folder, config, names).items():
-                ok = verdict == "survived"
-                failures += not ok
-                print(f"baseline {'PASS' if ok else 'FAIL'} {kind}:{folder + '/' if folder else ''}{name}@{config}: "
-                      f"{detail}", flush=True)
+        failures = 0
+        with cf.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
+            futs = {pool.submit(run_tests, base, kind, folder, config, names, args.time_limit): (kind, folder, config)
+                    for (kind, folder, config), names in sorted(groups.items())}
+            for fut in cf.as_completed(futs):
+                kind, folder, config = futs[fut]
+                for name, (verdict, detail) in fut.result().items():
+                    ok = verdict == "survived"
+                    failures += not ok
+                    print(f"baseline {'PASS' if ok else 'FAIL'} {kind}:{folder + '/' if folder else ''}{name}"
+                          f"@{config}: {detail}", flush=True)
         if failures:
             print("FAIL mutants: a named test does not pass on the unchanged tree")
             return 1
 
     def run_mutant(row):
-        dest = os.path.join(os.path.abspath(args.work), row["id"])
+        dest = os.path.join(work, row["id"])
         make_copy(dest)
         problem = apply_fault(dest, row)
         if problem:
             verdict, detail = "error", problem
+        elif row["test"].startswith("eqy:"):
+            verdict, detail = run_proof(dest, row["test"][4:], args.time_limit)
         else:
             kind, folder, name, config = split_test(row["test"])
-            verdict, detail = run_tests(dest, kind, folder, config, [name])[name]
-        if verdict == "killed":
+            verdict, detail = run_tests(dest, kind, folder, config, [name], args.time_limit)[name]
+        if verdict in ("killed", "proved"):
             shutil.rmtree(dest, ignore_errors=True)
         return row, verdict, detail
 
     with cf.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
         for row, verdict, detail in pool.map(run_mutant, selected):
-            row["result"] = verdict if verdict in ("killed", "survived") else f"{verdict}: {detail}"
-            print(f"{row['id']} {verdict} {row['test']} {row['file']}:{row['line']} {detail}", flush=True)
+            row["result"] = verdict if verdict in ("killed", "survived", "proved") else f"{verdict}: {detail}"
+            print(f"{row['id']} {row['unit']} {verdict} {row['test']} {row['file']}:{row['line']} {detail}",
+                  flush=True)
             if args.update:
                 write_table(TABLE, header, rows, comments)
 
-    killed = sum(r["result"] == "killed" for r in rows)
-    waived = [r for r in rows if r["result"] == "survived" and r.get("note", "").startswith("waived:")]
-    open_rows = [r for r in rows if r["result"] != "killed" and r not in waived]
-    print(f"mutants: {killed} of {len(rows)} killed, {len(waived)} waived, {len(open_rows)} open")
+    # counts over the rows that ran now; a waiver is a survivor whose note starts with 'waived:'
+    ran = [r for r in selected]
+    waived = [r for r in ran if r["result"] == "survived" and r.get("note", "").startswith("waived:")]
+    open_rows = [r for r in ran if r["result"] not in ("killed", "proved") and r not in waived]
+    for unit in units:
+        share = [r for r in ran if r["unit"] == unit]
+        if share:
+            print(f"mutants {unit}: {len(share)} run, {sum(r['result'] == 'killed' for r in share)} killed, "
+                  f"{sum(r['result'] == 'proved' for r in share)} proved, {sum(r in waived for r in share)} waived, "
+                  f"{sum(r in open_rows for r in share)} open")
+    to_come = sorted({r["unit"] for r in rows if r["unit"] not in units})
+    for unit in to_come:
+        print(f"mutants {unit}: share of {sum(r['unit'] == unit for r in rows)} still to come, not run")
+    print(f"mutants: {len(ran)} of {len(rows)} run: {sum(r['result'] == 'killed' for r in ran)} killed, "
+          f"{sum(r['result'] == 'proved' for r in ran)} proved, {len(waived)} waived, {len(open_rows)} open")
     for r in open_rows:
         print(f"FAIL mutant {r['id']}: {r['result']}")
-    if len(waived) > MAX_WAIVED:
-        print(f"FAIL mutants: {len(waived)} waived, at most {MAX_WAIVED}")
-    return 1 if open_rows or len(waived) > MAX_WAIVED else 0
+    all_waived = [r for r in rows if r.get("note", "").startswith("waived:")]
+    if len(all_waived) > MAX_WAIVED:
+        print(f"FAIL mutants: {len(all_waived)} waived, at most {MAX_WAIVED}")
+    return 1 if open_rows or len(all_waived) > MAX_WAIVED else 0
 
 
 if __name__ == "__main__":
