@@ -53,13 +53,28 @@ def make_copy(dest):
             shutil.copy2(src, dest)
 
 
+def find_line(lines, row):
+    # the drawn line, or after edits above it the nearest line holding the old text once
+    drawn = int(row["line"]) - 1
+    holders = [i for i, text in enumerate(lines) if text.count(row["old"]) == 1]
+    if not holders:
+        return None
+    nearest = min(holders, key=lambda i: abs(i - drawn))
+    if sum(abs(i - drawn) == abs(nearest - drawn) for i in holders) > 1:
+        return None
+    return nearest
+
+
 def apply_fault(dest, row):
     path = os.path.join(dest, row["file"])
     with open(path) as f:
         lines = f.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].count(row["old"]) != 1:
-        return f"stale: line {row['line']} of {row['file']} no longer holds the old text once"
+    index = find_line(lines, row)
+    if index is None:
+        return f"stale: no single line near {row['line']} of {row['file']} holds the old text"
+    if index + 1 != int(row["line"]):
+        print(f"{row['id']}: old text of line {row['line']} now at line {index + 1}", flush=True)
+        row["line"] = str(index + 1)
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as f:
         f.write("\n".join(lines))
