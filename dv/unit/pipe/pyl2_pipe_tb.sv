@@ -1,6 +1,6 @@
 // Unit test of the bank pipeline with the real tag and data arrays and a scripted
-// MSHR side: hit, miss, fill, probe, replay, release, victim and error cases,
-// checked against expectations worked out from the bank contract.
+// MSHR side: hit, miss, fill, probe, replay, release, victim, error, DMA read and
+// prefetch-training cases, checked against expectations worked out from the bank contract.
 
 module pyl2_pipe_tb;
   import pyl2_pkg::*;
@@ -61,6 +61,16 @@ module pyl2_pipe_tb;
   logic cmo_valid = 1'b0;
   req_t cmo_req = '0;
   logic cmo_take;
+  logic dma_valid = 1'b0;
+  req_t dma_req = '0;
+  logic dma_ready;
+  logic dma_rd_valid;
+  dma_beat_t dma_rd;
+  logic dma_done_valid;
+  dma_done_t dma_done;
+  logic train_valid;
+  client_t train_client;
+  line_t train_line;
   evt_t evt;
   err_rpt_t [PIPE_ERR_SRCS-1:0] err;
 
@@ -82,21 +92,21 @@ module pyl2_pipe_tb;
       .pf_valid_i(1'b0),  // no prefetcher here
       .pf_req_i('0),
       .pf_take_o(),
-      .train_valid_o(),
-      .train_client_o(),
-      .train_line_o(),
-      .dma_req_valid_i(1'b0),  // no DMA requests in this bench
+      .train_valid_o(train_valid),
+      .train_client_o(train_client),
+      .train_line_o(train_line),
+      .dma_req_valid_i(dma_valid),  // DMA reads only: no write-byte lookups
       .dma_hold_i(1'b0),
-      .dma_req_i('0),
-      .dma_req_ready_o(),
+      .dma_req_i(dma_req),
+      .dma_req_ready_o(dma_ready),
       .dma_wr_claim_o(),
       .dma_wr_o(),
       .dma_wr_data_i('0),
       .dma_wr_strb_i('0),
-      .dma_rd_valid_o(),
-      .dma_rd_o(),
-      .dma_done_valid_o(),
-      .dma_done_o(),
+      .dma_rd_valid_o(dma_rd_valid),
+      .dma_rd_o(dma_rd),
+      .dma_done_valid_o(dma_done_valid),
+      .dma_done_o(dma_done),
       .evt_o(evt),
       .err_o(err)
   );
@@ -192,6 +202,11 @@ module pyl2_pipe_tb;
   req_t allocs[$];
   int unsigned alloc_cycle[$];
   err_rpt_t errs[$];
+  dma_beat_t dma_beats[$];
+  dma_done_t dma_dones[$];
+  client_t train_clients[$];
+  line_t train_lines[$];
+  int unsigned release_fill_ack_cycle;  // last ReleaseFill merge report
   int unsigned evt_hits;
   int unsigned evt_misses;
   int unsigned evt_probes;
@@ -228,6 +243,15 @@ module pyl2_pipe_tb;
         gack_next <= gack_next + 1'b1;
       end
       if (mshr.ack_valid) acks.push_back(mshr.ack);
+      if (mshr.ack_valid && mshr.ack.kind == ACK_RELEASE_FILL) begin
+        release_fill_ack_cycle <= cycle;
+      end
+      if (dma_rd_valid) dma_beats.push_back(dma_rd);
+      if (dma_done_valid) dma_dones.push_back(dma_done);
+      if (train_valid) begin
+        train_clients.push_back(train_client);
+        train_lines.push_back(train_line);
+      end
       if (mshr.done_valid) dones.push_back(mshr.done);
       if (mshr.wb_wr_valid) begin
         wb_data[mshr.wb_wr_id][mshr.wb_wr_beat] <= mshr.wb_wr_data;
@@ -286,6 +310,19 @@ module pyl2_pipe_tb;
     take_cycle = cycle;
     step();
     acand.valid[which] = 1'b0;
+  endtask
+
+  // Offer one DMA line operation on the I/O candidate, wait for S0 to take it
+  task automatic send_dma(input req_t req);
+    dma_valid = 1'b1;
+    dma_req   = req;
+    forever begin
+      @(negedge clk);
+      if (dma_ready) break;
+    end
+    take_cycle = cycle;
+    step();
+    dma_valid = 1'b0;
   endtask
 
   // Offer one CMO line operation, wait for S0 to take it
@@ -1391,6 +1428,208 @@ module pyl2_pipe_tb;
     end_test("scrub_interval");
   endtask
 
+  // DMA read hit: the beats and the done carry the adapter's tag. A DMA read parked on a
+  // locked line only waits, so the holder's replay one or two stages behind it goes on
+  // (with 128-bit data the replay's beats keep it three behind: that case needs 256 bits).
+  task automatic test_dma_read();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    line_t line = make_line(800, 5);
+    mshr_id_t holder = mshr_id_t'(MSHRS - 1);
+    dma_tag_t tag = dma_tag_t'(21);
+    req_t read_req = '0;
+    work_t work = '0;
+    start_test();
+    install(0, line, dir_of(line, L2_CLEAN, 1'b0, '0), 60, way);
+    dma_beats.delete();
+    dma_dones.delete();
+    read_req.kind = REQ_DMA_READ;
+    read_req.line = line;
+    read_req.dma_tag = tag;
+    send_dma(read_req);
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, $sformatf("DMA read hit: %s", out.kind.name()));
+    wait_quiet();
+    expect_true(dma_beats.size() == BEATS, $sformatf("%0d DMA beats", dma_beats.size()));
+    foreach (dma_beats[i]) begin
+      expect_true(dma_beats[i].tag == tag && dma_beats[i].beat == beat_t'(i), $sformatf(
+                  "DMA beat %0d: tag %0d beat %0d", i, dma_beats[i].tag, dma_beats[i].beat));
+      expect_true(dma_beats[i].data == pattern(line, i, 60) && dma_beats[i].error == '0,
+                  $sformatf("DMA beat %0d data", i));
+    end
+    expect_true(dma_dones.size() == 1 && dma_dones[0].tag == tag && !dma_dones[0].error,
+                $sformatf("%0d DMA dones", dma_dones.size()));
+    // Holder's replay right behind a DMA read that parks on its line
+    locks[2] = '{valid: 1'b1, line: line, mshr: holder, op: B_PROBE_I};
+    mshr_busy[holder] = 1'b1;
+    outcomes.delete();
+    outcome_cycle.delete();
+    read_req.dma_tag = tag + 1'b1;
+    send_dma(read_req);
+    work.kind = WORK_REPLAY;
+    work.mshr = holder;
+    work.req  = acquire(REQ_ACQUIRE_S, 0, line);
+    send_work(work);
+    wait_quiet();
+    expect_true(outcomes.size() == 2, $sformatf("%0d outcomes", outcomes.size()));
+    if (outcomes.size() == 2) begin
+      expect_true(outcomes[0].kind == OUT_PARK && outcomes[0].mshr != holder, $sformatf(
+                  "DMA on a locked line: %s", outcomes[0].kind.name()));
+      expect_true(outcomes[1].kind == OUT_DONE && outcomes[1].mshr == holder, $sformatf(
+                  "holder's replay behind the parked DMA: %s", outcomes[1].kind.name()));
+      $display("  replay reached S2 %0d cycles behind the parked DMA read",
+               outcome_cycle[1] - outcome_cycle[0]);
+    end
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_GRANT_DATA && !msg.hdr.denied, "replay granted");
+    expect_true(dma_beats.size() == BEATS && dma_dones.size() == 1, "parked DMA sends nothing");
+    locks[2].valid = 1'b0;
+    outcomes.delete();
+    outcome_cycle.delete();
+    gacks.delete();
+    mshr_busy = '0;
+    end_test("dma_read");
+  endtask
+
+  // Prefetcher training: a demand miss and the first demand hit of a prefetched line
+  // train (client, line); a later hit does not
+  task automatic test_pf_train();
+    outcome_t out;
+    d_msg_t msg;
+    way_t way;
+    line_t line = make_line(810, 7);
+    dir_entry_t dir = dir_of(line, L2_CLEAN, 1'b0, '0);
+    int trainer = other_client(0);
+    start_test();
+    train_clients.delete();
+    train_lines.delete();
+    dir.prefetched = 1'b1;  // as a prefetch fill writes it: no sharers
+    install(trainer, line, dir, 61, way);
+    expect_true(train_lines.size() == 1, $sformatf("demand miss: %0d training events",
+                                                   train_lines.size()));
+    if (train_lines.size() > 0) begin
+      expect_true(train_lines[0] == line && train_clients[0] == client_t'(trainer),
+                  "miss trains its client and line");
+    end
+    train_clients.delete();
+    train_lines.delete();
+    for (int n = 0; n < 2; n++) begin
+      send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+      wait_outcome(out);
+      wait_d(msg);
+      gacks.delete();
+      wait_quiet();
+      expect_true(out.kind == OUT_DONE && msg.hdr.opcode == D_GRANT_DATA, $sformatf(
+                  "hit %0d on the prefetched line: %s", n, out.kind.name()));
+      expect_true(train_lines.size() == ((n == 0) ? 1 : 0), $sformatf(
+                  "hit %0d: %0d training events", n, train_lines.size()));
+      if (n == 0 && train_lines.size() > 0) begin
+        expect_true(train_lines[0] == line && train_clients[0] == client_t'(0),
+                    "first hit trains its client and line");
+      end
+      train_clients.delete();
+      train_lines.delete();
+    end
+    mshr_busy = '0;
+    end_test("pf_train");
+  endtask
+
+  // A dataless Release of a line held in a live fill entry, offered with that entry's
+  // FILL: the pipe takes the FILL only after the merge is reported (the entry rewrites a
+  // line whose merge lands after its FILL was loaded, so the final row is not checked here)
+  task automatic test_release_before_fill();
+    outcome_t out;
+    d_msg_t msg;
+    work_t work = '0;
+    beat_data_t beats[BEATS];
+    line_t line = make_line(830, 10);
+    int unsigned fill_take = 0;
+    start_test();
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_MISS, $sformatf("cold acquire: %s", out.kind.name()));
+    // The fill entry granted E to client 0 before its FILL pass
+    fills[1] = '{valid: 1'b1, line: line, mshr: mshr_id_t'(1), op: B_PROBE_I};
+    fill_holders[1] = bit_of(0);
+    for (int k = 0; k < BEATS; k++) fill_data[1][k] = pattern(line, k, 64);
+    work.kind = WORK_FILL;
+    work.mshr = out.mshr;
+    work.line = line;
+    work.way = out.way;
+    work.fill_id = fill_id_t'(1);
+    work.fill_dir = dir_of(line, L2_CLEAN, 1'b1, bit_of(0));
+    mshr_busy[out.mshr] = 1'b0;
+    release_fill_ack_cycle = 0;
+    acks.delete();
+    for (int k = 0; k < BEATS; k++) beats[k] = '0;
+    fork
+      send_c('{opcode: C_RELEASE, param: MESI_E, client: client_t'(0), line: line}, beats, 1'b0);
+      begin
+        send_work(work);
+        fill_take = cycle - 1;
+      end
+    join
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_RELEASE_ACK && msg.hdr.client == client_t'(0), "ReleaseAck");
+    wait_quiet();
+    expect_true(
+        acks.size() == 1 && acks[0].kind == ACK_RELEASE_FILL && acks[0].fill_id == fill_id_t'(1) &&
+                !acks[0].dirty,
+        $sformatf("release merge reported: %0d acks", acks.size()));
+    expect_true(release_fill_ack_cycle != 0 && fill_take > release_fill_ack_cycle, $sformatf(
+                "FILL taken at %0d, merge reported at %0d", fill_take, release_fill_ack_cycle));
+    expect_true(dones.size() == 1 && dones[0].kind == WORK_FILL, "FILL done");
+    dones.delete();
+    acks.delete();
+    fills[1].valid = 1'b0;
+    gacks.delete();
+    mshr_busy = '0;
+    end_test("release_before_fill");
+  endtask
+
+  // Tag parity error in another way of the set: a miss cannot trust the row and is
+  // denied, the row left as it is; a hit on a good way is served (a line has one way,
+  // and that way's entry checks good)
+  task automatic test_parity_other_way();
+    outcome_t out;
+    d_msg_t msg;
+    int set = 8;
+    line_t good = make_line(820, set);
+    line_t bad = make_line(821, set);
+    way_t good_way;
+    way_t bad_way;
+    start_test();
+    install(0, good, dir_of(good, L2_CLEAN, 1'b0, '0), 62, good_way);
+    install(0, bad, dir_of(bad, L2_CLEAN, 1'b0, '0), 63, bad_way);
+    errs.delete();
+    flip_parity_bit(set, int'(bad_way));
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, make_line(822, set)));
+    wait_outcome(out);
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_GRANT && msg.hdr.denied, $sformatf(
+                "miss in a set with a parity error: %s denied %b", msg.hdr.opcode.name(),
+                msg.hdr.denied));
+    wait_quiet();
+    expect_true(errs.size() == 1 && errs[0].kind == ERR_TAG_PARITY, "TAG_PARITY report");
+    errs.delete();
+    mshr_busy = '0;
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, good));
+    wait_outcome(out);
+    wait_d(msg);
+    expect_true(out.kind == OUT_DONE && msg.hdr.opcode == D_GRANT_DATA && !msg.hdr.denied,
+                $sformatf("hit beside the bad way: %s %s denied %b", out.kind.name(),
+                          msg.hdr.opcode.name(), msg.hdr.denied));
+    for (int k = 0; k < BEATS; k++) begin
+      expect_true(msg.data[k] == pattern(good, k, 62), $sformatf("hit data beat %0d", k));
+    end
+    gacks.delete();
+    wait_quiet();
+    errs.delete();
+    mshr_busy = '0;
+    end_test("parity_other_way");
+  endtask
+
   initial begin
     for (int i = 0; i < 8; i++) begin
       locks[i].valid   = 0;
@@ -1418,15 +1657,22 @@ module pyl2_pipe_tb;
     test_scrub_queue();
     test_scrub_walk();
     test_scrub_interval();
+    test_dma_read();
+    test_pf_train();
+    test_release_before_fill();
+    test_parity_other_way();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
-  initial begin
-    #2000000;
-    $display("FAIL timeout: the bench passed its time limit after %0d tests", passed + failed);
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
+  // Cycle watchdog: a hang ends the run as a failure
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog: no end after %0d cycles, %0d tests done", cycle, passed + failed);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
   end
 
 endmodule
