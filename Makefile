@@ -77,9 +77,13 @@ coverage:
 	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))")
 	python3 $(ROOT)/dv/coverage/report.py --data $(BUILD)/coverage --builds "$(BUILDS)"
 
-# The 30 faults of dv/mutants/mutants.tsv, each on a copy of the tree against its named test
+# The 30 faults of dv/mutants/mutants.tsv, each on a copy of the tree against its named test or
+# proof; MUTANT_UNITS are the units whose share runs (doc/coverage.rst names those still to come)
+MUTANT_UNITS ?= arrays cmo common csr fabric mem mshr pf pipe
+MUTANT_JOBS ?= 4
 mutants:
-	python3 $(ROOT)/dv/mutants/run_mutants.py --work $(BUILD)/mutants --baseline
+	python3 $(ROOT)/dv/mutants/run_mutants.py --work $(BUILD)/mutants --baseline --units "$(MUTANT_UNITS)" \
+	  --parallel $(MUTANT_JOBS)
 
 protocol:
 	$(MAKE) -C dv/protocol
