@@ -273,7 +273,8 @@ alloc         S0       mshr->pipe   ``can_alloc``, ``can_alloc_pf`` (free MSHRs 
 alloc         S0       pipe->mshr   ``alloc_valid``, ``alloc_req``: S0 took an A-side request;
                                     it owns ``alloc_id`` from now
 work          S0       mshr->pipe   ``work_valid``, ``work`` (REPLAY, VICTIM, FILL); taken with
-                                    ``work_ready``
+                                    ``work_ready``; S0 takes no FILL while a Release is
+                                    between S1 and its ack report
 cam           S1       pipe->mshr   ``cam_valid``, ``cam_line``, ``cam_is_replay``, ``cam_mshr``
 cam result    S2       mshr->pipe   ``cam_result``: line locked, locked ways of the set, probe,
                                     fill and writeback matches

@@ -685,7 +685,9 @@ A malformed A message is logged once, by the client port that found it
 (SOURCE 1); the other cases are logged by the bank (SOURCE 0).
 A denied answer changes no state, needs no E and carries meaningless data.
 An acquire denied for a tag parity error is answered the same way (Grant,
-denied).
+denied). Which parity counts: a hit is served when its own way's parity is
+good, whatever the other ways hold; a miss is denied when any way of the set
+has a parity error (it could pick that way as victim).
 
 Scrub. Each bank queues up to four beats in which a read (demand, victim,
 AMO, DMA) found a correctable error. Whatever CTRL.SCRUB_EN holds, a queued
