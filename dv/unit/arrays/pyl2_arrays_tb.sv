@@ -409,6 +409,46 @@ module pyl2_arrays_tb;
     end_test("tagdir_parity_error_per_way");
   endtask
 
+  // A parity flag belongs to the read of the cycle before: none without a read, also
+  // in reset while the macro output still holds a row with a bad way
+  task automatic test_tagdir_no_flag_without_read();
+    start_test();
+    for (int n = 0; n < 8; n++) begin
+      int set = ($urandom % ROWS) * SB_COUNT;  // sub-bank 0: reset points the output mux there
+      int way = $urandom % WAYS;
+      int position = PLRU_W + way * ENTRY_BITS + ($urandom % ENTRY_BITS);
+      int waited = 0;
+      tag_flip_stored_bit(set, position);
+      tagdir_bus.rd_valid = 1'b1;
+      tagdir_bus.rd_set   = set_t'(set);
+      step();
+      tagdir_bus.rd_valid = 1'b0;
+      expect_true(tagdir_bus.rd_parity_err == (way_mask_t'(1) << way), $sformatf(
+                  "set %0d way %0d: parity_err %b on the read", set, way, tagdir_bus.rd_parity_err
+                  ));
+      step();
+      expect_true(tagdir_bus.rd_parity_err == '0, $sformatf(
+                  "parity_err %b in the cycle after the read", tagdir_bus.rd_parity_err));
+      rst_n = 1'b0;
+      repeat (3) begin
+        step();
+        expect_true(tagdir_bus.rd_parity_err == '0, $sformatf(
+                    "parity_err %b in reset", tagdir_bus.rd_parity_err));
+      end
+      rst_n = 1'b1;
+      while (!tagdir_bus.init_done && waited < 4 * ROWS + 10) begin
+        expect_true(tagdir_bus.rd_parity_err == '0, $sformatf(
+                    "parity_err %b during init", tagdir_bus.rd_parity_err));
+        step();
+        waited++;
+      end
+      expect_true(tagdir_bus.init_done, "no init_done after reset");
+      for (int s = 0; s < SETS; s++) tag_model[s] = '0;
+    end
+    tag_read_all();
+    end_test("tagdir_no_parity_flag_without_read");
+  endtask
+
   // ===========================================================================
   // Data arrays
   // ===========================================================================
@@ -1217,6 +1257,35 @@ module pyl2_arrays_tb;
     end_test("regfile_1r1w_read_write");
   endtask
 
+  // Read data holds until the next read, whatever the read address and writes do meanwhile
+  task automatic test_regfile_hold();
+    start_test();
+    for (int n = 0; n < 300; n++) begin
+      logic [RF_WIDTH-1:0] expected;
+      rf_read = 1'b1;
+      rf_read_addr = $clog2(RF_DEPTH)'($urandom);
+      rf_write = 1'b0;
+      expected = rf_model[rf_read_addr];
+      step();
+      rf_read = 1'b0;
+      repeat (1 + $urandom % 4) begin
+        // idle read port: new addresses, often the word just read; writes anywhere
+        if ($urandom % 2) rf_read_addr = $clog2(RF_DEPTH)'($urandom);
+        rf_write = ($urandom % 2) == 1;
+        rf_write_addr = ($urandom % 3 == 0) ? rf_read_addr : $clog2(RF_DEPTH)'($urandom);
+        rf_wdata = random_rf_word();
+        if (rf_write) rf_model[rf_write_addr] = rf_wdata;
+        expect_true(rf_rdata == expected, $sformatf(
+                    "regfile idle port %h, last read %h", rf_rdata, expected));
+        step();
+      end
+      expect_true(rf_rdata == expected, $sformatf(
+                  "regfile idle port %h, last read %h", rf_rdata, expected));
+    end
+    rf_write = 1'b0;
+    end_test("regfile_1r1w_read_data_holds");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1247,6 +1316,7 @@ module pyl2_arrays_tb;
     test_tagdir_traffic();
     test_tagdir_reset_under_traffic();
     if (INJECT) test_tagdir_parity();
+    if (INJECT) test_tagdir_no_flag_without_read();
 
     test_data_lines();
     test_data_random();
@@ -1257,6 +1327,7 @@ module pyl2_arrays_tb;
     test_scrub_cancel();
     test_scrub_uncorrectable();
     test_regfile();
+    test_regfile_hold();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
