@@ -188,7 +188,7 @@ module tb_pf;
       $display("PASS %s (%0d prefetches)", name, count);
       passed++;
     end else begin
-      $display("%s: FAIL", name);
+      $display("FAIL %s", name);
       failed++;
     end
   endtask
