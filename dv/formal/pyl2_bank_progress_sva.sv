@@ -1,16 +1,10 @@
 // Bound checker for pyl2_bank, simulation side of the formal port properties: every accepted A
-// gets one D within DONE_BOUND cycles, Releases are acknowledged within it, and a grant of E or M
-// finds no other holder (holders tracked from grants, probe answers and releases at the ports).
-
-`ifndef PYL2_SVA_DONE_BOUND
-`define PYL2_SVA_DONE_BOUND 2000  // the worst-wait target of the architecture
-`endif
+// gets one D within a bound (2,000 cycles), Releases are acknowledged within it, and a grant of
+// E or M finds no other holder (holders tracked from grants, probe answers and releases).
 
 module pyl2_bank_progress_sva
   import pyl2_pkg::*;
-#(
-    parameter int unsigned DONE_BOUND = `PYL2_SVA_DONE_BOUND
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -31,6 +25,10 @@ module pyl2_bank_progress_sva
 );
   localparam int unsigned SOURCES = 1 << SOURCE_BITS;
   localparam int unsigned AGE_W = 16;
+
+  // the worst-wait target of the architecture; +sva_done_bound=N sets another (selftest)
+  int unsigned done_bound;
+  initial if (!$value$plusargs("sva_done_bound=%d", done_bound)) done_bound = 2000;
 
   logic [CLIENTS-1:0][SOURCES-1:0] pending_q;
   logic [CLIENTS-1:0][SOURCES-1:0][AGE_W-1:0] age_q;
@@ -70,10 +68,10 @@ module pyl2_bank_progress_sva
       for (int c = 0; c < CLIENTS; c++) begin
         for (int s = 0; s < SOURCES; s++) begin
           if (pending_q[c][s]) age_q[c][s] <= age_q[c][s] + 1'b1;
-          if (pending_q[c][s] && 32'(age_q[c][s]) >= DONE_BOUND) late = 1'b1;
+          if (pending_q[c][s] && 32'(age_q[c][s]) >= done_bound) late = 1'b1;
         end
         release_wait_q[c] <= (releases_q[c] != '0) ? release_wait_q[c] + 1'b1 : '0;
-        if (releases_q[c] != '0 && 32'(release_wait_q[c]) >= DONE_BOUND) late = 1'b1;
+        if (releases_q[c] != '0 && 32'(release_wait_q[c]) >= done_bound) late = 1'b1;
       end
 
       for (int i = 0; i < CLIENTS; i++) begin
