@@ -85,15 +85,31 @@ Features not built
   no design output depends on it; waived in the table, not proved by eqy.
   Not in ``.ci/run`` (CI time: one fault costs a top-level build, 1 to 20
   minutes depending on machine load).
-- ``formal``: ``make formal`` (dv/formal/README.rst) runs bounded model checks
-  of one bank at 2 clients, 2 sets and 2 ways: single writer, one MSHR per line
-  and the probe rules pass to depth 21 (MSHRS 2), 18 (MSHRS 4) and 26 (one
-  line); at these depths no eviction or writeback, and no second grant after a
-  probe, is reached. Nothing is proved unbounded. The data arrays are a
-  stand-in with zero data.
-- ``formal-progress``: bounded completion is undecided: the ``progress`` task
-  (bound 40 cycles, depth 44) times out at cycle 22 after 300 s, so
-  ``make formal`` fails; the target is not part of CI.
+- ``formal``: ``make formal`` (dv/formal/README.rst) proves by k-induction,
+  unbounded, one MSHR per request line on the MSHR file, work issue and
+  line-lock cam with the pipe reduced to its lock rule (MSHRS 2 and 4), and
+  single writer in the directory on the pipe's S2 decision (every row write and
+  every E or M grant, from any row read that keeps the rule). Not in those
+  proofs: victim lines (the lock harness has no tag array), inclusion, and the
+  step from row writes to rows read (the RAM and S3/S4 forwarding returning
+  what was written), which is argued, not proved. Victim lines are checked by
+  the bank harness's BMC only, to depth 21 (MSHRS 2), 18 (MSHRS 4) and 28 (one
+  line), where no eviction or writeback, and no second grant after a probe, is
+  reached; inclusion only in simulation. The data arrays are a stand-in with
+  zero data. The simulation checkers of the two proofs
+  (``pyl2_mshr_file_sva``, ``pyl2_decide_sva``) pass the eight bank tests but
+  have not been shown firing by a planted fault. ``make formal`` passes end to end
+  in 9 min 56 s on the loaded shared machine (not timed idle); it is not in
+  ``.ci/run``.
+- ``formal-progress``: bounded completion is a bounded proof of the early
+  acquires only: the ``progress`` task (one line, no atomics, MSHRS 2, every
+  accepted A answered within 22 cycles) passes to depth 28, so it checks the
+  acquires accepted by cycle 6, among them the first of each client (one
+  missing, the other parked behind it). Bounds of 20 and 18 fail on legal
+  traces (an acquire parked behind a miss whose fill entry first takes the
+  other client's ReleaseData). Four lines, evictions and later acquires are
+  not checked for completion; each further cycle about doubles the solver
+  time, and abc pdr on the same task proved nothing in 15 minutes.
 
 Implementation
 --------------

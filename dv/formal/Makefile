@@ -5,16 +5,17 @@
 ROOT := $(abspath ../..)
 BUILD ?= $(ROOT)/build/formal
 PROVE ?= lock.lock2 lock.lock4 lock.cover dir.prove dir.cover  # file.task of the k-induction proofs
-TASKS ?= safety mshr4 owner cover progress
+# bank.sby tasks; owner (depth 26) is progress's harness at a smaller depth, so not run here
+TASKS ?= progress safety mshr4 cover
 SIM_TESTS ?= smoke release_cross evict_dirty upgrade park_race random:1 random_hot:1 random_stress:1
 SVA := $(addprefix $(ROOT)/dv/formal/,pyl2_dir_sva.sv pyl2_mshr_line_sva.sv pyl2_bank_progress_sva.sv \
   pyl2_mshr_file_sva.sv pyl2_decide_sva.sv)
 MAKEFLAGS += -j2  # two solvers or builds at a time
 
 .PHONY: all proofs sva sva-selftest clean
-all: proofs sva sva-selftest
+all: sva-selftest proofs  # the longest jobs first: the testbench build, then progress
 
-proofs: $(addprefix prove-,$(PROVE)) $(addprefix proof-,$(TASKS))
+proofs: $(addprefix proof-,$(TASKS)) $(addprefix prove-,$(PROVE))
 
 # sby exits non-zero on FAIL, UNKNOWN, TIMEOUT or ERROR; the summary names each property
 prove-%:

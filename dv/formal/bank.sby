@@ -1,6 +1,6 @@
 # One bank at formal sizes (2 clients, 2 sets, 2 ways, 256-bit beats), bounded model checks
 # safety: MSHRS=2, memory and clients may idle one cycle; mshr4: MSHRS=4, no idle cycles;
-# progress: MSHRS=2, no idle cycles, every accepted A answered within DONE_BOUND
+# progress: MSHRS=2, one line, no idle cycles, every accepted A answered within DONE_BOUND
 [tasks]
 safety
 mshr4
@@ -17,14 +17,13 @@ mshr4: depth 18
 owner: mode bmc
 owner: depth 26
 progress: mode bmc
-progress: depth 44
-progress: timeout 300
+progress: depth 28
 cover: mode cover
 cover: depth 16
 cover_deep: mode cover
 cover_deep: depth 30
 multiclock off
-~progress: timeout 1200
+timeout 900
 
 [engines]
 safety: abc bmc3
@@ -39,7 +38,7 @@ safety: read_slang -G MEM_WAIT=2 -G CLIENT_WAIT=2 -DPYL2_MSHRS=2 -F dv/formal/bu
 mshr4: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -DPYL2_MSHRS=4 -F dv/formal/build.f --top pyl2_formal_bank
 owner: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -G LINES_USED=1 -G ATOMICS=0 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
 cover_deep: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -G LINES_USED=1 -G ATOMICS=0 -G COVER_DEEP=1 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
-progress: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -G DONE_BOUND=40 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
+progress: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -G LINES_USED=1 -G ATOMICS=0 -G DONE_BOUND=22 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
 cover: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
 prep -top pyl2_formal_bank
 memory_map

@@ -60,8 +60,9 @@ walked in parallel under traffic) and a per-bank stride prefetcher (four
 streams keyed by client, into L2 only, throttled by free MSHRs).
 
 `make coverage` and `make mutants` exist (doc/coverage.rst) but are not in CI
-and were not run to the end. `make formal` runs bounded checks of one bank and fails on its
-undecided progress task. `doc/known_issues.rst` is the list, with the failing
+and were not run to the end. `make formal` proves one MSHR per request line and single writer
+in the directory by k-induction and checks one bank by BMC, completion only for the early
+acquires. `doc/known_issues.rst` is the list, with the failing
 tests and the missed miss-bandwidth target.
 
 ## Configurations
@@ -98,7 +99,7 @@ build unless noted).
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | 1,181,992 cells, 424 macros; netlist-only setup slack +861 ps at the slow corner; hold -52 ps before clock tree and repair (timing run by hand on that netlist, syn/README.rst) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | csr unit (`make pnr-check PNR_UNIT=csr`): 8,374 cells routed, 0 DRC violations, 0 unrouted nets, setup slack +1164 ps (slow corner) and +1673 ps (fast), hold +52.9 ps and +1.1 ps; no other unit routed yet (known issue) |
 | line and branch coverage (`make coverage`, min, odd and pnr builds only) | >= 90%, every cover point | 97.2% lines, 97.2% branches; 3 of 15 cover points not hit (known issue) |
-| formal (`make formal`) | proved | bounded only: single writer and one MSHR per line to depth 18..26 in one bank; completion undecided (known issue) |
+| formal (`make formal`) | proved | unbounded (k-induction): one MSHR per request line, directory single writer; one bank by BMC to depth 18..28; completion within 22 cycles for acquires accepted by cycle 6 only (known issue); 9 min 56 s on the loaded machine |
 | mutants (`make mutants`) | 30, at most 2 waived | run not finished: 23 of 30 killed, 1 waived, 2 survivors, 4 not run (known issue) |
 
 ## Tools
