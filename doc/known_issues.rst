@@ -96,9 +96,9 @@ Features not built
   the bank harness's BMC only, to depth 21 (MSHRS 2), 18 (MSHRS 4) and 28 (one
   line), where no eviction or writeback, and no second grant after a probe, is
   reached; inclusion only in simulation. The data arrays are a stand-in with
-  zero data. The simulation checkers of the two proofs
-  (``pyl2_mshr_file_sva``, ``pyl2_decide_sva``) pass the eight bank tests but
-  have not been shown firing by a planted fault. ``make formal`` passes end to end
+  zero data. Of the proofs' simulation checkers only
+  ``grant_exclusive_to_sole_holder`` and ``holder_is_busy`` were shown firing
+  by a planted fault (once, by hand, not in ``make formal``). ``make formal`` passes end to end
   in 9 min 56 s on the loaded shared machine (not timed idle); it is not in
   ``.ci/run``.
 - ``formal-progress``: bounded completion is a bounded proof of the early
