@@ -37,7 +37,8 @@ run-%:
 	  --top-module tb_dma -Mdir $(BUILD)/$* -o tb_dma $(call defines,$*) $(SOURCES) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; false)
 	-$(BUILD)/$*/tb_dma +seed=$(SEED) > $(BUILD)/$*/run.log 2>&1
-	@grep -E '^(FAIL|PASS|\[)' $(BUILD)/$*/run.log | head -40
+	@grep -E '^\[' $(BUILD)/$*/run.log | head -20
+	@grep -E '^(FAIL|PASS)' $(BUILD)/$*/run.log || true  # one verdict line per test, never cut
 	@if grep -qE '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$*/run.log && ! grep -q 'Assertion failed' $(BUILD)/$*/run.log; then \
 	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/$*/run.log > $(BUILD)/$*/result.txt; \
 	else grep -m5 -iE 'assert|error' $(BUILD)/$*/run.log; echo "0 passed, 1 failed" > $(BUILD)/$*/result.txt; fi

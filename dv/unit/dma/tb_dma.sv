@@ -187,6 +187,18 @@ module tb_dma;
     else cycle <= cycle + 1;
   end
 
+  // A hang ends as a failure of the bench, long before any wall-clock limit
+  localparam longint unsigned WATCHDOG_CYCLES = 1000000;
+  longint unsigned run_cycles;
+  initial run_cycles = 0;
+  always @(posedge clk) begin
+    run_cycles <= run_cycles + 1;
+    if (run_cycles == WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog: run not finished after %0d cycles", WATCHDOG_CYCLES);
+      $fatal(1, "watchdog");
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Knobs (percent per cycle) and memories
   // ---------------------------------------------------------------------------

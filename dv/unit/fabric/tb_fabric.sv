@@ -192,6 +192,15 @@ module tb_fabric;
   longint unsigned cycle;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A hang ends as a failure of the bench, long before any wall-clock limit
+  localparam longint unsigned WATCHDOG_CYCLES = 200000;
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog: run not finished after %0d cycles", WATCHDOG_CYCLES);
+      $fatal(1, "watchdog");
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Traffic controls (set by the test sequence)
   // ---------------------------------------------------------------------------
@@ -740,11 +749,22 @@ module tb_fabric;
   d_directed_t d_directed[BANKS][$];
 
   logic d_random_enable;
+  logic d_start_at_release;  // directed messages start in the last reset cycle
 
   always @(posedge clk) begin
     if (!rst_n) begin
       bank_d_valid <= '0;
       bank_d_beat_valid <= '0;
+      // The slot interface lets valid be high from the first cycle out of reset
+      if (d_start_at_release) begin
+        for (int b = 0; b < BANKS; b++) begin
+          while (d_directed[b].size() > 0) begin
+            d_directed_t next;
+            next = d_directed[b].pop_front();
+            d_start(b, int'(next.slot), next.hdr, 0);
+          end
+        end
+      end
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         logic started;
@@ -1092,6 +1112,33 @@ module tb_fabric;
     d_ready_percent = 70;
   endtask
 
+  // Reset under no traffic, then every slot of every bank valid, for one client, from
+  // the first cycle out of reset: each message once and whole, lower slot first
+  task automatic test_d_reset_release();
+    int unsigned received_before;
+    d_ready_percent = 100;
+    d_client_limit = 1;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < DSLOTS; s++)
+      d_directed[b].push_back('{slot: DSLOT_W'(s), hdr: random_d_hdr(b)});
+    end
+    received_before = d_received;
+    d_start_at_release <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    d_start_at_release <= 1'b0;
+    @(posedge clk);
+    if (bank_d_valid != '1) fail("d_reset_release", "slots not valid at reset release");
+    wait_drained("d_reset_release", 500);
+    if (d_received - received_before != BANKS * DSLOTS)
+      fail("d_reset_release", $sformatf(
+           "%0d messages returned, %0d sent", d_received - received_before, BANKS * DSLOTS));
+    d_client_limit  = CLIENTS;
+    d_ready_percent = 70;
+  endtask
+
   initial begin
     int seed;
     int passed;
@@ -1114,6 +1161,7 @@ module tb_fabric;
     add_test("d_latency");
     add_test("d_bank_rr");
     add_test("random_drain");
+    add_test("d_reset_release");
 
     cycle = 0;
     a_sent = 0;
@@ -1122,6 +1170,7 @@ module tb_fabric;
     a_taken = 0;
     d_sent = 0;
     d_received = 0;
+    d_start_at_release = 1'b0;
     set_default_controls();
     bank_ready = '0;
     rst_n = 1'b0;
@@ -1137,6 +1186,7 @@ module tb_fabric;
     if (BANKS > 1) test_bank_block();
     test_d_latency();
     test_d_bank_rr();
+    test_d_reset_release();
     repeat (10) @(posedge clk);
 
     $display("A sent %0d taken %0d, D sent %0d received %0d", a_sent, a_taken, d_sent, d_received);
