@@ -175,7 +175,7 @@ module tb_axi_mem
     b.line = aw.line;
     b.due = cycle + (mem_fixed ? 8 : longint'($urandom_range((mem_b_lat_max > 0) ? mem_b_lat_max : mem_lat_max / 2, 1))) +
             longint'(mem_b_extra);
-    b.resp = ($urandom_range(99) < mem_bresp_err_pct) ? RESP_SLVERR : RESP_OKAY;
+    b.resp = ($urandom_range(99) < mem_bresp_err_pct || mem_berr.exists(aw.line)) ? RESP_SLVERR : RESP_OKAY;
     bq.push_back(b);
   endfunction
 
@@ -280,7 +280,7 @@ module tb_axi_mem
         if (debug) $display("%0d MEM %0d B id %0d line %h", cycle, PORT, bq[k].id, bq[k].line);
         line_done(bq[k].line);
         touch(bq[k].line);
-        mem_event(MEV_B, bq[k].line);
+        mem_event(MEV_B, bq[k].line, bq[k].resp[1]);
         bq.delete(k);
       end
 

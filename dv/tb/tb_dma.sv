@@ -1,6 +1,7 @@
 // DMA master on the AXI4 slave port (128 bits): INCR, WRAP and FIXED bursts, narrow and
-// unaligned transfers, random strobes, several IDs. Reads are checked against the versions
-// of the golden memory since their AR; writes enter the golden order as remote writes.
+// unaligned transfers, random strobes, several IDs. Read beats (data and RRESP) are checked
+// against the golden versions since their AR, BRESP against the memory port; writes enter the
+// golden order as remote writes.
 
 module tb_dma
   import tb_pkg::*;
@@ -76,11 +77,6 @@ module tb_dma
     return dma_wstrb(c, i);
   endfunction
 
-  // SLVERR expected on every response: the placeholder port, or a burst the specification refuses
-  function automatic logic refused(input dma_cmd_t c);
-    return dma_expect_slverr || !dma_legal(c);
-  endfunction
-
   // A write burst enters each line's order as a remote write, placed when observed or at B
   function automatic void add_write(input dma_cmd_t c);
     rop_t per_line[u64];
@@ -113,46 +109,109 @@ module tb_dma
     end
   endfunction
 
-  function automatic void write_done(input dma_cmd_t c, input logic [1:0] resp);
+  // At B every line of the burst is written, in L2 or in memory (the memory model keeps the
+  // data of a write it answers with an error)
+  function automatic void write_done(input dma_cmd_t c);
     for (int k = 0; k + 2 < rop_ids[c.opid].size(); k += 3) begin
       int id = rop_ids[c.opid][k];
       u64 line = {u64'(unsigned'(rop_ids[c.opid][k+2])), 32'(unsigned'(rop_ids[c.opid][k+1]))};
       int j = rop_find(line, id);
       if (j < 0) continue;
-      if (resp == RESP_OKAY) begin
-        if (!rops[line][j].applied) gold_put(line, rop_apply(gold_get(line), rops[line][j]));
-      end else if (rops[line][j].applied) tb_error($sformatf("DMA write to line %h answered SLVERR but was seen", line));
+      if (!rops[line][j].applied) gold_put(line, rop_apply(gold_get(line), rops[line][j]));
       rop_remove(line, j);
     end
     rop_ids.delete(c.opid);
+  endfunction
+
+  // Interface specification, DMA port: B is SLVERR when a line of the burst missed and its
+  // memory write was answered with an error. Seen at the ports: an errored memory B of one of
+  // the burst's lines while the burst was open.
+  function automatic logic [1:0] expected_bresp(input dma_cmd_t c, input longint issued);
+    u64 lines[$];
+    if (!dma_legal(c)) return RESP_SLVERR;
+    dma_lines(c, lines);
+    foreach (lines[i]) if (mem_b_error_since(lines[i], issued)) return RESP_SLVERR;
+    return RESP_OKAY;
+  endfunction
+
+  // Interface specification, DMA port: a read beat is SLVERR exactly when its bytes meet a
+  // poisoned or double-bit word; the golden line keeps poison per 64-bit word, memory beats
+  // read with RUSER poison or an RRESP error included
+  function automatic string beat_vs_version(input gline_t g, input line_data_t obs, input logic [63:0] mask,
+                                            input logic [1:0] resp);
+    logic [7:0] met = '0;
+    for (int w = 0; w < 8; w++) if (g.poison[w] && |mask[8*w+:8]) met[w] = 1'b1;
+    if (met != 0) return (resp == RESP_SLVERR) ? "" : $sformatf("RRESP %0d, but its bytes meet poisoned words %b", resp, met);
+    if (resp != RESP_OKAY) return $sformatf("RRESP %0d with no poisoned word under its bytes", resp);
+    for (int i = 0; i < 64; i++)
+      if (mask[i] && obs[8*i+:8] !== g.data[8*i+:8])
+        return $sformatf("byte %0d is %h, expected %h", i, obs[8*i+:8], g.data[8*i+:8]);
+    return "";
+  endfunction
+
+  // The latest version, or pending remote writes placed in the order the beat shows, or a
+  // version that was the latest at some time since the AR (later writes may have passed it)
+  function automatic string observe(input u64 line, input line_data_t obs, input logic [63:0] mask,
+                                    input logic [1:0] resp, input longint issued);
+    gline_t g = gold_get(line);
+    string why = beat_vs_version(g, obs, mask, resp);
+    int pend[$];
+    int n;
+    if (why == "") return "";
+    if (resp == RESP_OKAY && rops.exists(line)) begin
+      foreach (rops[line][k]) if (!rops[line][k].applied) pend.push_back(k);
+      foreach (pend[i]) begin
+        gline_t g1 = rop_apply(g, rops[line][pend[i]]);
+        if (beat_vs_version(g1, obs, mask, resp) == "") begin
+          rop_commit(line, pend[i], g);
+          return "";
+        end
+        foreach (pend[j]) begin
+          gline_t g2;
+          if (j == i) continue;
+          g2 = rop_apply(g1, rops[line][pend[j]]);
+          if (beat_vs_version(g2, obs, mask, resp) == "") begin
+            rop_commit(line, pend[i], g);
+            rop_commit(line, pend[j], g1);
+            return "";
+          end
+        end
+      end
+    end
+    n = hist[line].size();
+    for (int h = 0; h < n; h++) begin
+      if (h + 1 < n && hist_since[line][h+1] <= issued) continue;  // replaced before the AR
+      if (beat_vs_version(hist[line][h], obs, mask, resp) == "") return "";
+    end
+    if (hist_since[line][0] > issued) begin
+      dma_reads_undecided++;  // the versions of the window's start were dropped
+      return "";
+    end
+    return why;
   endfunction
 
   function automatic void read_beat(inout track_t t, input logic [127:0] d, input logic [1:0] resp);
     u64 a = beat_addr(t.cmd, t.beat);
     logic [15:0] lanes = lanes_of(t.cmd, t.beat);
     u64 line = (a & ~u64'(15)) >> 6;
-    if (resp != RESP_OKAY) begin
-      t.slverr_beats++;
+    line_data_t obs = '0;
+    logic [63:0] mask = '0;
+    int base = int'((a & ~u64'(15)) & 63);
+    string why;
+    if (resp != RESP_OKAY) t.slverr_beats++;
+    if (!dma_legal(t.cmd)) begin
+      if (resp != RESP_SLVERR)
+        tb_error($sformatf("DMA read id %0d beat %0d RRESP %0d, expected SLVERR (refused burst)", t.cmd.id, t.beat, resp));
       return;
     end
-    if (refused(t.cmd)) return;
-    begin
-      line_data_t obs = '0;
-      logic [63:0] mask = '0;
-      string why;
-      int base = int'((a & ~u64'(15)) & 63);
-      for (int k = 0; k < 16; k++) if (lanes[k]) begin
+    if (resp != RESP_OKAY) dma_slverr_seen++;
+    for (int k = 0; k < 16; k++)
+      if (lanes[k]) begin
         mask[base+k] = 1'b1;
         obs[8*(base+k)+:8] = d[8*k+:8];
       end
-      why = ref_observe(line, obs, '0, mask);
-      if (why != "") begin
-        // a version that was the latest at some time since the AR (later writes may have passed it)
-        int m = hist_window_match(line, t.issued, obs, '0, mask);
-        if (m == 0) tb_error($sformatf("DMA read id %0d addr %h beat %0d: %s", t.cmd.id, a, t.beat, why));
-        if (m < 0) dma_reads_undecided++;
-      end
-    end
+    why = observe(line, obs, mask, resp, t.issued);
+    if (why != "") tb_error($sformatf("DMA read id %0d addr %h beat %0d: %s", t.cmd.id, a, t.beat, why));
   endfunction
 
   function automatic void finish(input track_t t, input logic [1:0] resp);
@@ -181,6 +240,7 @@ module tb_dma
     end else begin
       if (arvalid && arready) begin
         automatic track_t t = '0;
+        dma_ar_count++;
         t.cmd = dma_q.pop_front();
         t.issued = cycle;
         rd_out.push_back(t);
@@ -189,7 +249,7 @@ module tb_dma
         automatic track_t t = '0;
         t.cmd = dma_q.pop_front();
         t.issued = cycle;
-        if (!refused(t.cmd)) add_write(t.cmd);
+        if (dma_legal(t.cmd)) add_write(t.cmd);
         wr_out.push_back(t);
         w_pending.push_back(t);
       end
@@ -212,6 +272,7 @@ module tb_dma
         if (k < 0) tb_error($sformatf("DMA R with id %0d and no read outstanding", rid));
         else begin
           automatic track_t t = rd_out[k];
+          dma_r_beats++;
           read_beat(t, rdata, rresp);
           if (t.cmd.opid != 0) begin
             if (!dma_rbeats.exists(t.cmd.opid)) begin
@@ -220,13 +281,6 @@ module tb_dma
             end
             dma_rbeats[t.cmd.opid].push_back(rdata);
             dma_rresps[t.cmd.opid].push_back(rresp);
-          end
-          if (refused(t.cmd) && rresp != RESP_SLVERR)
-            tb_error($sformatf("DMA read id %0d beat %0d RRESP %0d, expected SLVERR", rid, t.beat, rresp));
-          if (!refused(t.cmd) && rresp != RESP_OKAY) begin
-            dma_slverr_seen++;
-            tb_error($sformatf("DMA read id %0d addr %h beat %0d RRESP %0d, expected OKAY", rid, beat_addr(t.cmd, t.beat),
-                               t.beat, rresp));
           end
           if (rlast != (t.beat == int'(t.cmd.len)))
             tb_error($sformatf("DMA read id %0d RLAST %0d on beat %0d of %0d", rid, rlast, t.beat, t.cmd.len + 1));
@@ -242,14 +296,13 @@ module tb_dma
         foreach (wr_out[i]) if (k < 0 && wr_out[i].cmd.id == bid) k = i;
         if (k < 0) tb_error($sformatf("DMA B with id %0d and no write outstanding", bid));
         else begin
-          if (refused(wr_out[k].cmd) && bresp != RESP_SLVERR)
-            tb_error($sformatf("DMA write id %0d BRESP %0d, expected SLVERR", bid, bresp));
-          if (!refused(wr_out[k].cmd)) begin
-            if (bresp != RESP_OKAY) begin
-              dma_slverr_seen++;
-              tb_error($sformatf("DMA write id %0d addr %h BRESP %0d, expected OKAY", bid, wr_out[k].cmd.addr, bresp));
-            end
-            write_done(wr_out[k].cmd, bresp);
+          automatic logic [1:0] exp_resp = expected_bresp(wr_out[k].cmd, wr_out[k].issued);
+          if (bresp != exp_resp)
+            tb_error($sformatf("DMA write id %0d addr %h BRESP %0d, expected %0d", bid, wr_out[k].cmd.addr, bresp,
+                               exp_resp));
+          if (dma_legal(wr_out[k].cmd)) begin
+            if (bresp != RESP_OKAY) dma_slverr_seen++;
+            write_done(wr_out[k].cmd);
           end
           finish(wr_out[k], bresp);
           wr_out.delete(k);
@@ -260,7 +313,7 @@ module tb_dma
       if (!(arvalid && !arready) && !(awvalid && !awready)) begin
         arvalid <= 1'b0;
         awvalid <= 1'b0;
-        if (dma_q.size() != 0 && !(arvalid && arready) && !(awvalid && awready)) begin
+        if (dma_q.size() != 0 && (dma_back_to_back || (!(arvalid && arready) && !(awvalid && awready)))) begin
           automatic dma_cmd_t c = dma_q[0];
           if (c.write) begin
             awvalid <= 1'b1;
@@ -269,9 +322,9 @@ module tb_dma
             awlen <= c.len;
             awsize <= c.size;
             awburst <= c.burst;
-            awlock <= 1'b0;
-            awcache <= 4'b0011;
-            awprot <= 3'b000;
+            awlock <= c.lock;
+            awcache <= 4'b0011 ^ c.cache_flip;
+            awprot <= c.prot;
           end else begin
             arvalid <= 1'b1;
             arid <= c.id;
@@ -279,9 +332,9 @@ module tb_dma
             arlen <= c.len;
             arsize <= c.size;
             arburst <= c.burst;
-            arlock <= 1'b0;
-            arcache <= 4'b0011;
-            arprot <= 3'b000;
+            arlock <= c.lock;
+            arcache <= 4'b0011 ^ c.cache_flip;
+            arprot <= c.prot;
           end
         end
       end
@@ -293,8 +346,8 @@ module tb_dma
           wlast <= w_beat == int'(w_pending[0].cmd.len);
         end else wvalid <= 1'b0;
       end
-      rready <= $urandom_range(9) != 0;
-      bready <= $urandom_range(9) != 0;
+      rready <= $urandom_range(99) < dma_rready_pct;
+      bready <= $urandom_range(99) < dma_bready_pct;
       dma_idle = dma_q.size() == 0 && rd_out.size() == 0 && wr_out.size() == 0 && !arvalid && !awvalid;
     end
   end

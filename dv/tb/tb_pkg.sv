@@ -180,18 +180,21 @@ package tb_pkg;
     mem_ev_kind_e kind;
     u64 line;
     longint at;
+    logic err;  // B: BRESP was an error
   } mem_ev_t;
   mem_ev_t mem_events[$];
   int mem_writes_open[u64];  // AW accepted, B not yet sent
   longint mem_last_b[u64];  // cycle of the line's last B handshake
   int mem_b_extra = 0;  // added to every write response latency
   int mem_b_lat_max = 0;  // write response latency drawn from 1..this; 0: 1..mem_lat_max/2
+  logic mem_berr[u64];  // lines whose every write is answered BRESP SLVERR
 
-  function automatic void mem_event(input mem_ev_kind_e kind, input u64 line);
+  function automatic void mem_event(input mem_ev_kind_e kind, input u64 line, input logic err = 1'b0);
     mem_ev_t e;
     e.kind = kind;
     e.line = line;
     e.at = cycle;
+    e.err = err;
     mem_events.push_back(e);
     if (kind == MEV_AW) mem_writes_open[line] = mem_writes_open.exists(line) ? mem_writes_open[line] + 1 : 1;
     if (kind == MEV_B) begin
@@ -208,6 +211,14 @@ package tb_pkg;
     int n = 0;
     foreach (mem_events[i]) if (mem_events[i].kind == kind && mem_events[i].line == line && mem_events[i].at >= since) n++;
     return n;
+  endfunction
+
+  // An errored B of the line at or after a cycle
+  function automatic logic mem_b_error_since(input u64 line, input longint since);
+    foreach (mem_events[i])
+      if (mem_events[i].kind == MEV_B && mem_events[i].line == line && mem_events[i].at >= since && mem_events[i].err)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic longint mem_first(input mem_ev_kind_e kind, input u64 line, input longint since = 0);
@@ -782,16 +793,23 @@ package tb_pkg;
     int data_seed;
     logic random_strobes;
     logic odd_beats_empty;  // beats 1, 3, ... carry no strobes
+    logic lock;  // AxLOCK: exclusive, done as a normal access
+    logic [3:0] cache_flip;  // XORed into the usual AxCACHE 4'b0011 (ignored by the port)
+    logic [2:0] prot;
     int opid;
   } dma_cmd_t;
   dma_cmd_t dma_q[$];
   dma_cmd_t dma_cmds[int];  // every queued command by operation id
-  logic dma_expect_slverr = '0;  // the I/O adapter is not built: every burst answers SLVERR
   logic dma_idle = '0;
   logic [127:0] dma_rbeats[int][$];  // read data per command (opid), in beat order
   logic [1:0] dma_rresps[int][$];
-  longint dma_slverr_seen = '0;  // SLVERR responses on legal bursts (checked bursts only)
+  longint dma_slverr_seen = '0;  // SLVERR responses on legal bursts, each one predicted by the model
   longint dma_reads_undecided = '0;  // read beats whose window fell outside the kept versions
+  logic dma_back_to_back = '0;  // AR/AW on consecutive cycles (else a gap cycle after each handshake)
+  int dma_rready_pct = 90;
+  int dma_bready_pct = 90;
+  longint dma_ar_count = '0;  // AR handshakes
+  longint dma_r_beats = '0;  // R handshakes
 
   // AXI4 burst rules on the 128-bit DMA port: byte address of beat i, its byte lanes, the
   // model's data and strobes for it

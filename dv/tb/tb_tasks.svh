@@ -44,7 +44,6 @@ function void init_knobs();
   mem_lat_max = 60;
   mem_stall_pct = 0;
   mem_bresp_err_pct = 0;
-  dma_expect_slverr = 1'b1;
   measure = 1'b0;
   inclusion_on = 1'b1;
   mem_interleave_port = -1;

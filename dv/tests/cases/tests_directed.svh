@@ -672,34 +672,6 @@ task t_release_not_held();
   end_check();
 endtask
 
-task t_dma_slverr();
-  int ids[$];
-  dma_cmd_t c;
-  // today's port answers SLVERR to every burst (interface specification, DMA port)
-  dma_expect_slverr = 1'b1;
-  for (int k = 0; k < 6; k++) begin
-    int id = ++next_op_id;
-    c = '0;
-    c.write = k % 2;
-    c.id = 4'(k);
-    c.addr = 64'h1_0000 + u64'(k * 64 + 4);
-    c.len = 8'(k);
-    c.size = 3'(k % 5);
-    c.burst = (k == 4) ? 2'b00 : 2'b01;
-    c.data_seed = k;
-    c.opid = id;
-    results[id] = '0;
-    dma_q.push_back(c);
-    ids.push_back(id);
-  end
-  foreach (ids[i]) begin
-    wait_op(ids[i], 5000);
-    if (results[ids[i]].done && results[ids[i]].value[1:0] != RESP_SLVERR)
-      tb_error($sformatf("DMA burst %0d answered %0d", i, results[ids[i]].value[1:0]));
-  end
-  end_check();
-endtask
-
 task t_apb_regs();
   logic [31:0] v;
   logic err;
@@ -800,7 +772,6 @@ task run_directed(input string name, output logic found);
     "probeack_no_probe": t_probeack_no_probe();
     "e_unknown_sink": t_e_unknown_sink();
     "release_not_held": t_release_not_held();
-    "dma_slverr": t_dma_slverr();
     "apb_regs": t_apb_regs();
     "amo_basic": t_amo_basic();
     "amo_shared3": t_amo_shared3();

@@ -1,6 +1,7 @@
 // DMA port tests (interface specification, DMA port): hits and misses, narrow, unaligned, WRAP
 // and FIXED bursts with strobes, per-ID order, L1-dirty lines, a partial write miss met by an
-// acquire, refused bursts, and random DMA traffic beside the clients.
+// acquire, refused bursts, error responses, poison under partial writes, random DMA traffic
+// beside the clients, and a stream of DMA hits while clients miss.
 
 localparam int DMA_FIXED = 0, DMA_INCR = 1, DMA_WRAP = 2;
 localparam int CNT_HITS = 0, CNT_MISSES = 1, CNT_WRITEBACKS = 2, CNT_PROBES = 3;
@@ -100,7 +101,6 @@ task t_dma_read_hit_miss();
   longint t0, t1;
   logic [63:0] v;
   op_result_t r;
-  dma_expect_slverr = 1'b0;
   make_present(hit_line);
   for (int k = 0; k < 4; k++) span.push_back(any_line(1008 + k));
   make_present(span[1]);
@@ -154,7 +154,6 @@ task t_dma_write_hit_miss();
   longint t0, t1;
   logic [63:0] v;
   op_result_t r;
-  dma_expect_slverr = 1'b0;
   make_present(hit_line);
   wait_all_idle();
   tick(100);
@@ -257,7 +256,6 @@ endtask
 
 task t_dma_narrow();
   u64 page_a = 64'h50_0040, page_b = 64'h50_0080;  // line addresses at 4 KiB boundaries
-  dma_expect_slverr = 1'b0;
   dma_narrow_pass(page_a, 100, "absent lines");
   for (int k = 0; k < 4; k++) make_present(page_b + u64'(k));
   wait_all_idle();
@@ -274,7 +272,6 @@ task t_dma_id_order();
   line_data_t exp[u64];
   u64 lines[$];
   int w[4], rd[4];
-  dma_expect_slverr = 1'b0;
   mem_b_extra = 400;
   mem_lat_min = 150;
   mem_lat_max = 200;
@@ -328,7 +325,6 @@ task t_dma_read_dirty_l1();
   int id;
   logic [63:0] v;
   op_result_t r;
-  dma_expect_slverr = 1'b0;
   store(0, line_m, 8, 64'h0D1A_0000_0000_0008);
   store(0, line_m, 40, 64'h0D1A_0000_0000_0028);
   load(NCL - 1, line_e, 0, v, r);  // E in the last client
@@ -361,7 +357,6 @@ endtask
 task t_dma_write_dirty_l1();
   u64 lines[3];
   int reader = NCL - 1;
-  dma_expect_slverr = 1'b0;
   for (int k = 0; k < 3; k++) lines[k] = line_in_set(k % NBANKS, 70 + k, 0);
   for (int k = 0; k < 3; k++) begin
     line_data_t exp;
@@ -402,7 +397,6 @@ endtask
 // ---------------------------------------------------------------------------------------
 task t_dma_write_miss_acquire();
   int reader = NCL - 1;
-  dma_expect_slverr = 1'b0;
   mem_b_extra = 300;
   for (int k = 0; k < 4; k++) begin
     u64 line = line_in_set(k % NBANKS, 90 + k, 0);
@@ -462,7 +456,6 @@ task t_dma_refused();
   int b_beats[7] = '{4, 3, 4, 17, 2, 1, 1};
   int b_size[7] = '{4, 4, 4, 2, 4, 5, 7};
   int b_burst[7] = '{1, 2, 2, 0, 3, 1, 1};
-  dma_expect_slverr = 1'b0;
   targets[0] = page_end;
   targets[1] = page_end + 1;
   store(0, page_end, 0, 64'hBAD0_0000_0000_0001);
@@ -554,7 +547,6 @@ task t_dma_random();
   int bursts = 0, line_reads = 0, line_writes = 0, run_reads = 0, run_writes = 0;
   logic [31:0] reads0, writes0, reads1, writes1;
   int budget = (len > 0) ? len : 200;
-  dma_expect_slverr = 1'b0;
   rand_common();
   footprint_lines(NLINES, base);
   counter_read(CNT_DMA_READS, reads0);
@@ -619,7 +611,6 @@ endtask
 // ---------------------------------------------------------------------------------------
 task t_dma_wb_race();
   int rounds = 4;
-  dma_expect_slverr = 1'b0;
   l1_capacity = 64;
   mem_b_extra = 2000;
   csr_write_ok(12'h100, 32'h1);  // client 0 allocates only into way 0
@@ -669,6 +660,470 @@ task t_dma_wb_race();
   end_check();
 endtask
 
+// ---------------------------------------------------------------------------------------
+// Error responses (interface specification, DMA port and errors). The DMA model predicts
+// every RRESP and BRESP from the golden memory and the memory port; the tests below also
+// state the expected response of each beat from the words they poisoned.
+// ---------------------------------------------------------------------------------------
+
+// Expected RRESP per beat: SLVERR where the beat's bytes in `line` meet a word of `bad_words`
+function void dma_expect_rresps(input int opid, input u64 line, input logic [7:0] bad_words, input string what);
+  dma_cmd_t c = dma_cmds[opid];
+  if (!dma_rresps.exists(opid) || dma_rresps[opid].size() != int'(c.len) + 1) begin
+    tb_error($sformatf("%s: %0d read responses captured, expected %0d", what, dma_rresps.exists(opid) ?
+                       dma_rresps[opid].size() : 0, int'(c.len) + 1));
+    return;
+  end
+  for (int i = 0; i <= int'(c.len); i++) begin
+    u64 beat_base = dma_beat_addr(c, i) & ~u64'(15);
+    logic [15:0] lanes = dma_lanes(c, i);
+    logic meets = 1'b0;
+    logic [1:0] want;
+    for (int k = 0; k < 16; k++)
+      if (lanes[k] && ((beat_base + u64'(k)) >> 6) == line && bad_words[int'(((beat_base + u64'(k)) & 63) >> 3)])
+        meets = 1'b1;
+    want = meets ? RESP_SLVERR : RESP_OKAY;
+    if (dma_rresps[opid][i] != want)
+      tb_error($sformatf("%s: beat %0d (address %h) RRESP %0d, expected %0d", what, i, dma_beat_addr(c, i),
+                         dma_rresps[opid][i], want));
+  end
+endfunction
+
+// The 64-bit words of the memory beats in `beats`
+function logic [7:0] words_of_mem_beats(input logic [7:0] beats);
+  logic [7:0] w = '0;
+  for (int b = 0; b < NBEATS; b++) if (beats[b]) w |= beat_words(b);
+  return w;
+endfunction
+
+// A DMA-port error of this kind on the line: bank, set and address checked, client not
+function err_rec_t dma_err_rec(input int kind, input u64 line);
+  return err_rec(kind, -1, bank_of(line), set_of(line), 1'b1, line);
+endfunction
+
+// Client 0 writes the line back with a double-bit error injected into word 0 of its first
+// beat (ERR_INJECT); the line stays in L2 Dirty with no holder
+task make_double_bit(input u64 line, input logic [63:0] value);
+  op_result_t r;
+  gline_t g;
+  store(0, line, 0, value);
+  wait_all_idle();
+  tick(100);  // nothing else is written in the bank from here
+  arm_inject(bank_of(line), 1'b1);
+  do_op(0, OP_RELEASE, line, r);
+  tick(20);
+  expect_inject_used();
+  g = gold_get(line);
+  g.poison[0] = 1'b1;  // interface specification, ERR_INJECT: data bits 0 and 1 of word 0
+  gold_put(line, g);
+endtask
+
+// An error that may be logged (count bound); MORE is then either value unless already sure
+function void elog_add_maybe_more(input int kind);
+  int k = (kind == ERRK_DATA_CE) ? ELOG_CE : ELOG_UE;
+  elog_add_maybe(kind);
+  if (elog_more[k] == 0 && elog_cands[k].size() != 0) elog_more[k] = 2;
+endfunction
+
+// One read burst
+function int dma_read_cmd(input int id, input u64 addr, input int beats, input int size, input int burst);
+  return dma_push(0, id, addr, beats, size, burst);
+endfunction
+
+// ---------------------------------------------------------------------------------------
+// dma_slverr: the port's OKAY/SLVERR rules. Legal bursts of every kind, exclusive ones and
+// other AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY or DECERR); each
+// refused kind gets SLVERR on every R beat or on B with no memory access; a read gets SLVERR
+// on exactly the beats whose bytes meet a poisoned word, as a miss and as a hit; a write miss
+// whose memory write fails gets B SLVERR, and OKAY again once memory answers OKAY.
+// ---------------------------------------------------------------------------------------
+task t_dma_slverr();
+  u64 fresh = any_line(1401), present = any_line(1403), poisoned = any_line(1405), failing = any_line(1407);
+  u64 page_end = 64'h51_103F;  // last line of a 4 KiB page
+  int ids[$];
+  int id;
+  longint t0;
+  logic [7:0] bad_words;
+  // legal: offset, beats, size, burst
+  int l_off[8] = '{0, 3, 'h20, 'h10, 0, 'h28, 5, 'h30};
+  int l_beats[8] = '{4, 7, 4, 2, 16, 3, 1, 8};
+  int l_size[8] = '{4, 0, 2, 3, 1, 3, 0, 1};
+  int l_burst[8] = '{DMA_INCR, DMA_INCR, DMA_WRAP, DMA_WRAP, DMA_FIXED, DMA_INCR, DMA_FIXED, DMA_WRAP};
+  // refused: offset from the page-end line, beats, size, burst
+  int r_off[6] = '{'h20, 0, 4, 0, 0, 0};
+  int r_beats[6] = '{4, 3, 4, 17, 2, 1};
+  int r_size[6] = '{4, 4, 4, 2, 4, 5};
+  int r_burst[6] = '{DMA_INCR, DMA_WRAP, DMA_WRAP, DMA_FIXED, 3, DMA_INCR};
+  make_present(present);
+  make_present(page_end);
+  wait_all_idle();
+  tick(50);
+  for (int k = 0; k < 16; k++) begin
+    dma_cmd_t c = '0;
+    int j = k % 8;
+    c.write = k >= 8;
+    c.id = 4'(k);
+    c.addr = (((j % 2 == 0) ? fresh : present) << 6) + u64'(l_off[j]);
+    c.len = 8'(l_beats[j] - 1);
+    c.size = 3'(l_size[j]);
+    c.burst = 2'(l_burst[j]);
+    c.lock = k % 3 == 0;
+    c.cache_flip = 4'(k * 7);
+    c.prot = 3'(k);
+    c.data_seed = 1400 + k;
+    if (!dma_legal(c)) tb_error($sformatf("legal burst %0d is refused (test error)", k));
+    ids.push_back(dma_push_cmd(c));
+  end
+  foreach (ids[i]) begin
+    dma_wait(ids[i], $sformatf("legal burst %0d", i));
+    if (!dma_cmds[ids[i]].write) dma_expect_rresps(ids[i], fresh, 8'h0, $sformatf("legal read %0d", i));
+    else dma_expect_resp(ids[i], RESP_OKAY, $sformatf("legal write %0d", i));
+  end
+  // refused kinds: SLVERR on every beat, no memory access
+  ids = {};
+  t0 = cycle;
+  for (int k = 0; k < 12; k++) begin
+    int j = k % 6;
+    ids.push_back(dma_push(k >= 6, k, (page_end << 6) + u64'(r_off[j]), r_beats[j], r_size[j], r_burst[j], 1420 + k));
+  end
+  foreach (ids[i]) begin
+    dma_wait(ids[i], $sformatf("refused burst %0d", i));
+    if (dma_cmds[ids[i]].write) dma_expect_resp(ids[i], RESP_SLVERR, $sformatf("refused write %0d", i));
+    else if (results[ids[i]].done && results[ids[i]].value[63:32] != 32'(dma_cmds[ids[i]].len) + 1)
+      tb_error($sformatf("refused read %0d: %0d SLVERR beats of %0d", i, results[ids[i]].value[63:32],
+                         int'(dma_cmds[ids[i]].len) + 1));
+  end
+  if (mem_count(MEV_AR, page_end, t0) != 0 || mem_count(MEV_AW, page_end, t0) != 0 ||
+      mem_count(MEV_AR, page_end + 1, t0) != 0 || mem_count(MEV_AW, page_end + 1, t0) != 0)
+    tb_error("a refused burst accessed memory");
+  // poison on the last memory beat: SLVERR on the DMA beats in it, as a miss and as a hit
+  mem_poison[poisoned] = 8'(1 << (NBEATS - 1));
+  bad_words = words_of_mem_beats(8'(1 << (NBEATS - 1)));
+  id = dma_read_cmd(1, poisoned << 6, 4, 4, DMA_INCR);
+  dma_wait(id, "read miss of a poisoned beat");
+  dma_expect_rresps(id, poisoned, bad_words, "read miss of a poisoned beat");
+  make_present(poisoned);
+  wait_all_idle();
+  id = dma_read_cmd(2, poisoned << 6, 4, 4, DMA_INCR);
+  dma_wait(id, "read hit of a poisoned beat");
+  dma_expect_rresps(id, poisoned, bad_words, "read hit of a poisoned beat");
+  // a failing memory write on a write miss
+  mem_berr[failing] = 1'b1;
+  id = dma_push(1, 3, failing << 6, 4, 4, DMA_INCR, 1440);
+  dma_wait(id, "write miss, memory write error");
+  dma_expect_resp(id, RESP_SLVERR, "write miss, memory write error");
+  mem_berr.delete(failing);
+  id = dma_push(1, 3, failing << 6, 4, 4, DMA_INCR, 1441);
+  dma_wait(id, "write miss, memory OKAY");
+  dma_expect_resp(id, RESP_OKAY, "write miss, memory OKAY");
+  details = {details, $sformatf("predicted_slverr=%0d ", dma_slverr_seen)};
+  end_check();
+endtask
+
+// ---------------------------------------------------------------------------------------
+// dma_read_miss_error: RRESP error and RUSER poison on one memory beat of lines absent from
+// L2, each beat position in turn. Whole-line reads, narrow reads inside and outside the errored
+// beat and a two-line burst: SLVERR exactly on the beats whose bytes fall in the errored memory
+// beat, right data elsewhere, every read a memory read (no allocation), UE log MEM_READ or
+// POISON_IN with the line's bank, set and address.
+// ---------------------------------------------------------------------------------------
+task t_dma_read_miss_error();
+  for (int kind = 0; kind < 2; kind++)
+    for (int b = 0; b < NBEATS; b++) begin
+      u64 line = any_line(1500 + 16 * kind + 2 * b);  // line + 1 stays clean
+      logic [7:0] bad_words = words_of_mem_beats(8'(1 << b));
+      int err_kind = (kind == 0) ? ERRK_MEM_READ : ERRK_POISON_IN;
+      int good_off = (b == 0) ? 64 - 8 : 0;  // a word outside the errored beat
+      int ids[4];
+      string label = $sformatf("%s on memory beat %0d", (kind == 0) ? "RRESP error" : "RUSER poison", b);
+      longint t0;
+      if (kind == 0) mem_rerr[line] = 8'(1 << b);
+      else mem_poison[line] = 8'(1 << b);
+      elog_clear_all();
+      t0 = cycle;
+      ids[0] = dma_read_cmd(1, line << 6, 4, 4, DMA_INCR);
+      dma_wait(ids[0], label);
+      dma_expect_rresps(ids[0], line, bad_words, {label, ", whole line"});
+      elog_add(dma_err_rec(err_kind, line));
+      elog_wait();
+      elog_check({label, ", whole line"});
+      ids[1] = dma_read_cmd(2, (line << 6) + u64'(BEAT_BYTES * b + BEAT_BYTES - 1), 1, 0, DMA_INCR);  // last byte
+      ids[2] = dma_read_cmd(3, (line << 6) + u64'(good_off), 1, 3, DMA_INCR);
+      ids[3] = dma_read_cmd(4, line << 6, 8, 4, DMA_INCR);
+      for (int k = 1; k < 4; k++) dma_wait(ids[k], $sformatf("%s, read %0d", label, k));
+      dma_expect_rresps(ids[1], line, bad_words, {label, ", one byte inside"});
+      dma_expect_rresps(ids[2], line, bad_words, {label, ", one word outside"});
+      dma_expect_rresps(ids[3], line, bad_words, {label, ", two-line burst"});
+      elog_add(dma_err_rec(err_kind, line));
+      elog_add(dma_err_rec(err_kind, line));
+      elog_add_maybe_more(err_kind);  // the read of a good word still takes the errored memory beat
+      elog_wait();
+      elog_check({label, ", later reads"});
+      if (mem_count(MEV_AR, line, t0) != 4)
+        tb_error($sformatf("%s: %0d memory reads of the line for 4 DMA reads, expected 4 (no allocation)", label,
+                           mem_count(MEV_AR, line, t0)));
+    end
+  end_check();
+endtask
+
+// ---------------------------------------------------------------------------------------
+// dma_read_hit_error: lines present in L2 with a double-bit error (ERR_INJECT, word 0 of a
+// released dirty line), a poisoned fill (RUSER) and an RRESP-errored fill. Whole-line, narrow
+// and WRAP reads get SLVERR exactly on the beats whose bytes meet a bad word, no memory read;
+// the first such read logs DATA_UE with the line's bank, set and address.
+// ---------------------------------------------------------------------------------------
+task t_dma_read_hit_error();
+  u64 dbl = line_in_set(NBANKS - 1, 12 % NSETS, 0);
+  u64 pois = any_line(1601), rerr = any_line(1603);
+  logic [7:0] bad[3];
+  u64 lines[3];
+  int ids[$];
+  longint t0;
+  make_double_bit(dbl, 64'hD0B1_E000_0000_0001);
+  bad[0] = 8'h01;
+  mem_poison[pois] = 8'h1;
+  bad[1] = words_of_mem_beats(8'h1);
+  make_present(pois);
+  mem_rerr[rerr] = 8'(1 << (NBEATS - 1));
+  bad[2] = words_of_mem_beats(8'(1 << (NBEATS - 1)));
+  make_present(rerr);
+  lines = '{dbl, pois, rerr};
+  wait_all_idle();
+  tick(50);
+  for (int j = 0; j < 3; j++) begin
+    string label = $sformatf("read hit of line %0d", j);
+    elog_clear_all();
+    t0 = cycle;
+    ids = {};
+    ids.push_back(dma_read_cmd(1, lines[j] << 6, 4, 4, DMA_INCR));
+    dma_wait(ids[0], label);
+    dma_expect_rresps(ids[0], lines[j], bad[j], {label, ", whole line"});
+    elog_add(dma_err_rec(ERRK_DATA_UE, lines[j]));
+    elog_wait();
+    elog_check({label, ", whole line"});
+    ids.push_back(dma_read_cmd(2, (lines[j] << 6) + 8, 1, 3, DMA_INCR));  // word 1 only
+    ids.push_back(dma_read_cmd(3, (lines[j] << 6) + 7, 1, 0, DMA_INCR));  // last byte of word 0
+    ids.push_back(dma_read_cmd(4, (lines[j] << 6) + 4, 1, 2, DMA_INCR));
+    ids.push_back(dma_read_cmd(5, (lines[j] << 6) + 8, 4, 2, DMA_WRAP));  // bytes 8..15 then 0..7
+    ids.push_back(dma_read_cmd(6, (lines[j] << 6) + 56, 2, 3, DMA_INCR));  // word 7, then the next line
+    for (int k = 1; k < ids.size(); k++) begin
+      dma_wait(ids[k], $sformatf("%s, read %0d", label, k));
+      dma_expect_rresps(ids[k], lines[j], bad[j], $sformatf("%s, read %0d", label, k));
+      elog_add_maybe_more(ERRK_DATA_UE);
+    end
+    elog_wait();
+    elog_check({label, ", narrow reads"});
+    if (mem_count(MEV_AR, lines[j], t0) != 0) tb_error($sformatf("%s: the line was read from memory", label));
+  end
+  end_check();
+endtask
+
+// ---------------------------------------------------------------------------------------
+// dma_write_miss_error: memory answers BRESP SLVERR for chosen lines. A full-line and a
+// partial write miss get B SLVERR after the memory B; a three-line burst whose middle line
+// misses into a failing write gets SLVERR while its two hit lines are written; a burst over
+// present lines and a miss to a line whose memory answers OKAY get OKAY; UE log MEM_WRITE.
+// ---------------------------------------------------------------------------------------
+task t_dma_write_miss_error();
+  u64 full_line = any_line(1701), part_line = any_line(1703), run = any_line(1708);
+  int id_full, id_part, id_run, id_hits, id_ok;
+  longint t0;
+  make_present(run);
+  make_present(run + 2);
+  make_present(run + 4);
+  make_present(run + 5);
+  make_present(run + 6);
+  wait_all_idle();
+  tick(50);
+  mem_berr[full_line] = 1'b1;
+  mem_berr[part_line] = 1'b1;
+  mem_berr[run + 1] = 1'b1;
+  elog_clear_all();
+  t0 = cycle;
+  id_full = dma_push(1, 1, full_line << 6, 4, 4, DMA_INCR, 1710);
+  dma_wait(id_full, "full-line write miss");
+  dma_expect_resp(id_full, RESP_SLVERR, "full-line write miss");
+  if (!mem_last_b.exists(full_line) || results[id_full].done_cycle < mem_last_b[full_line])
+    tb_error("full-line write miss: B before the memory B");
+  elog_add(dma_err_rec(ERRK_MEM_WRITE, full_line));
+  elog_wait();
+  elog_check("full-line write miss");
+  id_part = dma_push(1, 2, (part_line << 6) + 12, 3, 2, DMA_INCR, 1711);
+  id_run = dma_push(1, 3, run << 6, 12, 4, DMA_INCR, 1712);  // hit, miss into a failing write, hit
+  id_hits = dma_push(1, 4, (run + 4) << 6, 12, 4, DMA_INCR, 1713);
+  id_ok = dma_push(1, 5, (run + 3) << 6, 4, 4, DMA_INCR, 1714);
+  dma_wait(id_part, "partial write miss");
+  dma_wait(id_run, "three-line burst with a failing miss");
+  dma_wait(id_hits, "three-line burst of hits");
+  dma_wait(id_ok, "write miss, memory OKAY");
+  dma_expect_resp(id_part, RESP_SLVERR, "partial write miss");
+  dma_expect_resp(id_run, RESP_SLVERR, "three-line burst with a failing miss");
+  dma_expect_resp(id_hits, RESP_OKAY, "three-line burst of hits");
+  dma_expect_resp(id_ok, RESP_OKAY, "write miss, memory OKAY");
+  elog_add(dma_err_rec(ERRK_MEM_WRITE, part_line));
+  elog_add(dma_err_rec(ERRK_MEM_WRITE, run + 1));
+  elog_wait();
+  elog_check("later write misses");
+  if (mem_count(MEV_AW, run, t0) != 0 || mem_count(MEV_AW, run + 2, t0) != 0)
+    tb_error("three-line burst: a hit line was written to memory");
+  if (mem_count(MEV_AW, run + 1, t0) != 1) tb_error("three-line burst: the missing line was not written to memory once");
+  mem_berr.delete();
+  end_check();
+endtask
+
+// ---------------------------------------------------------------------------------------
+// dma_partial_poison: partial DMA writes into poisoned words of a present line. All eight
+// words poisoned by a RUSER fill; one burst per case: word 0 written whole (clears), 4 bytes of
+// word 1 (stays), word 2 whole and half of word 3 in one burst, word 4 whole beside an empty
+// beat over word 5, word 6 whole from two 4-byte beats of one burst (one line operation,
+// clears), word 7 in two bursts of 4 bytes (stays). A word-per-beat read then gets SLVERR on
+// words 1, 3, 5 and 7 only, with the written data elsewhere. A double-bit word (ERR_INJECT)
+// stays bad under a 4-byte write and is cleared by an 8-byte one.
+// ---------------------------------------------------------------------------------------
+task t_dma_partial_poison();
+  u64 line = any_line(1801), dbl = line_in_set(NBANKS - 1, 14 % NSETS, 0);
+  int id;
+  longint t0;
+  dma_cmd_t c;
+  // offset, beats, size, odd beats empty
+  int w_off[7] = '{0, 8, 16, 32, 48, 56, 60};
+  int w_beats[7] = '{1, 1, 3, 2, 2, 1, 1};
+  int w_size[7] = '{3, 2, 2, 3, 2, 2, 2};
+  int w_odd[7] = '{0, 0, 0, 1, 0, 0, 0};
+  mem_poison[line] = 8'((1 << NBEATS) - 1);
+  make_present(line);
+  wait_all_idle();
+  tick(50);
+  t0 = cycle;
+  for (int k = 0; k < 7; k++) begin
+    c = '0;
+    c.write = 1'b1;
+    c.id = 4'(k);
+    c.addr = (line << 6) + u64'(w_off[k]);
+    c.len = 8'(w_beats[k] - 1);
+    c.size = 3'(w_size[k]);
+    c.burst = DMA_INCR;
+    c.data_seed = 1800 + k;
+    c.odd_beats_empty = w_odd[k][0];
+    id = dma_push_cmd(c);
+    dma_wait(id, $sformatf("partial write %0d", k));
+    dma_expect_resp(id, RESP_OKAY, $sformatf("partial write %0d", k));
+  end
+  if (gold_get(line).poison != 8'hAA)
+    tb_error($sformatf("golden poison %b after the writes, expected 10101010 (test or model error)",
+                       gold_get(line).poison));
+  id = dma_read_cmd(1, line << 6, 8, 3, DMA_INCR);
+  dma_wait(id, "word-per-beat read");
+  dma_expect_rresps(id, line, 8'hAA, "word-per-beat read");
+  if (mem_count(MEV_AR, line, t0) != 0 || mem_count(MEV_AW, line, t0) != 0)
+    tb_error("partial writes into a present line accessed memory");
+  // double-bit word 0: a 4-byte write keeps it bad, an 8-byte write clears it
+  make_double_bit(dbl, 64'hD0B1_E000_0000_0002);
+  id = dma_push(1, 8, (dbl << 6) + 2, 1, 2, DMA_INCR, 1810);
+  dma_wait(id, "4-byte write into a double-bit word");
+  id = dma_read_cmd(2, (dbl << 6) + 4, 1, 2, DMA_INCR);
+  dma_wait(id, "read after the 4-byte write");
+  dma_expect_rresps(id, dbl, 8'h01, "read after the 4-byte write");
+  id = dma_push(1, 8, dbl << 6, 1, 3, DMA_INCR, 1811);
+  dma_wait(id, "8-byte write over the double-bit word");
+  id = dma_read_cmd(2, dbl << 6, 4, 4, DMA_INCR);
+  dma_wait(id, "read after the 8-byte write");
+  dma_expect_rresps(id, dbl, 8'h00, "read after the 8-byte write");
+  end_check();
+endtask
+
+// ---------------------------------------------------------------------------------------
+// dma_hit_stream: one bank takes a stream of one-beat DMA read hits, AR on every cycle and
+// RREADY high, with a write miss now and then, while clients (as many as half the MSHRs, one
+// operation open each) miss and store into other sets of that bank. The stream runs until
+// every client operation is done. Every
+// operation must finish within the worst-wait target's 2,000 cycles of being queued, and all
+// data is checked against the golden memory (fills, write-miss W beats and MSHR completions
+// must get S0 slots between the DMA hits).
+// ---------------------------------------------------------------------------------------
+task t_dma_hit_stream();
+  localparam int HIT_LINES = 32;
+  localparam int WAIT_LIMIT = 2000;
+  int ops_per_client = (len > 0) ? len : 24;
+  int half = NSETS / 2;
+  u64 hits[HIT_LINES];
+  int open_ops[NCL][$];
+  longint queued_at[int];
+  int active = (NCL < NMSHRS / 2) ? NCL : NMSHRS / 2;  // client misses hold half the MSHRs, DMA hits the rest
+  int done_ops = 0, total_ops = ops_per_client * active, next_op[NCL];
+  int dma_ids[$];
+  longint worst = 0, t_start, ar0, r0;
+  int dma_reads = 0, dma_writes = 0;
+  for (int k = 0; k < HIT_LINES; k++) begin
+    hits[k] = line_in_set(0, k % half, 40 + k / half);
+    make_present(hits[k]);
+  end
+  wait_all_idle();
+  // one DMA read each first: its ProbeS leaves the lines with no owner, so the stream is clean hits
+  for (int k = 0; k < HIT_LINES; k++) dma_ids.push_back(dma_push(0, k % 16, hits[k] << 6, 1, 4, DMA_INCR));
+  foreach (dma_ids[i]) dma_wait(dma_ids[i], "warm-up read");
+  dma_ids = {};
+  tick(50);
+  dma_back_to_back = 1'b1;
+  dma_rready_pct = 100;
+  dma_bready_pct = 100;
+  for (int c = 0; c < NCL; c++) next_op[c] = 0;
+  t_start = cycle;
+  ar0 = dma_ar_count;
+  r0 = dma_r_beats;
+  while (done_ops < total_ops) begin
+    // keep the DMA queue full of one-beat hits, a write miss every 64th
+    while (dma_q.size() < 16) begin
+      int n = dma_reads + dma_writes;
+      if (n % 64 == 63) begin
+        u64 wline = line_in_set(0, half + (dma_writes % half), 200 + dma_writes / half);
+        dma_ids.push_back(dma_push(1, n % 16, (wline << 6) + u64'(8 * (dma_writes % 8)), 1, 3, DMA_INCR, 1900 + n));
+        dma_writes++;
+      end else begin
+        int size = $urandom_range(4);
+        u64 a = (hits[$urandom_range(HIT_LINES - 1)] << 6) + u64'($urandom_range(63) & ~((1 << size) - 1));
+        dma_ids.push_back(dma_push(0, n % 16, a, 1, size, DMA_INCR));
+        dma_reads++;
+      end
+    end
+    // each active client keeps one miss or store open in the upper half of the sets
+    for (int c = 0; c < active; c++) begin
+      for (int i = open_ops[c].size() - 1; i >= 0; i--)
+        if (results[open_ops[c][i]].done) begin
+          longint waited = results[open_ops[c][i]].done_cycle - queued_at[open_ops[c][i]];
+          if (waited > worst) worst = waited;
+          if (waited > WAIT_LIMIT)
+            tb_error($sformatf("client %0d operation %0d took %0d cycles during the DMA hit stream", c, open_ops[c][i],
+                               waited));
+          open_ops[c].delete(i);
+          done_ops++;
+        end
+      while (open_ops[c].size() < 1 && next_op[c] < ops_per_client) begin
+        int k = c * ops_per_client + next_op[c];
+        u64 line = line_in_set(0, half + k % half, 60 + k / half);
+        int id = (k % 3 == 2) ? push(c, OP_STORE, line, 8 * (k % 8), 8, 64'hD5A0_0000_0000_0000 + u64'(k)) :
+                                push(c, OP_LOAD, line, 8 * (k % 8));
+        queued_at[id] = cycle;
+        open_ops[c].push_back(id);
+        next_op[c]++;
+      end
+      foreach (open_ops[c][i])
+        if (!results[open_ops[c][i]].done && cycle - queued_at[open_ops[c][i]] > 4 * WAIT_LIMIT) begin
+          tb_error($sformatf("client %0d operation %0d not done after %0d cycles", c, open_ops[c][i], 4 * WAIT_LIMIT));
+          return;
+        end
+    end
+    tick(1);
+  end
+  details = {details, $sformatf("stream_cycles=%0d dma_ar=%0d dma_r_beats=%0d dma_writes=%0d client_ops=%0d worst_client_wait=%0d ",
+                                cycle - t_start, dma_ar_count - ar0, dma_r_beats - r0, dma_writes, total_ops, worst)};
+  foreach (dma_ids[i]) dma_wait(dma_ids[i], "stream burst", 40000);
+  dma_back_to_back = 1'b0;
+  dma_rready_pct = 90;
+  dma_bready_pct = 90;
+  end_check();
+endtask
+
 task run_dma_test(input string name, output logic found);
   found = 1'b1;
   case (name)
@@ -682,6 +1137,12 @@ task run_dma_test(input string name, output logic found);
     "dma_refused": t_dma_refused();
     "dma_random": t_dma_random();
     "dma_wb_race": t_dma_wb_race();
+    "dma_slverr": t_dma_slverr();
+    "dma_read_miss_error": t_dma_read_miss_error();
+    "dma_read_hit_error": t_dma_read_hit_error();
+    "dma_write_miss_error": t_dma_write_miss_error();
+    "dma_partial_poison": t_dma_partial_poison();
+    "dma_hit_stream": t_dma_hit_stream();
     default: found = 1'b0;
   endcase
 endtask

@@ -425,7 +425,6 @@ task t_err_dma_bad();
   int lens[8] = '{7, 2, 3, 16, 1, 0, 1, 0};
   int sizes[8] = '{4, 4, 4, 2, 4, 5, 6, 7};
   int bursts[8] = '{1, 2, 2, 0, 3, 1, 1, 1};
-  dma_expect_slverr = 1'b1;
   start_traffic(-1);
   tick(200);
   writes0 = mon_mem_writes;

@@ -26,7 +26,6 @@ task t_wb_forward_after_b();
   mem_b_lat_max = 3;  // fast B: the entry may free before the forward gets its credit
   mem_stall_pct = 0;
   pct_store = 50;
-  dma_expect_slverr = 1'b0;
   footprint_sets(4, NWAYS + 4);  // misses and dirty L2 victims in every bank
   write_mask(0, 32'h1);  // client 0 allocates only into way 0
   for (int c = 1; c < NCL; c++) rnd_ops[c] = 1000000;  // until stopped below
@@ -91,7 +90,6 @@ task t_wb_two_entries_same_line();
   logic err;
   logic [31:0] status;
   l1_capacity = 64;
-  dma_expect_slverr = 1'b0;
   mem_b_extra = 3000;  // W1's B comes long after W2 is made
   for (int round = 0; round < 4; round++) begin
     int bank = round % NBANKS, set = (70 + round) % NSETS;
