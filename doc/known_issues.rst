@@ -13,11 +13,6 @@ Failing tests
 - ``test:bench_miss_bw@default``: streaming read misses reach 78.1 % of the two
   ports' read bandwidth (80.6 % before fill credits) against the 85 % target
   (see ``targets``).
-- ``test:dma_slverr@all``: checks the placeholder that answered SLVERR to
-  every burst; the I/O adapter answers legal bursts OKAY as the DMA port
-  table specifies, so the test fails on its first legal burst. The test's
-  expectation is no longer the specification's; it stays in the suite, and
-  ``err_dma_bad`` and ``dma_refused`` check the SLVERR rows that remain.
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
   runner, not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
@@ -116,16 +111,28 @@ Implementation
   over in the cycle of the last R beat, and let the allocation pick include
   MSHRs handing over in that cycle (about 2 cycles a miss, by reading);
   FILLQ above MSHRS costs D slots (``fill-slots``).
-- ``dma-errors``: the banks' DMA SLVERR paths (tag parity at S2, RRESP or
-  RUSER error on a read miss, a double-bit or poisoned word on a read hit,
-  BRESP error on a write miss) and the poison rule of a partial DMA write are
-  built, but no committed top-level test reaches them: the top-level DMA
-  model counts any SLVERR on a legal burst as an error. The adapter's side
-  (SLVERR only on R beats whose bytes meet a flagged word, B SLVERR on an
-  errored line) is checked by its unit bench against a bank model only.
-- ``dma-guard``: the S0 hold of DMA requests (fill-entry beats, write-miss W
-  beats or MSHR dones kept waiting 8 cycles by back-to-back DMA hits) is not
-  reached by any test.
+- ``dma-errors``: the DMA SLVERR of a tag parity error (S2) is reached by no
+  top-level test: nothing at the ports injects a tag parity error. The other
+  DMA error paths and the poison rule of a partial DMA write are tested at the
+  top level (``dma_slverr``, ``dma_read_miss_error``, ``dma_read_hit_error``,
+  ``dma_write_miss_error``, ``dma_partial_poison``; test plan). A DMA partial
+  write miss over a poisoned memory beat is not tested: the memory model keeps
+  poison per memory beat and clears it only on a whole-beat write, while the
+  golden memory keeps it per 64-bit word.
+- ``dma-bresp-model``: the DMA model expects B SLVERR when any line of the
+  burst had an errored memory B while the burst was open, so a failing victim
+  writeback of one of its lines in that window would be counted against the
+  burst (no test makes that case). The memory model keeps the data of a write
+  it answers with an error, so the golden memory takes a DMA write at its B
+  whatever the response.
+- ``dma-guard``: ``dma_hit_stream`` runs one-beat DMA read hits into one bank
+  (AR on consecutive cycles, RREADY high, write misses among them) while
+  clients miss into other sets of that bank, and checks that every client
+  operation finishes within 2,000 cycles and that all data is right. Whether
+  the S0 hold of DMA requests (fill-entry beats, write-miss W beats or MSHR
+  dones kept waiting 8 cycles) engages is not visible at the ports and was not
+  measured. On min the stream got 0.38 DMA R beats a cycle (1,900 in 5,062
+  cycles): the port took 16 ARs back to back, then one for each R burst sent.
 - ``dma-bank-bench``: the bank unit bench and the formal bank harness tie the
   DMA port off; the bank reference model has no DMA.
 - ``dma-order``: the I/O adapter sends R bursts and B responses in burst

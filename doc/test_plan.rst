@@ -85,8 +85,14 @@ Top-level tests written from the interface specification (DMA port; registers:
 maintenance commands, CTRL, PF_THRESHOLD, counters) before the three features
 were built. Expected data is the golden memory's or is computed in the test
 from the written bytes; memory accesses are counted per line by the memory
-model (AR, AW, B with cycles). Status: as each row says, with the DMA port,
-maintenance engine and prefetcher built.
+model (AR, AW, B with cycles). The DMA model predicts every response: an R
+beat is SLVERR exactly when its bytes meet a poisoned or double-bit 64-bit
+word of the golden line (memory beats read with RUSER poison or an RRESP error
+count as poisoned), and B is SLVERR when one of the burst's lines had an
+errored memory B while the burst was open; anything else must be OKAY. The
+error tests also state each beat's expected response from the words they
+poisoned. Status: as each row says, with the DMA port, maintenance engine and
+prefetcher built.
 
 .. list-table::
    :header-rows: 1
@@ -141,7 +147,53 @@ maintenance engine and prefetcher built.
        cycles) takes the victim's data with no memory read; a DMA partial
        write of it writes memory only after the victim's B, merged over it
      - ``dma_wb_race``
-     - not yet run with the adapter
+     - passes (min, odd, pnr, crowd)
+   * - Response rules: legal bursts of every kind, exclusive ones and other
+       AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
+       or DECERR); each refused kind gets SLVERR on every R beat or on B, with
+       no memory access; a read gets SLVERR on exactly the beats in a poisoned
+       memory beat, as a miss and as a hit; a write miss whose memory write
+       fails gets B SLVERR, and OKAY once memory answers OKAY. (Until now the
+       test checked a placeholder port that answered SLVERR to every burst.)
+     - ``dma_slverr``
+     - passes (min, odd, pnr, crowd)
+   * - Read miss with an RRESP error, then RUSER poison, on each memory beat
+       in turn: whole-line, one-byte, one-word and two-line reads get SLVERR on
+       exactly the beats in the errored memory beat and right data elsewhere;
+       one memory read per DMA read (no allocation); UE log MEM_READ or
+       POISON_IN with bank, set and address
+     - ``dma_read_miss_error``
+     - passes (min, odd, pnr, crowd)
+   * - Read hit of a double-bit word (ERR_INJECT into a released dirty line),
+       a RUSER-poisoned fill and an RRESP-errored fill: whole-line, narrow and
+       WRAP reads get SLVERR on exactly the beats whose bytes meet a bad word;
+       no memory read; UE log DATA_UE
+     - ``dma_read_hit_error``
+     - passes (min, odd, pnr, crowd)
+   * - Write miss whose memory write gets BRESP SLVERR (full line, partial,
+       and the middle line of a three-line burst whose other lines hit): B
+       SLVERR after the memory B, the hit lines written and not sent to
+       memory; a burst of hits and a miss with memory OKAY get OKAY; UE log
+       MEM_WRITE
+     - ``dma_write_miss_error``
+     - passes (min, odd, pnr, crowd)
+   * - Poison under partial DMA writes into a present line with every word
+       poisoned (RUSER fill): a word written whole clears, also from two
+       beats of one burst; 4 bytes, an empty-strobe beat, or two 4-byte
+       bursts keep it; a word-per-beat read gets SLVERR on exactly the kept
+       words. A double-bit word stays bad under a 4-byte write and is cleared
+       by an 8-byte one
+     - ``dma_partial_poison``
+     - passes (min, odd, pnr, crowd)
+   * - Back-to-back DMA read hits against misses: one bank takes one-beat
+       DMA read hits with AR on consecutive cycles and RREADY high, a write
+       miss every 64th, while clients (up to half the MSHRs, one operation
+       each) miss and store into other sets of that bank, until every client
+       operation is done; each within 2,000 cycles of being queued, all data
+       checked. Whether the S0 hold of DMA requests engages is not visible at
+       the ports and was not measured; the run reports the DMA R beats it got
+     - ``dma_hit_stream``
+     - passes (min, odd, pnr, crowd)
    * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS
@@ -214,9 +266,8 @@ maintenance engine and prefetcher built.
        cache after a release; max fails first on inclusion): known issue
        (fails on solo too; crowd not run)
 
-Not covered yet by these tests: DMA error responses (double-bit error or
-poison on a read beat, memory read error on a read miss, BRESP error on a
-write miss, tag parity); a maintenance command ended with ERROR by a BRESP or
+Not covered yet by these tests: the DMA SLVERR of a tag parity error (no
+top-level test injects one); a maintenance command ended with ERROR by a BRESP or
 tag parity error; that lines allocated behind a whole-cache walk are left
 alone; that a prefetch is dropped for a present or locked line and that a
 demand waits behind its line's prefetch (both seen only through memory-read

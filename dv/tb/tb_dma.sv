@@ -141,7 +141,8 @@ module tb_dma
                                             input logic [1:0] resp);
     logic [7:0] met = '0;
     for (int w = 0; w < 8; w++) if (g.poison[w] && |mask[8*w+:8]) met[w] = 1'b1;
-    if (met != 0) return (resp == RESP_SLVERR) ? "" : $sformatf("RRESP %0d, but its bytes meet poisoned words %b", resp, met);
+    if (met != 0)
+      return (resp == RESP_SLVERR) ? "" : $sformatf("RRESP %0d, but its bytes meet poisoned words %b", resp, met);
     if (resp != RESP_OKAY) return $sformatf("RRESP %0d with no poisoned word under its bytes", resp);
     for (int i = 0; i < 64; i++)
       if (mask[i] && obs[8*i+:8] !== g.data[8*i+:8])
@@ -201,7 +202,8 @@ module tb_dma
     if (resp != RESP_OKAY) t.slverr_beats++;
     if (!dma_legal(t.cmd)) begin
       if (resp != RESP_SLVERR)
-        tb_error($sformatf("DMA read id %0d beat %0d RRESP %0d, expected SLVERR (refused burst)", t.cmd.id, t.beat, resp));
+        tb_error($sformatf("DMA read id %0d beat %0d RRESP %0d, expected SLVERR (refused burst)", t.cmd.id, t.beat,
+                           resp));
       return;
     end
     if (resp != RESP_OKAY) dma_slverr_seen++;

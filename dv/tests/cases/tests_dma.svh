@@ -966,7 +966,8 @@ task t_dma_write_miss_error();
   elog_check("later write misses");
   if (mem_count(MEV_AW, run, t0) != 0 || mem_count(MEV_AW, run + 2, t0) != 0)
     tb_error("three-line burst: a hit line was written to memory");
-  if (mem_count(MEV_AW, run + 1, t0) != 1) tb_error("three-line burst: the missing line was not written to memory once");
+  if (mem_count(MEV_AW, run + 1, t0) != 1)
+    tb_error("three-line burst: the missing line was not written to memory once");
   mem_berr.delete();
   end_check();
 endtask
@@ -1115,8 +1116,9 @@ task t_dma_hit_stream();
     end
     tick(1);
   end
-  details = {details, $sformatf("stream_cycles=%0d dma_ar=%0d dma_r_beats=%0d dma_writes=%0d client_ops=%0d worst_client_wait=%0d ",
-                                cycle - t_start, dma_ar_count - ar0, dma_r_beats - r0, dma_writes, total_ops, worst)};
+  details = {details, $sformatf("stream_cycles=%0d dma_ar=%0d dma_r_beats=%0d dma_writes=%0d client_ops=%0d ",
+                                cycle - t_start, dma_ar_count - ar0, dma_r_beats - r0, dma_writes, total_ops),
+             $sformatf("worst_client_wait=%0d ", worst)};
   foreach (dma_ids[i]) dma_wait(dma_ids[i], "stream burst", 40000);
   dma_back_to_back = 1'b0;
   dma_rready_pct = 90;
