@@ -131,8 +131,10 @@ Implementation
   operation finishes within 2,000 cycles and that all data is right. Whether
   the S0 hold of DMA requests (fill-entry beats, write-miss W beats or MSHR
   dones kept waiting 8 cycles) engages is not visible at the ports and was not
-  measured. On min the stream got 0.38 DMA R beats a cycle (1,900 in 5,062
-  cycles): the port took 16 ARs back to back, then one for each R burst sent.
+  measured. The stream got 0.12 (pnr, crowd) to 0.44 (solo) DMA R beats a
+  cycle: the port took 16 ARs back to back, then one for each R burst sent, so
+  back-to-back DMA hits at S0 are likely only in the first cycles of the
+  stream; the worst client wait was 114 cycles.
 - ``dma-bank-bench``: the bank unit bench and the formal bank harness tie the
   DMA port off; the bank reference model has no DMA.
 - ``dma-order``: the I/O adapter sends R bursts and B responses in burst

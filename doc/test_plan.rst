@@ -147,7 +147,7 @@ prefetcher built.
        cycles) takes the victim's data with no memory read; a DMA partial
        write of it writes memory only after the victim's B, merged over it
      - ``dma_wb_race``
-     - passes (min, odd, pnr, crowd)
+     - passes (min, odd, pnr, solo, crowd, default)
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with
@@ -156,27 +156,27 @@ prefetcher built.
        fails gets B SLVERR, and OKAY once memory answers OKAY. (Until now the
        test checked a placeholder port that answered SLVERR to every burst.)
      - ``dma_slverr``
-     - passes (min, odd, pnr, crowd)
+     - passes (min, odd, pnr, solo, crowd, default)
    * - Read miss with an RRESP error, then RUSER poison, on each memory beat
        in turn: whole-line, one-byte, one-word and two-line reads get SLVERR on
        exactly the beats in the errored memory beat and right data elsewhere;
        one memory read per DMA read (no allocation); UE log MEM_READ or
        POISON_IN with bank, set and address
      - ``dma_read_miss_error``
-     - passes (min, odd, pnr, crowd)
+     - passes (min, odd, pnr, solo, crowd, default)
    * - Read hit of a double-bit word (ERR_INJECT into a released dirty line),
        a RUSER-poisoned fill and an RRESP-errored fill: whole-line, narrow and
        WRAP reads get SLVERR on exactly the beats whose bytes meet a bad word;
        no memory read; UE log DATA_UE
      - ``dma_read_hit_error``
-     - passes (min, odd, pnr, crowd)
+     - passes (min, odd, pnr, solo, crowd, default)
    * - Write miss whose memory write gets BRESP SLVERR (full line, partial,
        and the middle line of a three-line burst whose other lines hit): B
        SLVERR after the memory B, the hit lines written and not sent to
        memory; a burst of hits and a miss with memory OKAY get OKAY; UE log
        MEM_WRITE
      - ``dma_write_miss_error``
-     - passes (min, odd, pnr, crowd)
+     - passes (min, odd, pnr, solo, crowd, default)
    * - Poison under partial DMA writes into a present line with every word
        poisoned (RUSER fill): a word written whole clears, also from two
        beats of one burst; 4 bytes, an empty-strobe beat, or two 4-byte
@@ -184,7 +184,7 @@ prefetcher built.
        words. A double-bit word stays bad under a 4-byte write and is cleared
        by an 8-byte one
      - ``dma_partial_poison``
-     - passes (min, odd, pnr, crowd)
+     - passes (min, odd, pnr, solo, crowd, default)
    * - Back-to-back DMA read hits against misses: one bank takes one-beat
        DMA read hits with AR on consecutive cycles and RREADY high, a write
        miss every 64th, while clients (up to half the MSHRs, one operation
@@ -193,7 +193,9 @@ prefetcher built.
        checked. Whether the S0 hold of DMA requests engages is not visible at
        the ports and was not measured; the run reports the DMA R beats it got
      - ``dma_hit_stream``
-     - passes (min, odd, pnr, crowd)
+     - passes (min, odd, pnr, solo, crowd, default); DMA R beats a cycle
+       during the stream 0.38, 0.15, 0.12, 0.44, 0.12, 0.16; worst client
+       wait 76 to 114 cycles
    * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS
