@@ -34,11 +34,13 @@ $(BUILD)/%/Vtb_mshr: tb_mshr.sv $(ROOT)/rtl/mshr/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.s
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
 
 run-%: $(BUILD)/%/Vtb_mshr
-	@echo "== mshr unit, $*: $(CONFIG_$*)"
+	@echo "== mshr $*"
 	@$(BUILD)/$*/Vtb_mshr +seed=$(SEED) > $(BUILD)/$*/run.log 2>&1; rc=$$?; \
-	  grep -E '^(PASS|FAIL|  |\[)' $(BUILD)/$*/run.log | head -40; \
+	  grep -E '^(PASS|FAIL) ' $(BUILD)/$*/run.log; \
+	  grep -E '^\[' $(BUILD)/$*/run.log | head -20; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/$*/run.log | tail -1); \
-	  if [ $$rc -ne 0 ] || [ -z "$$line" ]; then grep -E 'Error|Aborting|Assertion' $(BUILD)/$*/run.log | head -5; line="0 passed, 1 failed"; fi; \
+	  if [ $$rc -ne 0 ] || [ -z "$$line" ] || grep -q 'Assertion failed' $(BUILD)/$*/run.log; then \
+	    grep -E 'Error|Aborting|Assertion' $(BUILD)/$*/run.log | head -5; line="0 passed, 1 failed"; fi; \
 	  echo "$$line" | tee $(BUILD)/$*/result
 
 clean:

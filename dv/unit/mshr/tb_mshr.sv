@@ -45,19 +45,40 @@ module tb_mshr;
       .err_o(err)
   );
 
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
   int unsigned cycle = 0;
-  int unsigned passed = 0;
+  int unsigned passed = 0;  // tests
   int unsigned failed = 0;
   int unsigned seed = 1;
+  string test_name = "reset";
+  int unsigned test_checks = 0;
+  int unsigned test_mismatches = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void check(input bit ok, input string what);
-    if (ok) begin
+    test_checks = test_checks + 1;
+    if (!ok) begin
+      test_mismatches = test_mismatches + 1;
+      if (test_mismatches <= 10) $display("[%0d] mismatch in %s: %s", cycle, test_name, what);
+    end
+  endfunction
+
+  function automatic void start_test(input string name);
+    test_name = name;
+    test_checks = 0;
+    test_mismatches = 0;
+  endfunction
+
+  // a test with no checks counts as failed: it could not have failed otherwise
+  function automatic void end_test();
+    if (test_mismatches == 0 && test_checks > 0) begin
       passed++;
+      $display("PASS %s (%0d checks)", test_name, test_checks);
     end else begin
       failed++;
-      $display("[%0d] FAIL %s", cycle, what);
+      $display("FAIL %s: %0d of %0d checks failed", test_name, test_mismatches, test_checks);
     end
   endfunction
 
@@ -1200,28 +1221,56 @@ module tb_mshr;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     tick(2);
+    start_test("reset");
     check(pipe.can_alloc && pipe.gack_avail && !pipe.work_valid, "reset: unit idle");
+    end_test();
+    start_test("miss");
     test_miss();
+    end_test();
+    start_test("park");
     test_park();
+    end_test();
+    start_test("victim");
     test_victim();
+    end_test();
+    start_test("release_merge");
     test_release_merge();
+    end_test();
+    start_test("errors");
     test_errors();
+    end_test();
+    start_test("probe_replay");
     test_probe_replay();
+    end_test();
+    start_test("retry_and_set");
     test_retry_and_set();
+    end_test();
+    start_test("atomic_prefetch");
     test_atomic_prefetch();
+    end_test();
+    start_test("write_order");
     test_write_order();
+    end_test();
+    start_test("early_e");
     test_early_e();
+    end_test();
+    start_test("stream");
     test_stream(3 * MSHRS);
+    end_test();
+    start_test("fill_credit");
     test_fill_credit();
+    end_test();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
-  initial begin
-    #2000000;
-    $display("[%0d] FAIL timeout", cycle);
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
+  // a hang ends the run here, failing the test that was running
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL %s: watchdog, no end after %0d cycles", test_name, WATCHDOG_CYCLES);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
   end
 
 endmodule
