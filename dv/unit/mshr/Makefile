@@ -1,4 +1,5 @@
-# pyl2_mshr_unit unit test: builds and runs a few configurations, then sums the results.
+# MSHR unit tests (pyl2_mshr_unit, and pyl2_mshr_wr_mux alone): builds and runs a few
+# configurations, then sums the results.
 ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/mshr/unit
 SEED ?= 1
@@ -33,15 +34,30 @@ $(BUILD)/%/Vtb_mshr: tb_mshr.sv $(ROOT)/rtl/mshr/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.s
 	  --top-module tb_mshr --Mdir $(BUILD)/$* -o Vtb_mshr $(call defines,$*) $(SRCS) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
 
-run-%: $(BUILD)/%/Vtb_mshr
+MUX_SRCS := $(ROOT)/rtl/pkg/pyl2_pkg.sv $(ROOT)/rtl/common/pyl2_fifo.sv $(ROOT)/rtl/sva/pyl2_handshake_sva.sv \
+  $(ROOT)/rtl/sva/pyl2_fifo_sva.sv \
+  $(ROOT)/rtl/mshr/pyl2_mshr_wr_mux.sv tb_wr_mux.sv
+
+$(BUILD)/%/Vtb_wr_mux: tb_wr_mux.sv $(ROOT)/rtl/mshr/pyl2_mshr_wr_mux.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
+	@mkdir -p $(BUILD)/$*/wr_mux
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  --top-module tb_wr_mux --Mdir $(BUILD)/$*/wr_mux -o ../Vtb_wr_mux $(call defines,$*) $(MUX_SRCS) \
+	  > $(BUILD)/$*/build_wr_mux.log 2>&1 || (tail -30 $(BUILD)/$*/build_wr_mux.log; exit 1)
+
+run-%: $(BUILD)/%/Vtb_mshr $(BUILD)/%/Vtb_wr_mux
 	@echo "== mshr $*"
-	@$(BUILD)/$*/Vtb_mshr +seed=$(SEED) > $(BUILD)/$*/run.log 2>&1; rc=$$?; \
-	  grep -E '^(PASS|FAIL) ' $(BUILD)/$*/run.log; \
-	  grep -E '^\[' $(BUILD)/$*/run.log | head -20; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/$*/run.log | tail -1); \
-	  if [ $$rc -ne 0 ] || [ -z "$$line" ] || grep -q 'Assertion failed' $(BUILD)/$*/run.log; then \
-	    grep -E 'Error|Aborting|Assertion' $(BUILD)/$*/run.log | head -5; line="0 passed, 1 failed"; fi; \
-	  echo "$$line" | tee $(BUILD)/$*/result
+	@pass=0; fail=0; \
+	for bench in tb_mshr tb_wr_mux; do \
+	  log=$(BUILD)/$*/run_$$bench.log; \
+	  $(BUILD)/$*/V$$bench +seed=$(SEED) > $$log 2>&1; rc=$$?; \
+	  grep -E '^(PASS|FAIL) ' $$log; \
+	  grep -E '^\[' $$log | head -20; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -1); \
+	  if [ $$rc -ne 0 ] || [ -z "$$line" ] || grep -q 'Assertion failed' $$log; then \
+	    grep -E 'Error|Aborting|Assertion' $$log | head -5; line="0 passed, 1 failed"; fi; \
+	  pass=$$((pass + $$(echo $$line | cut -d' ' -f1))); fail=$$((fail + $$(echo $$line | cut -d' ' -f3))); \
+	done; \
+	echo "$$pass passed, $$fail failed" | tee $(BUILD)/$*/result
 
 clean:
 	rm -rf $(BUILD)

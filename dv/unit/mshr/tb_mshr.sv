@@ -125,7 +125,6 @@ module tb_mshr;
   mem_wr_t writes[$];
   mem_wr_t w_current;
   int w_beat = 0;
-  bit w_open = 1'b0;
   logic [MEM_TAG_W-1:0] b_queue[$];
   bit hold_b = 1'b0;
 
@@ -189,26 +188,32 @@ module tb_mshr;
     end
   end
 
-  // AW, W and B
+  // AW, W and B: W beats belong to the oldest AW whose beats are not all in
+  mem_wr_t aw_queue[$];
+
   always @(negedge clk) begin
     #2;
     if (rst_n && mem.wr_valid && mem.wr_ready) begin
-      check(!w_open, "AW while the previous write's W beats are open");
-      w_current.line = mem.wr_line;
-      w_current.tag = mem.wr_tag;
-      w_beat = 0;
-      w_open = 1'b1;
-    end else if (rst_n && mem.w_valid && mem.w_ready) begin
-      check(w_open, "W beat without an accepted AW");
-      w_current.data[w_beat]   = mem.w_data;
-      w_current.poison[w_beat] = mem.w_poison;
-      check(mem.w_last == (w_beat == BEATS - 1), "w_last on the line's last beat");
-      check(mem.w_strb == '1, "whole-line write strobes");
-      w_beat++;
-      if (w_beat == BEATS) begin
-        writes.push_back(w_current);
-        b_queue.push_back(w_current.tag);
-        w_open = 1'b0;
+      mem_wr_t aw;
+      aw.line = mem.wr_line;
+      aw.tag  = mem.wr_tag;
+      aw_queue.push_back(aw);
+    end
+    if (rst_n && mem.w_valid && mem.w_ready) begin
+      check(aw_queue.size() > 0, "W beat without an accepted AW");
+      if (aw_queue.size() > 0) begin
+        w_current = aw_queue[0];
+        w_current.data[w_beat]   = mem.w_data;
+        w_current.poison[w_beat] = mem.w_poison;
+        aw_queue[0] = w_current;
+        check(mem.w_last == (w_beat == BEATS - 1), "w_last on the line's last beat");
+        check(mem.w_strb == '1, "whole-line write strobes");
+        w_beat++;
+        if (w_beat == BEATS) begin
+          writes.push_back(aw_queue.pop_front());
+          b_queue.push_back(w_current.tag);
+          w_beat = 0;
+        end
       end
     end
   end
@@ -1056,6 +1061,80 @@ module tb_mshr;
   endtask
 
 
+  // a miss whose victim goes to the writeback buffer dirty
+  task automatic miss_with_victim(input line_t line, input line_t victim, input source_t source,
+                                  input string what);
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    outcome_t o;
+    alloc(make_req(REQ_ACQUIRE_S, 0, source, line), id);
+    cam(line, 1'b0, id, cr);
+    o = miss_out(id, line, 1, MESI_E);
+    o.victim_valid = 1'b1;
+    o.victim_line = victim;
+    outcome(o, 1'b0, '0, gack);
+    wait_for_work(WORK_VICTIM, 50, w, ok);
+    check(ok && w.line == victim, {what, ": VICTIM pass"});
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, {what, ": FILL issued"});
+    tick(BEATS + 6);  // victim beats written
+  endtask
+
+  function automatic int writes_of(input line_t line);
+    int count = 0;
+    foreach (writes[n]) if (writes[n].line == line) count++;
+    return count;
+  endfunction
+
+  // The younger write of a line is released by the older one's B, and then waits for
+  // no other line's B, even when the older entry is taken again at once by another line
+  task automatic test_write_release();
+    line_t victim;
+    line_t other_victim;
+    line_t third_victim;
+    victim = line_in_set(24, 80);
+    other_victim = line_in_set(25, 81);
+    third_victim = line_in_set(26, 82);
+    grants.delete();
+    writes.delete();
+    hold_b = 1'b1;
+    miss_with_victim(line_in_set(24, 83), victim, 1, "release: older write");
+    tick(10);
+    check(writes_of(victim) == 1, "release: the older write goes");
+    miss_with_victim(line_in_set(24, 84), victim, 2, "release: younger write");
+    // another line's AW waits at a memory port that takes none
+    mem.wr_ready = 1'b0;
+    miss_with_victim(line_in_set(25, 85), other_victim, 3, "release: other line");
+    tick(10);
+    check(writes_of(victim) == 1, "release: the younger write waits for the older B");
+    // the older write's B frees its entry; a new victim takes that entry
+    hold_b = 1'b0;
+    tick(3);
+    hold_b = 1'b1;
+    miss_with_victim(line_in_set(26, 86), third_victim, 4, "release: third line");
+    mem.wr_ready = 1'b1;
+    tick(60);
+    check(writes_of(victim) == 2, "release: the younger write goes while other lines wait for B");
+    check(writes_of(other_victim) == 1 && writes_of(third_victim) == 1,
+          "release: the other lines' writes go");
+    foreach (writes[n]) begin
+      if (writes[n].line == victim && writes_of(victim) == 2) begin
+        bit data_ok;
+        data_ok = 1'b1;
+        for (int b = 0; b < BEATS; b++) if (writes[n].data[b] != victim_beat(victim, b)) data_ok = 1'b0;
+        check(data_ok, "release: write beats of the victim");
+      end
+    end
+    hold_b = 1'b0;
+    tick(30);
+    writes.delete();
+    grants.delete();
+    wait_idle("release");
+  endtask
+
   // the grant's E comes before the fill is written and its grant-ack entry is taken
   // again by a hit: the waiter must still wake when the fill entry frees
   task automatic test_early_e();
@@ -1250,6 +1329,9 @@ module tb_mshr;
     end_test();
     start_test("write_order");
     test_write_order();
+    end_test();
+    start_test("write_release");
+    test_write_release();
     end_test();
     start_test("early_e");
     test_early_e();
