@@ -279,11 +279,11 @@ module tb_wr_mux;
           {what, ": every W beat taken"});
   endtask
 
-  // both sources always waiting, AW taken every third cycle: AWs go wb, DMA, wb, DMA ...
+  // both sources always waiting, AW taken every BEATS + 2 cycles: AWs go wb, DMA, wb, DMA ...
   task automatic test_alternate();
     both_waiting = 0;
     alternations = 0;
-    aw_ready_period = 3;
+    aw_ready_period = BEATS + 2;  // AW, not W, limits: both sources keep an AW waiting
     run_writes(12, 12, "alternate");
     aw_ready_period = 1;
     check(both_waiting >= 20, $sformatf("alternate: both sources waited at %0d AWs", both_waiting));
