@@ -2,8 +2,8 @@ Coverage and mutants
 ====================
 
 Two sign-off targets of the requirements (verification and sign-off): ``make
-coverage`` and ``make mutants``. Neither is in CI yet (known issues:
-``coverage``, ``mutants``).
+coverage`` and ``make mutants``. ``.ci/run`` runs ``make mutants``;
+``make coverage`` is not in CI yet (known issue ``coverage``).
 
 Coverage
 --------
@@ -155,36 +155,71 @@ csr unit bench covers them, but is not merged).
 Mutants
 -------
 
-``make mutants`` runs ``dv/mutants/run_mutants.py`` on the 30 faults of
-``dv/mutants/mutants.tsv``. They are deliberate test bugs: each is applied to
-its own copy of the tree (``build/mutants/<id>``), never to the product. The
-script first runs every named test on an unchanged copy (each must pass),
-then per fault the named test: a top-level test (``top:<test>@<build>``, all
-its seeds) or a unit-bench test (``unit:<folder>/<test>@<config>``). A failed
-check or the cycle watchdog is a kill; a build error, a wall-clock time-out
-or a missing verdict is not, and fails the target like a survivor. A survivor
+``make mutants`` (run by ``.ci/run``) applies each of the 30 faults of
+``dv/mutants/mutants.tsv`` to its own copy of the tree
+(``build/mutants/<id>``), never to the product: they are deliberate test
+bugs. It first runs every named test on an unchanged copy (each must pass),
+then per fault what its row names:
+
+======================================  =========================================
+test column                             run on the copy with the fault
+======================================  =========================================
+``unit:<folder>/<test>@<config>``       the unit bench ``dv/unit/<folder>``
+``top:<test>@<build>``                  a top-level test, all its seeds
+``eqy:<file>``                          an eqy equivalence check of the unchanged
+                                        RTL (``@GOLD@``) against the copy
+                                        (``@GATE@``)
+======================================  =========================================
+
+A failed check or the cycle watchdog is a kill and a passing eqy check a
+proof; a build error, a wall-clock time-out, a missing verdict or an
+undecided proof is neither and fails the target like a survivor. A survivor
 gets a new test or an equivalence proof; at most two are waived, with the
-reason in the table's note column.
+reason in the note column. The target prints each fault's verdict, the counts
+per unit and in all, and fails on any survivor neither proved nor waived.
+``MUTANT_UNITS`` names the units whose share runs.
 
-The lines were drawn once, at the commit named in the table, from the
-statement lines that ``dv/mutants/candidates.sh`` lists from the units' RTL (checkers,
-package and interfaces left out), half from the control pool::
+Draw
+~~~~
 
-  dv/mutants/candidates.sh control | shuf -n 15 --random-source=<(yes 20261219)
-  dv/mutants/candidates.sh data    | shuf -n 15 --random-source=<(yes 20261219)
+The 30 lines were drawn once, at the commit named in the table, from the
+statement lines that ``dv/mutants/candidates.sh <unit> control|data`` lists
+from a unit's RTL folder (checkers left out). Each unit's share is its part
+of the 2,858 candidate lines, rounded by largest remainder; each share is
+split evenly between the two pools, the odd one of a share going to control
+in the three units with the largest control fraction (common, fabric, mem),
+so 15 faults are in control logic:
 
-The fault on each drawn line was then written by hand.
+=======  ==========  =====  =======  ====
+unit     candidates  share  control  data
+=======  ==========  =====  =======  ====
+arrays   165         2      1        1
+bank     44          0      0        0
+cmo      69          1      0        1
+common   54          1      1        0
+csr      220         2      1        1
+fabric   500         5      3        2
+mem      143         1      1        0
+mshr     726         8      4        4
+pf       67          1      0        1
+pipe     869         9      4        5
+top      1           0      0        0
+=======  ==========  =====  =======  ====
+
+::
+
+  dv/mutants/candidates.sh <unit> <pool> | shuf -n <count> --random-source=<(yes 20261219)
+
+The fault on each drawn line was then written by hand, before any run. The
+line numbers are those of the draw; the runner follows a line that later
+edits above it moved (the nearest line holding the old text once) and says
+so.
+
+An earlier draw of 30 lines over the whole tree, not shared by unit, was
+replaced by this one; its two open survivors were kept as test gaps and got
+tests (below).
 
 Measured
 ~~~~~~~~
 
-``make mutants`` was started once, on a shared machine under heavy load, and
-stopped at the deadline: 26 of the 30 faults have a verdict, 23 killed
-(``m16`` survived its first test, ``amo_basic``, and is killed by the arrays
-bench's random test), one survivor waived (``m03``) and two open (``m22``,
-``m25``); ``m10``, ``m11``, ``m15`` and ``m27`` are ``not run``. The target
-therefore fails. The named tests passed on the unchanged tree for every top-level test
-in the table and for the csr and arrays unit benches (min and macros). The
-survivor ``m03`` weakens ``busy_o`` of ``pyl2_pipe_dpath``, which feeds only
-the bound checker ``one_data_burst_at_a_time``; the waiver says so, and no eqy
-proof was run.
+RESULTS
