@@ -69,17 +69,13 @@ Features not built
   assignments carry no line point. Not in ``.ci/run`` (CI time: one build's
   coverage run took 1.5 minutes on an idle machine and over 20 on the loaded
   one).
-- ``mutants``: ``make mutants`` (doc/coverage.rst, dv/mutants/mutants.tsv)
-  was not run to the end: on the loaded shared machine 26 of the
-  30 faults have a verdict: 23 killed, ``m03`` waived, ``m22`` and ``m25``
-  survived with no new test yet (suspected: no test arms data-error injection while
-  both data ports write in one cycle; ``rand_evict`` at min never orders a
-  memory write behind an older write of the same line); ``m10``, ``m11``,
-  ``m15`` and ``m27`` not run. Survivor ``m03`` (the pipe data
-  path's ``busy_o``) drives only the bound checker ``one_data_burst_at_a_time``;
-  no design output depends on it; waived in the table, not proved by eqy.
-  Not in ``.ci/run`` (CI time: one fault costs a top-level build, 1 to 20
-  minutes depending on machine load).
+- ``mutants``: ``make mutants`` (in ``.ci/run``; doc/coverage.rst): ``m03``
+  (maintenance engine, ``error_q`` reset value) is waived by reading, not
+  proved: eqy matches state flop by flop and cannot equate the two reset values
+  at the engine's ports, where ``error_o`` does differ; only the register
+  block's use of it with ``finish_o`` hides it. ``m07`` is proved on the min
+  build only, with the DMA write line buffers' storage cut from both designs.
+  ``m20``'s proof takes about 4 minutes on an idle machine.
 - ``formal``: ``make formal`` (dv/formal/README.rst) proves by k-induction,
   unbounded, one MSHR per request line on the MSHR file, work issue and
   line-lock cam with the pipe reduced to its lock rule (MSHRS 2 and 4), and
@@ -274,6 +270,21 @@ Implementation
 - ``sram-tables``: the two RAM wrappers repeat their macro tables (duplicates
   report); a shared package is written but not merged because every unit
   file list would change with it.
+- ``pipe-bench-dma``: the pipe bench's ``dma_read`` reaches a DMA read
+  parked on a locked line with the holder's replay two stages behind only
+  with 256-bit data (min, solo, default); on odd (128-bit) it passes without
+  reaching that case.
+- ``fabric-d-order``: the fabric bench (``d_reset_release``, ``d_bank_rr``)
+  expects the lower D slot of a bank first when several of one client become
+  valid in one cycle; the specification does not fix that order.
+- ``bank-bench-output``: the bank unit bench prints no ``== <unit> <config>``
+  header and names tests as ``rtl-<config> <test> seed N``, so neither the
+  mutants runner nor the test runner's known-failure matching can read it; no
+  mutant names it.
+- ``rand-inject-two-writes``: top-level ``rand_inject`` never arms
+  data-error injection while both data ports write in one cycle; the arrays
+  bench's ``data_inject_every_write_kind`` does (it catches a fault that
+  arms injection on the second write too, run on a copy).
 - ``duplicates``: the duplicates report over the changes since c535ee2 lists
   189 pairs: mostly port lists of the DMA adapter, its unit-bench harness and
   checker repeating those of ``pyl2_top``, unit-bench Makefiles and harnesses
