@@ -26,6 +26,8 @@ case $build_name in
   odd) spec="3 2 12 768 6 128 40 4" ;;
   pnr) spec="4 1 8 256 8 128 40 4" ;;
   default) spec="8 4 16 2048 16 256 40 4" ;;
+  solo) spec="1 8 4 128 32 256 40 4" ;;
+  crowd) spec="16 1 16 128 8 128 40 4" ;;
   *) echo "FAIL $name: unknown build $build_name"; exit 1 ;;
 esac
 if [ "$kind" = unit ]; then

@@ -877,7 +877,7 @@ package tb_l1_pkg;
       // backpressure: short random stalls only (the client always accepts D)
       if (d_stall > 0) d_stall--;
       else if ($urandom_range(99) < d_stall_pct) d_stall = $urandom_range(1, 4);
-      d_ready = d_stall == 0;
+      d_ready = d_stall == 0 && !tb_runner::d_hold[ID];
       if (b_stall > 0) b_stall--;
       else if ($urandom_range(99) < b_stall_pct) b_stall = $urandom_range(1, 4);
       b_ready = b_stall == 0 && cq.size() < 4;

@@ -4,6 +4,7 @@
 // Knobs and records of the review and error tests, shared with the client and memory models
 static int probe_delay[NCL];  // cycles a client holds each probe answer before sending it
 static longint probe_answer_cycle[NCL];  // when the client's last probe answer finished on C
+static logic d_hold[NCL];  // the client holds d_ready low (C2 allows it) until cleared
 static int mem_interleave_port = -1;  // this port sends every burst's first beat before any second beat
 static int mem_partial_max[2];  // most read bursts partly returned at one time, per port
 static logic lat_on = 1'b0;  // record A-valid to first D beat latency per client
@@ -16,6 +17,7 @@ function void init_knobs();
   for (int c = 0; c < NCL; c++) begin
     probe_delay[c] = 0;
     probe_answer_cycle[c] = 0;
+    d_hold[c] = 1'b0;
     lat_worst[c] = 0;
     lat_sum[c] = 0;
     lat_count[c] = 0;
@@ -274,5 +276,6 @@ task run_test(input string name);
   if (!found) run_cmo_test(name, found);
   if (!found) run_pf_test(name, found);
   if (!found) run_race_test(name, found);
+  if (!found) run_fault_test(name, found);
   if (!found) tb_error($sformatf("unknown test %s", name));
 endtask

@@ -15,6 +15,7 @@ package tb_test_pkg;
 `include "tests_cmo.svh"
 `include "tests_pf.svh"
 `include "tests_races.svh"
+`include "tests_faults.svh"
   endclass
 
 endpackage
