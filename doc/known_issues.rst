@@ -18,6 +18,13 @@ Failing tests
   table specifies, so the test fails on its first legal burst. The test's
   expectation is no longer the specification's; it stays in the suite, and
   ``err_dma_bad`` and ``dma_refused`` check the SLVERR rows that remain.
+- ``test:amo_miss_one_way@all``: three atomics that miss in one set, where
+  every client's partition mask allows one way, never complete: each fill is
+  evicted by another atomic's miss before its read-modify-write and read again
+  (about 120 memory reads per line in 20,000 cycles on min); the client-port
+  bound assertion ``a_answered_in_time`` stops the run at cycle 20,167 (min,
+  seed 19306). Fails on min, pnr and odd; not run on solo, crowd, default and
+  max.
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
   runner, not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
@@ -196,19 +203,30 @@ Implementation
   park decided in the pipe after its holder freed replays at once, and set and
   retry waiters have no order check.
 - ``checkers-unproven``: bound assertions not yet shown firing by a deliberate
-  test bug (``dv/faults`` has those that are): ``one_evictor_per_victim``,
-  ``release_acks_in_release_order``, the bank D-slot rules other than
-  ``grant_holds_its_entry``, the memory R, port, lane and one-burst rules, the
-  A/C/E and DMA handshakes, the FIFO valid/ready rules. Two deliberate bugs in
-  ``dv/faults`` are not caught, so ``make -C dv/faults`` fails:
-  ``victim_ignores_ahead`` (victim choice blind to the ops one and two stages
-  ahead; every bank unit test passed on min) and ``d_return_youngest`` (each
-  client's D return takes a bank's youngest slot; ``rand_evict`` on min
-  passed): no test makes two misses of one set back to back, or leaves two
-  ReleaseAcks of one client waiting in one bank. A planted fault that issues
-  AR for a line being forwarded from the writeback buffer survived
-  ``read_after_evict``; ``wb_forward`` now counts memory reads of such a line,
-  but that fault has not been rerun against it.
+  test bug (``dv/faults`` has those that are): ``one_evictor_per_victim``, the
+  bank D-slot rules other than ``grant_holds_its_entry``, the memory R, port,
+  lane and one-burst rules, the A/C/E and DMA handshakes, the FIFO valid/ready
+  rules. ``d_return_youngest`` is caught by ``release_ack_order`` on min
+  (``release_acks_in_release_order`` fired). ``victim_ignores_ahead`` (victim
+  choice blind to the ops one and two stages ahead) still survives, so
+  ``make -C dv/faults`` fails: ``miss_same_set_b2b`` on min makes misses of one
+  set back to back from both clients under one- and two-way partition masks,
+  with an atomic right behind an acquire, and takes the same cycles with and
+  without the bug, so no victim choice met a same-set op one or two stages
+  ahead (dv/faults/README.rst says why by the architecture page; not decided).
+  The planted fault that issued AR for a line being forwarded from the
+  writeback buffer was never committed (it is in neither ``dv/faults`` nor the
+  history), so it has not been rerun against ``wb_forward``, which fails on any
+  memory read of such a line while its writeback is open; it needs writing
+  again as a ``dv/faults`` script run with ``top min wb_forward``.
+  ``make -C dv/faults`` was not run whole after the scripts' line numbers
+  were updated (``c_below_a``, ``dpath_beat_wrong_slot``,
+  ``victim_ignores_locks``, ``victim_ignores_ahead``).
+- ``amo-refetch``: an atomic that misses into a set whose only allowed way is
+  taken again by later misses before its read-modify-write reads its line from
+  memory again: ``miss_same_set_b2b``'s one atomic per one-way round read its
+  line 3 to 8 times on min (``atomic_reads`` in its result line). Two or more
+  such atomics never complete (``amo_miss_one_way``).
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; it shows only that
   each reread was asked while its victim's write was open and answered after
