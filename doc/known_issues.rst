@@ -23,8 +23,8 @@ Failing tests
   evicted by another atomic's miss before its read-modify-write and read again
   (about 120 memory reads per line in 20,000 cycles on min); the client-port
   bound assertion ``a_answered_in_time`` stops the run at cycle 20,167 (min,
-  seed 19306). Fails on min, pnr and odd; not run on solo, crowd, default and
-  max.
+  seed 19306). Fails the same way on min, pnr, odd, solo, crowd and default;
+  not run on max.
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
   runner, not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
@@ -219,9 +219,10 @@ Implementation
   history), so it has not been rerun against ``wb_forward``, which fails on any
   memory read of such a line while its writeback is open; it needs writing
   again as a ``dv/faults`` script run with ``top min wb_forward``.
-  ``make -C dv/faults`` was not run whole after the scripts' line numbers
-  were updated (``c_below_a``, ``dpath_beat_wrong_slot``,
-  ``victim_ignores_locks``, ``victim_ignores_ahead``).
+  ``make -C dv/faults`` was not run whole: of its 12 scripts,
+  ``d_return_youngest``, ``victim_ignores_ahead`` and the three whose line
+  numbers were updated (``c_below_a``, ``dpath_beat_wrong_slot``,
+  ``victim_ignores_locks``, all still caught) were run.
 - ``amo-refetch``: an atomic that misses into a set whose only allowed way is
   taken again by later misses before its read-modify-write reads its line from
   memory again: ``miss_same_set_b2b``'s one atomic per one-way round read its
