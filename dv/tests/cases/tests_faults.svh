@@ -103,7 +103,7 @@ task t_miss_same_set_b2b();
     ar_at.sort();
     for (int i = 1; i < ar_at.size(); i++) if (ar_at[i] - ar_at[i-1] <= 2) close_ars++;
     ref_check_inclusion(1'b1, 0);
-    // every line of the round reads back golden from a client that does not hold it
+    // every line of the round reads back golden (a held copy, or a fresh AcquireS)
     ids = {};
     foreach (fill[i]) ids.push_back(push((filler + 1) % NCL, OP_CHECK, fill[i]));
     foreach (burst[i]) ids.push_back(push(i % NCL, OP_CHECK, burst[i]));
