@@ -324,3 +324,61 @@ Status: all seven pass on each of the seven configurations, seed 1.
    * - 256-beat INCR bursts: more lines than line buffers
      - ``long``
      - pass
+
+Same-set misses, ReleaseAck order, mutant tests
+-----------------------------------------------
+
+Top-level tests written to reach cases that planted faults (``dv/faults``)
+and mutants (``dv/mutants``) showed unreached, and unit-bench tests named by
+the mutants table. Status as run on the builds named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - case
+     - test
+     - status
+   * - A set full of dirty or L1-Modified lines; every client misses several
+       new tags of it at once under one-way, two-way and full partition
+       masks; golden data, one grant and one E per acquire, one memory read
+       per missed line, inclusion, no tag in two ways
+     - ``miss_same_set_b2b``
+     - pass on min, pnr, odd, solo, crowd and default
+   * - One client holds D ready low while it sends two or three Releases to
+       one bank; ReleaseAck count, sink and per-bank order after the hold
+     - ``release_ack_order``
+     - pass on min, pnr, odd, solo, crowd and default
+   * - Three atomics miss into one set where each client may use one way;
+       each completes, its line read once
+     - ``amo_miss_one_way``
+     - fails on all six builds run (known issue)
+   * - Pipe bench: DMA read hit beats and done carry the request's tag; a
+       parked DMA read does not stop the holder's replay behind it
+     - ``dma_read`` (dv/unit/pipe)
+     - pass on min, odd, solo and default
+   * - Pipe bench: a demand miss and the first hit of a prefetched line train
+       the prefetcher; a second hit does not
+     - ``pf_train`` (dv/unit/pipe)
+     - pass on min, odd, solo and default
+   * - Pipe bench: a dataless Release offered in the cycle of its fill
+       entry's FILL; the FILL is taken after the merge report
+     - ``release_before_fill`` (dv/unit/pipe)
+     - pass on min, odd, solo and default
+   * - Pipe bench: a tag parity error in another way of the set denies a miss
+       (TAG_PARITY) and lets a hit on a good way through
+     - ``parity_other_way`` (dv/unit/pipe)
+     - pass on min, odd, solo and default
+   * - MSHR bench: the younger writeback of a line leaves once the older
+       one's B frees its entry, while other lines still wait; AW alternation
+       of DMA writes and writebacks, W in AW order
+     - ``write_release``, ``wr_mux_alternate`` (dv/unit/mshr)
+     - pass on min, odd and default
+   * - Fabric bench: D slots valid in the first cycle after reset
+     - ``d_reset_release`` (dv/unit/fabric)
+     - pass on all six bench configs
+   * - Arrays bench: no parity flag without a read; 1R1W RAM read data holds
+       while the read port idles
+     - ``tagdir_no_parity_flag_without_read``,
+       ``regfile_1r1w_read_data_holds`` (dv/unit/arrays)
+     - pass on min, odd, default and macros
