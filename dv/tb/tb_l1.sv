@@ -494,6 +494,7 @@ package tb_l1_pkg;
       default: push_c(C_PROBE_ACK, e.st, line, 1'b1, 0);
     endcase
     cq[cq.size() - 1].not_before = cycle + longint'(tb_runner::probe_delay[ID]);
+    if (tb_runner::probe_delay[ID] > 0) note_held_answer(line, cq[cq.size() - 1].not_before);
     if (new_st != e.st) begin
       e.st = new_st;
       ref_set_state(ID, line, new_st);
@@ -780,6 +781,7 @@ package tb_l1_pkg;
           if (m.probe_ack) begin
             automatic l1e_t e = entry(m.line);
             tb_runner::probe_answer_cycle[ID] = cycle;
+            if (held_answer.exists(bank_of(m.line) * NSETS + set_of(m.line))) note_held_answer(m.line, cycle);
             e.probe_open = 1'b0;
             put(m.line, e);
           end

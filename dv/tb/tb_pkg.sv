@@ -257,6 +257,9 @@ package tb_pkg;
   localparam int HIST_DEPTH = 8;
   logic [31:0] holders[u64];  // 2 bits per client
   longint last_activity[u64];
+  // (bank, set) -> when a probe answer a test held back in that set is due or left: a fill
+  // waits for its victim's answer, so until then its line is in no way of the set
+  longint held_answer[int];
 
   typedef struct packed {
     int id;
@@ -326,6 +329,11 @@ package tb_pkg;
     last_activity[line] = cycle;
   endfunction
 
+  function automatic void note_held_answer(input u64 line, input longint due);
+    int key = bank_of(line) * NSETS + set_of(line);
+    if (!held_answer.exists(key) || held_answer[key] < due) held_answer[key] = due;
+  endfunction
+
   // Reset takes the whole system: the cache is empty, memory holds what was written
   function automatic void ref_reset();
     gold.delete();
@@ -334,6 +342,7 @@ package tb_pkg;
     holders.delete();
     rops.delete();
     last_activity.delete();
+    held_answer.delete();
     elog_reset();
     mon_reset();
   endfunction
@@ -646,6 +655,8 @@ package tb_pkg;
     end
     foreach (holders[line]) begin
       if (!final_check && last_activity.exists(line) && cycle - last_activity[line] < quiet_cycles) continue;
+      if (!final_check && held_answer.exists(bank_of(line) * NSETS + set_of(line)) &&
+          cycle - held_answer[bank_of(line) * NSETS + set_of(line)] < quiet_cycles) continue;
       for (int c = 0; c < NCL; c++) begin
         logic [1:0] st = holders[line][2*c+:2];
         string why;
