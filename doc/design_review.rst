@@ -233,7 +233,10 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        repeats its first pass when woken; a line granted before the command
        counts as valid at its start (interface specification, section 6).
      - top: ``cmo_flush_pending_fill`` (victim ProbeAck 500 cycles late,
-       flushes by set/way, whole cache and address in the window)
+       flushes by set/way, whole cache and address in the window): pass on
+       min, pnr, odd, solo, crowd and max; its solo failure was the
+       testbench's periodic inclusion check meeting the fill before its FILL
+       pass (known issues, ``inclusion-held-probe``), not the RTL
    * - R21
      - The whole-cache walk was documented at one S0 slot per set and way;
        a valid way takes two passes, a dirty one a VICTIM pass more, holders

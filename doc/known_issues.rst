@@ -21,20 +21,10 @@ Failing tests
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
   runner, not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
-  than that in simulation. Passes on the other six builds.
-- ``test:cmo_flush_pending_fill@solo``: with the set/way park (design review
-  R20) the test passes on min, odd, pnr, default and crowd; on solo it stops
-  at cycle 2048 (seed 43673) on the testbench's inclusion check: client 0
-  holds line 0x2291 in M while the directory has it absent. Before the park
-  it failed there at cycle 674 on a whole-cache round's memory data. Not
-  analysed.
-- Not run on the max build since the set/way park (they passed there
-  before it, except ``cmo_all_traffic``): ``test:cmo_setway@max``,
-  ``test:cmo_all@max``, ``test:cmo_setway_mask@max``,
-  ``test:cmo_done_after_b@max``, ``test:cmo_all_traffic@max``,
-  ``test:cmo_flush_pending_fill@max`` (before the park it failed there at
-  cycle 17408 on the inclusion check, client 0 holding line 0x2228d in M
-  with the directory absent, and then on memory data).
+  than that in simulation. Passes on the other six builds (``cmo-walk-time``).
+  The other five maintenance tests rerun on max after the set/way park
+  (``cmo_setway``, ``cmo_all``, ``cmo_setway_mask``, ``cmo_done_after_b``,
+  ``cmo_flush_pending_fill``) pass there.
 
 Missed targets
 --------------
@@ -101,9 +91,18 @@ Implementation
 - ``cmo-untested``: no test reaches a tag parity error on a CMO operation,
   and ERROR from a BRESP error is tested only at the engine's unit level
   (stand-in banks).
-- ``cmo-walk-time``: the whole-cache walk's pipe-slot count (interface
-  specification, section 6) is worked out by reading, not counted by a test;
-  its time under traffic has not been measured.
+- ``cmo-walk-time``: the whole-cache walk issues one operation per set and
+  way, invalid ways included, and the engine is one A candidate in S0's
+  round-robin, so a walk slows with the demand traffic of its bank:
+  ``cmo_all_traffic``'s flush took 11,880 cycles on min (2,048 operations per
+  bank), 57,633 on pnr (4,096), 33,738 on odd (6,144), 303 on solo (256) and
+  137,433 on crowd (2,048, about 67 cycles each); idle (``cmo_all``) it took
+  4,140 on min and 16,413 on max (16,384), about one cycle an operation.
+  The pipe-slot count of the interface specification (section 6) is worked
+  out by reading, not counted by a test. Not built: one walk pass per set
+  that reads the row once and issues line operations only for the ways that
+  need one (the pipe's S2 would report the row's valid and held ways to the
+  engine).
 - ``cmo-park-way``: the park of a set/way operation on a held way
   (OUT_PARK_WAY) is checked at S2 by the pipe bench (``cmo_held_way``, a
   scripted lock); no bank bench test drives a set/way flush against a pending
@@ -186,6 +185,17 @@ Implementation
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).
+- ``inclusion-held-probe``: the testbench's periodic inclusion check (every
+  1,024 cycles, lines quiet for 400) skips every line of a set for 400 cycles
+  after a probe answer that a test held back in that set leaves (and while it
+  is held). A fill waits for its victim's probe answer before its FILL pass
+  writes the line into its way, so until then a granted line is in its fill
+  entry and in no way of the set; ``cmo_flush_pending_fill`` holds the answer
+  500 cycles, and on solo the check at cycle 2048 (seed 43673) found line
+  0x2291 granted M at cycle 1546 and written into way 3 at cycle 2054, 17
+  cycles after the victim's ProbeAckData. The final check at the end of a test
+  still covers every line; a fill that is never written while a test holds
+  answers is caught only there.
 - ``checkers``: the directory-row single-writer rule is a testbench monitor
   only, and the port-level single-writer check (an associative array) runs in
   simulation only. ``c_head_taken_in_bound`` and ``c_accepted_in_bound`` (C
