@@ -234,7 +234,7 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        counts as valid at its start (interface specification, section 6).
      - top: ``cmo_flush_pending_fill`` (victim ProbeAck 500 cycles late,
        flushes by set/way, whole cache and address in the window): pass on
-       min, pnr, odd, solo, crowd and max; its solo failure was the
+       min, pnr, odd, solo, crowd, default and max; its solo failure was the
        testbench's periodic inclusion check meeting the fill before its FILL
        pass (known issues, ``inclusion-held-probe``), not the RTL
    * - R21

@@ -95,8 +95,9 @@ Implementation
   way, invalid ways included, and the engine is one A candidate in S0's
   round-robin, so a walk slows with the demand traffic of its bank:
   ``cmo_all_traffic``'s flush took 11,880 cycles on min (2,048 operations per
-  bank), 57,633 on pnr (4,096), 33,738 on odd (6,144), 303 on solo (256) and
-  137,433 on crowd (2,048, about 67 cycles each); idle (``cmo_all``) it took
+  bank), 57,633 on pnr (4,096), 33,738 on odd (6,144), 303 on solo (256),
+  59,958 on default (8,192) and 137,433 on crowd (2,048, about 67 cycles
+  each); idle (``cmo_all``) it took
   4,140 on min and 16,413 on max (16,384), about one cycle an operation.
   The pipe-slot count of the interface specification (section 6) is worked
   out by reading, not counted by a test. Not built: one walk pass per set

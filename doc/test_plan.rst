@@ -146,34 +146,35 @@ maintenance engine and prefetcher built.
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS
      - ``cmo_addr``
-     - pass on min, pnr, odd, solo and crowd
+     - pass on min, pnr, odd, solo, crowd and default
    * - By set/way with lines placed by partition mask; empty way; SET and BANK
        bits above the build ignored; WAY >= WAYS and reserved OP or SCOPE end
        with ERROR and no probe, write or state change
      - ``cmo_setway`` (WAY >= WAYS not expressible with 16 ways)
-     - pass on min, pnr, odd, solo, crowd and max (odd rerun after
-       CMO_SETWAY kept WAY bit 19; before, ways 8..11 went to way - 8)
+     - pass on min, pnr, odd, solo, crowd, default and max (odd rerun
+       after CMO_SETWAY kept WAY bit 19; before, ways 8..11 went to way - 8)
    * - Whole-cache flush, clean, invalidate over lines in every bank
      - ``cmo_all``
-     - pass on min, pnr, odd, solo, crowd and max
+     - pass on min, pnr, odd, solo, crowd, default and max
    * - Whole-cache flush and clean under random traffic: lines outside the
        traffic written back (and gone) at DONE
      - ``cmo_all_traffic``
-     - pass on min, pnr, odd, solo and crowd (max: runner time-out, known issue)
+     - pass on min, pnr, odd, solo, crowd and default (max: runner
+       time-out, known issue)
    * - Set/way flushes under traffic in one set while partition masks change
        (requirements corner case); a dirty line pinned in way 0 flushed at the
        end
      - ``cmo_setway_mask``
-     - pass on min, pnr, odd, solo, crowd and max
+     - pass on min, pnr, odd, solo, crowd, default and max
    * - DONE only after the B of every writeback (memory B delayed 1,500
        cycles): by address, set/way, whole cache, and a demand victim's
        writeback started just before the command
      - ``cmo_done_after_b``
-     - pass on min, pnr, odd, solo, crowd and max
+     - pass on min, pnr, odd, solo, crowd, default and max
    * - CMO_CMD written while BUSY: PSLVERR, CMO_CMD keeps the running
        command, neither refused invalidate runs
      - ``cmo_busy``
-     - pass on min, pnr, odd, solo and crowd
+     - pass on min, pnr, odd, solo, crowd and default
    * - A sequential read stream (stride 1, sequential in every bank) and a
        stride of two bank-local indices in one bank, with PF_EN and
        PF_THRESHOLD 1: PF_ISSUED (and for stride 1 PF_USEFUL) above 0; HITS + MISSES = acquires; memory reads =
@@ -210,8 +211,8 @@ maintenance engine and prefetcher built.
        fill's way, by address; then the same with the line released before
        the command. At DONE memory holds the store, no L1 holds the line
      - ``cmo_flush_pending_fill``
-     - pass on min, pnr, odd, solo, crowd and max (solo runs the first three
-       rounds only: one client)
+     - pass on min, pnr, odd, solo, crowd, default and max (solo runs the
+       first three rounds only: one client)
 
 Not covered yet by these tests: DMA error responses (double-bit error or
 poison on a read beat, memory read error on a read miss, BRESP error on a
