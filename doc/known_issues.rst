@@ -72,7 +72,13 @@ Features not built
   at the engine's ports, where ``error_o`` does differ; only the register
   block's use of it with ``finish_o`` hides it. ``m07`` is proved on the min
   build only, with the DMA write line buffers' storage cut from both designs.
-  ``m20``'s proof takes about 4 minutes on an idle machine.
+  ``m16`` (the fill queue's default free pick, read only while no entry
+  frees) is waived by reading, not proved: the proof needs the MSHR unit as
+  top, whose interface ports read_slang does not accept there. ``m14``'s proof
+  cuts the fill-data flops to one shared input in both designs (sound for a
+  fault on a reset line; it does not check the data write logic). ``m20``'s
+  proof takes about 4 minutes on an idle machine. A whole ``make mutants``
+  took 23 minutes on the loaded machine (four at a time, baseline included).
 - ``formal``: ``make formal`` (dv/formal/README.rst) proves by k-induction,
   unbounded, one MSHR per request line on the MSHR file, work issue and
   line-lock cam with the pipe reduced to its lock rule (MSHRS 2 and 4), and
