@@ -222,4 +222,36 @@ tests (below).
 Measured
 ~~~~~~~~
 
-RESULTS
+One ``make mutants`` on a clean clone (four at a time, on the shared machine
+under load): 23 minutes, the named tests' baseline included; all 30 faults
+have a verdict. ``m14`` was proved after that run (its proof alone: 2
+minutes) and ``m16`` waived.
+
+=======  =====  ======  ======  ======  ====
+unit     share  killed  proved  waived  open
+=======  =====  ======  ======  ======  ====
+arrays   2      2       0       0       0
+cmo      1      0       0       1       0
+common   1      1       0       0       0
+csr      2      2       0       0       0
+fabric   5      4       1       0       0
+mem      1      1       0       0       0
+mshr     8      5       2       1       0
+pf       1      1       0       0       0
+pipe     9      9       0       0       0
+all      30     25      3       2       0
+=======  =====  ======  ======  ======  ====
+
+Every unit's share is in CI (``MUTANT_UNITS``); none is still to come. 26
+rows name a unit-bench test, one a top-level test (``m17``,
+``dma_write_hit_miss`` on min, for the DMA write miss's memory data), three
+an eqy proof. The two waivers, ``m03`` (the maintenance engine's ``error_q``
+reset value, read only with ``finish_o``) and ``m16`` (the fill queue's
+default free pick, read only while an entry frees), are argued in the
+table's note column and not proved (known issue ``mutants``).
+
+The earlier draw's two survivors: arming data-error injection while both
+data ports write is caught by the arrays bench's
+``data_inject_every_write_kind`` (run on a copy with that fault), and a
+younger writeback of a line kept waiting after its older entry frees is
+caught by the MSHR bench's new ``write_release`` (run on a copy).
