@@ -93,8 +93,8 @@ Features not built
   zero data. Of the proofs' simulation checkers only
   ``grant_exclusive_to_sole_holder`` and ``holder_is_busy`` were shown firing
   by a planted fault (once, by hand, not in ``make formal``). ``make formal`` passes end to end
-  in 9 min 56 s on the loaded shared machine (not timed idle); it is not in
-  ``.ci/run``.
+  in 9 min 56 s on the loaded shared machine (not timed idle); ``.ci/run``
+  runs it.
 - ``formal-progress``: bounded completion is a bounded proof of the early
   acquires only: the ``progress`` task (one line, no atomics, MSHRS 2, every
   accepted A answered within 22 cycles) passes to depth 28, so it checks the
@@ -211,12 +211,14 @@ Implementation
   passed lint on all builds and the default and min suites, but is not
   merged: it cost one cycle on every fill's GrantData (miss bandwidth 80.46 %
   against 80.7 %), and the bank testbench and elab were not run on it.
-- ``ci-time``: ``.ci/run`` took 75 minutes on an 8-core machine against the
-  ten-minute aim (a clean clone before the last merges, with two other
-  simulation jobs and a layout on the machine): lint and elab about 22 (the
-  max build's elab alone most of it, about 10 GB), the protocol runs 5,
-  ``make test`` about 48 (seven testbench builds, 1,830 test runs and the
-  unit benches).
+- ``ci-time``: ``.ci/run`` took 56 minutes at the last landing (lint, elab,
+  protocol and test) and 75 minutes in an earlier run on a loaded machine,
+  against the ten-minute aim for lint, elab and test and half an hour with
+  coverage, formal and mutants: lint and elab about 22 (the max build's elab
+  alone most of it, about 10 GB), the protocol runs 5, ``make test`` about 48
+  (seven testbench builds, about 1,850 test runs and the unit benches). CI now
+  also runs ``make formal`` (about 10 minutes) and ``make mutants`` (23
+  minutes on the loaded machine).
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).
