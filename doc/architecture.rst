@@ -495,7 +495,10 @@ Hits with probes: an AcquireS of a line owned elsewhere gets OUT_PROBE
 (ProbeS to the owner); an AcquireM with other holders gets ProbeI to them; the
 MSHR collects acks and replays; the replay ignores its own MSHR in the cam and
 now hits clean. AMOs recall every copy (ProbeI, the requester too), fill on a
-miss, and do one RMW pass; the line ends L2 Dirty with no sharers.
+miss, and do one RMW pass; the line ends L2 Dirty with no sharers. An AMO's
+MSHR holds its line and way through the fill and replays only once its fill
+entry has freed: a replay that met its own live fill entry in the cam would
+park, free the way and let another miss evict the line before the RMW pass.
 
 DMA line operations. Each line operation of the I/O adapter (``pyl2_dma_if``:
 request, write-byte lookup, read beats, done) is the I/O candidate of S0 and

@@ -13,13 +13,6 @@ Failing tests
 - ``test:bench_miss_bw@default``: streaming read misses reach 78.1 % of the two
   ports' read bandwidth (80.6 % before fill credits) against the 85 % target
   (see ``targets``).
-- ``test:amo_miss_one_way@all``: three atomics that miss in one set, where
-  every client's partition mask allows one way, never complete: each fill is
-  evicted by another atomic's miss before its read-modify-write and read again
-  (about 120 memory reads per line in 20,000 cycles on min); the client-port
-  bound assertion ``a_answered_in_time`` stops the run at cycle 20,167 (min,
-  seed 19306). Fails the same way on min, pnr, odd, solo, crowd and default;
-  not run on max.
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
   runner, not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
@@ -244,11 +237,6 @@ Implementation
   ``d_return_youngest``, ``victim_ignores_ahead`` and the three whose line
   numbers were updated (``c_below_a``, ``dpath_beat_wrong_slot``,
   ``victim_ignores_locks``, all still caught) were run.
-- ``amo-refetch``: an atomic that misses into a set whose only allowed way is
-  taken again by later misses before its read-modify-write reads its line from
-  memory again: ``miss_same_set_b2b``'s one atomic per one-way round read its
-  line 3 to 8 times on min (``atomic_reads`` in its result line). Two or more
-  such atomics never complete (``amo_miss_one_way``).
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; it shows only that
   each reread was asked while its victim's write was open and answered after

@@ -46,7 +46,7 @@ module pyl2_fillq
 
     output logic [MSHRS-1:0] last_beat_o,  // the line's last beat was taken (pulse)
     input  logic [MSHRS-1:0] handoff_i,    // MSHR done with the victim: the entry may write
-    output logic [MSHRS-1:0] written_o,    // FILL written, for MSHRs that replay (pulse)
+    output logic [MSHRS-1:0] written_o,    // FILL written and entry freed, for MSHRs that replay
 
     // grant-ack entry, taken before beat 0 is offered
     output logic        gack_take_o,
@@ -487,9 +487,11 @@ module pyl2_fillq
     end
   end
 
+  // Told when the entry frees, not at its FILL: a replay that met the live entry in
+  // the cam would park and give up its line lock and way before its own pass
   always_comb begin
     written_o = '0;
-    if (done_valid_i && replay_q[done_id_i]) written_o[owner_q[done_id_i]] = 1'b1;
+    if (freed_o && replay_q[free_pick]) written_o[owner_q[free_pick]] = 1'b1;
   end
 
   assign rd_data_o = data_q[rd_id_i][rd_beat_i];

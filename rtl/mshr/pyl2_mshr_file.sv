@@ -103,7 +103,7 @@ module pyl2_mshr_file
     M_READY     = 4'd5,  // replay wanted
     M_PROBE     = 4'd6,  // probes out, replay when all acks are in
     M_MISS      = 4'd7,  // AR sent, victim evicting, fill arriving
-    M_FILLWAIT  = 4'd8,  // fill handed over; replay once it is written
+    M_FILLWAIT  = 4'd8,  // fill handed over; replay once it is written and its entry freed
     M_CMO_WB    = 4'd9,  // CMO: VICTIM pass of its Dirty line, done when it is issued
     M_DMA       = 4'd10  // DMA write miss until B, or a DMA error: the done frees it
   } mshr_state_e;
