@@ -61,8 +61,8 @@ task t_miss_same_set_b2b();
         u64 line = line_in_set(bank, set, 64 * round + NWAYS + i * NCL + c);
         burst.push_back(line);
         // one atomic right behind the first acquire in one-way rounds: it runs in its MSHR from
-        // the start, so it can follow an acquire of the set by one cycle (more atomics than
-        // allowed ways hang: amo_miss_one_way)
+        // the start, so it can follow an acquire of the set by one cycle (several atomics at
+        // once: amo_miss_one_way)
         if (mask_ways == 1 && ((NCL > 1) ? (i == 0 && c == 1) : (i == 1))) begin
           op_t o = mk_op(OP_AMO, line, 8 * (i % 8), 8, u64'(line));
           o.amo_op = AMO_ADD;
@@ -91,10 +91,9 @@ task t_miss_same_set_b2b();
     if (acks1 - acks0 != longint'(burst.size() - atomics))
       tb_error($sformatf("%s: %0d GrantAcks sunk for %0d grants", what, acks1 - acks0, burst.size() - atomics));
     foreach (burst[i]) begin
-      // an atomic's fill may be evicted by the acquires behind it before its read-modify-write,
-      // and is then read again
+      // an atomic's filled way stays locked until its read-modify-write: read once as well
       if (burst_atomic[i]) amo_reads += mem_count(MEV_AR, burst[i], t0);
-      else if (mem_count(MEV_AR, burst[i], t0) != 1)
+      if (mem_count(MEV_AR, burst[i], t0) != 1)
         tb_error($sformatf("%s: line %h read from memory %0d times, expected once", what, burst[i],
                            mem_count(MEV_AR, burst[i], t0)));
       if (mem_first(MEV_AR, burst[i], t0) >= 0) ar_at.push_back(mem_first(MEV_AR, burst[i], t0));
