@@ -352,7 +352,10 @@ the mutants table. Status as run on the builds named.
    * - Three atomics miss into one set where each client may use one way;
        each completes, its line read once
      - ``amo_miss_one_way``
-     - fails on all six builds run (known issue)
+     - failed on min, pnr, odd, solo, crowd and default (each fill evicted
+       by another atomic's miss before its read-modify-write); with the fix
+       (an atomic replays once its fill entry frees) passes on min, pnr and
+       odd
    * - Pipe bench: DMA read hit beats and done carry the request's tag; a
        parked DMA read does not stop the holder's replay behind it
      - ``dma_read`` (dv/unit/pipe)
