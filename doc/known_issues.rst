@@ -317,4 +317,8 @@ Implementation
   copied from one another, and repeated directed sequences in the benches. In
   the RTL, the prefetch miss decision repeats the acquire miss decision in
   ``pyl2_pipe_decide`` (about 16 lines), and the DMA write-miss W path
-  repeats the writeback buffer's beat loop; none is factored yet.
+  repeats the writeback buffer's beat loop; none is factored yet. Over the
+  changes since eb33f75 the report lists 48 pairs, none in the product RTL:
+  the formal lock harness wires the MSHR file, work issue and line lock as
+  ``pyl2_mshr_unit`` does, the new write-mux bench repeats the MSHR bench's
+  clock, reset and memory model, and the formal file lists share their heads.
