@@ -318,7 +318,7 @@ Implementation
   the RTL, the prefetch miss decision repeats the acquire miss decision in
   ``pyl2_pipe_decide`` (about 16 lines), and the DMA write-miss W path
   repeats the writeback buffer's beat loop; none is factored yet. Over the
-  changes since eb33f75 the report lists 48 pairs, none in the product RTL:
+  changes since eb33f75 the report lists 71 pairs, none with both sides in the product RTL: the proof-only eqy wrappers repeat the port lists of the modules they wrap (23 pairs),
   the formal lock harness wires the MSHR file, work issue and line lock as
   ``pyl2_mshr_unit`` does, the new write-mux bench repeats the MSHR bench's
   clock, reset and memory model, and the formal file lists share their heads.
