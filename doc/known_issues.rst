@@ -184,18 +184,21 @@ Implementation
   slack +860.8 ps (slow corner), +1585.1 ps (fast); hold -1.5 ps and
   -51.5 ps before clock tree and hold repair; pin loads only, no wires.
 - ``pnr``: the pnr build is 3.7 times the 40,000-cell line, so ``make pnr``
-  lays it out unit by unit (syn/README.rst). One unit is routed: csr
-  (``make pnr-check PNR_UNIT=csr``, RTL with the maintenance engine's
-  command logic): 8,374 cells, no router DRC violation, no unrouted net,
-  worst setup slack +1164.0 ps (slow corner) and +1672.9 ps (fast), worst
-  hold slack +52.9 ps and +1.1 ps. The data unit's layout passed clock-tree
-  synthesis and global route with its macros in rows (syn/macro_grid.tcl);
-  its detail routing was killed by the out-of-memory killer at 14 GB with
-  other builds running. tagdir, pipe, mshr_unit, fabric (with the DMA
-  adapter), mem and cmo are not laid out; wrappers exist for data, tagdir and
-  csr (the csr wrapper ties the maintenance engine's ports, so its command
-  never finishes there). The gate-level test (``make pnr-gatesim``) was not
-  rerun with the DMA port, maintenance engine and prefetcher.
+  lays it out unit by unit (syn/README.rst). Two units are routed, each with
+  no router DRC violation and no unrouted net: csr (``make pnr-check
+  PNR_UNIT=csr``, RTL with the maintenance engine's command logic): 8,374
+  cells, worst setup slack +1164.0 ps (slow corner) and +1672.9 ps (fast),
+  worst hold slack +52.9 ps and +1.1 ps; tagdir (``make pnr-check
+  PNR_UNIT=tagdir``, RTL of this landing's tag row with the prefetched bit):
+  4,060 cells with 20 macros, setup +698.4 ps and +1430.3 ps, hold +55.9 ps
+  and +3.2 ps (46 minutes with two threads). The data unit's layout passed
+  clock-tree synthesis and global route with its macros in rows
+  (syn/macro_grid.tcl); its detail routing was killed by the out-of-memory
+  killer at 14 GB with other builds running. pipe, mshr_unit, fabric (with
+  the DMA adapter), mem and cmo are not laid out; wrappers exist for data,
+  tagdir and csr (the csr wrapper ties the maintenance engine's ports, so its
+  command never finishes there). The gate-level test (``make pnr-gatesim``)
+  was not rerun with the DMA port, maintenance engine and prefetcher.
 - ``fill-slots``: one fill-queue line per MSHR (interleaved R bursts must
   never block a port) makes every bank expose DPOOL + MSHRS D slots, so each
   client's D return arbiter selects over BANKS * (4 + MSHRS) slots; in the max
