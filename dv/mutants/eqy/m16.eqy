@@ -24,14 +24,23 @@ gold-nomatch *freed_gack_open*
 gold-nomatch *freed_gack_id*
 gold-nomatch *freed_replay*
 
-# wide vectors as one partition each
+# wide vectors as one partition each (bit partitions cost more to run than to prove)
 [partition *]
-merge d_data_o d_data_o
-merge rd_data_o rd_data_o
-merge dma_rd_o dma_rd_o
-merge line_o line_o
-merge dir_o dir_o
-merge d_hdr_o d_hdr_o
+merge *d_data_o* *d_data_o*
+merge *dma_rd_o* *dma_rd_o*
+merge *fwd_data_i* *fwd_data_i*
+merge *dir_o* *dir_o*
+merge *lane_data* *lane_data*
+merge *err_line_o* *err_line_o*
+merge *d_hdr_o* *d_hdr_o*
+merge *gack_entry_o* *gack_entry_o*
+merge *rd_data_o* *rd_data_o*
+merge *line_o* *line_o*
+merge *r_data_i* *r_data_i*
+merge *wr_data_i* *wr_data_i*
+merge *mshr_line_i* *mshr_line_i*
+merge *mshr_dma_tag_i* *mshr_dma_tag_i*
+merge *mshr_source_i* *mshr_source_i*
 
 [strategy sat]
 use sat
