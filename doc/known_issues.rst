@@ -60,14 +60,16 @@ Features not built
   coverage run took 1.5 minutes on an idle machine and over 20 on the loaded
   one).
 - ``mutants``: ``make mutants`` (in ``.ci/run``; doc/coverage.rst): ``m03``
-  (maintenance engine, ``error_q`` reset value) is waived by reading, not
-  proved: eqy matches state flop by flop and cannot equate the two reset values
-  at the engine's ports, where ``error_o`` does differ; only the register
-  block's use of it with ``finish_o`` hides it. ``m07`` is proved on the min
+  (maintenance engine, ``error_q`` reset value) is proved through a
+  proof-only wrapper that reads the engine's error only with ``finish_o``, as
+  the register block does (the wrapper's gating is argued from the register
+  block's source, not proved with it). ``m07`` is proved on the min
   build only, with the DMA write line buffers' storage cut from both designs.
   ``m16`` (the fill queue's default free pick, read only while no entry
-  frees) is waived by reading, not proved: the proof needs the MSHR unit as
-  top, whose interface ports read_slang does not accept there. ``m14``'s proof
+  frees) is waived by reading, not proved: an eqy proof through a
+  proof-only wrapper of the MSHR unit's reads of the freed entry left five
+  partitions unproved (the wrapper's gated outputs among them) and was not
+  finished. ``m14``'s proof
   cuts the fill-data flops to one shared input in both designs (sound for a
   fault on a reset line; it does not check the data write logic). ``m20``'s
   proof takes about 4 minutes on an idle machine. A whole ``make mutants``
