@@ -224,14 +224,16 @@ Measured
 
 One ``make mutants`` on a clean clone (four at a time, on the shared machine
 under load): 23 minutes, the named tests' baseline included; all 30 faults
-have a verdict. ``m14`` was proved after that run (its proof alone: 2
-minutes) and ``m16`` waived.
+had a verdict. ``m03`` and ``m14`` were proved after that run (their proofs
+alone: under 10 seconds and 2 minutes), ``m16`` waived. With the later fill
+queue change (an atomic replays once its fill entry frees) ``m14``,
+``m18`` and ``m19`` were run again.
 
 =======  =====  ======  ======  ======  ====
 unit     share  killed  proved  waived  open
 =======  =====  ======  ======  ======  ====
 arrays   2      2       0       0       0
-cmo      1      0       0       1       0
+cmo      1      0       1       0       0
 common   1      1       0       0       0
 csr      2      2       0       0       0
 fabric   5      4       1       0       0
@@ -239,16 +241,17 @@ mem      1      1       0       0       0
 mshr     8      5       2       1       0
 pf       1      1       0       0       0
 pipe     9      9       0       0       0
-all      30     25      3       2       0
+all      30     25      4       1       0
 =======  =====  ======  ======  ======  ====
 
-Every unit's share is in CI (``MUTANT_UNITS``); none is still to come. 26
+Every unit's share is in CI (``MUTANT_UNITS``); none is still to come. 25
 rows name a unit-bench test, one a top-level test (``m17``,
-``dma_write_hit_miss`` on min, for the DMA write miss's memory data), three
-an eqy proof. The two waivers, ``m03`` (the maintenance engine's ``error_q``
-reset value, read only with ``finish_o``) and ``m16`` (the fill queue's
-default free pick, read only while an entry frees), are argued in the
-table's note column and not proved (known issue ``mutants``).
+``dma_write_hit_miss`` on min, for the DMA write miss's memory data), four
+an eqy proof (``m03`` through a proof-only wrapper that reads the engine's
+error only with its finish, as the register block does). The one waiver,
+``m16`` (the fill queue's default free pick, read only while an entry
+frees), is argued in the table's note column and not proved (known issue
+``mutants``).
 
 The earlier draw's two survivors: arming data-error injection while both
 data ports write is caught by the arrays bench's
