@@ -209,14 +209,13 @@ Implementation
   passed lint on all builds and the default and min suites, but is not
   merged: it cost one cycle on every fill's GrantData (miss bandwidth 80.46 %
   against 80.7 %), and the bank testbench and elab were not run on it.
-- ``ci-time``: ``.ci/run`` took 56 minutes at the last landing (lint, elab,
-  protocol and test) and 75 minutes in an earlier run on a loaded machine,
-  against the ten-minute aim for lint, elab and test and half an hour with
-  coverage, formal and mutants: lint and elab about 22 (the max build's elab
-  alone most of it, about 10 GB), the protocol runs 5, ``make test`` about 48
-  (seven testbench builds, about 1,850 test runs and the unit benches). CI now
-  also runs ``make formal`` (about 10 minutes) and ``make mutants`` (23
-  minutes on the loaded machine).
+- ``ci-time``: ``.ci/run`` on a clean clone took about 25 minutes for lint
+  and elab (the max build's elab most of it, about 10 GB), 4 for the protocol
+  runs, 35 for ``make test`` (seven testbench builds, 589 top-level runs and
+  the unit benches) and about 12 for ``make formal``; ``make mutants`` took
+  20 minutes beside it (two at a time, on a loaded machine): about an hour
+  and a half in all, against the ten-minute aim for lint, elab and test and
+  half an hour with coverage, formal and mutants.
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).

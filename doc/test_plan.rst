@@ -1,15 +1,12 @@
 Test plan
 =========
 
-Last full run: ``.ci/run`` on a clean clone with the DMA port, maintenance
-engine, prefetcher and fill credits merged, all seven builds: 1,830 test runs
-passed, one failed (``wb_forward`` on solo) and ten were listed known failures
-(doc/known_issues.rst). The set/way park of design review R20 and the tests
-``wb_forward_after_b``, ``wb_two_entries_same_line`` and
-``cmo_flush_pending_fill`` came after it and were run on the builds their rows
-name. ``wb_forward`` and ``dma_wb_race`` then failed on solo because they used
-set numbers above its 64 sets; with the set taken modulo the build's sets they
-pass on solo and min. Status lines below that name fewer builds predate that run.
+Last full run: ``.ci/run`` on a clean clone with this landing's tests and
+the atomic-replay fix, all seven builds: 1,112 passed (589 top-level runs and
+the unit benches' tests), none failed, two listed known failures
+(``bench_miss_bw`` on default, ``cmo_all_traffic`` on max;
+doc/known_issues.rst). Status lines below that name fewer builds were read
+from earlier runs.
 
 Review cases, error injection and scrub
 ---------------------------------------
