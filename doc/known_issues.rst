@@ -212,9 +212,9 @@ Implementation
 - ``ci-time``: ``.ci/run`` on a clean clone took about 25 minutes for lint
   and elab (the max build's elab most of it, about 10 GB), 4 for the protocol
   runs, 35 for ``make test`` (seven testbench builds, 589 top-level runs and
-  the unit benches) and about 12 for ``make formal``; ``make mutants`` took
-  20 minutes beside it (two at a time, on a loaded machine): about an hour
-  and a half in all, against the ten-minute aim for lint, elab and test and
+  the unit benches) and 4 for ``make formal``; ``make mutants`` took
+  20 minutes beside it (two at a time, on a loaded machine): about 90
+  minutes in all, against the ten-minute aim for lint, elab and test and
   half an hour with coverage, formal and mutants.
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
