@@ -88,8 +88,8 @@ Features not built
   zero data. Of the proofs' simulation checkers only
   ``grant_exclusive_to_sole_holder`` and ``holder_is_busy`` were shown firing
   by a planted fault (once, by hand, not in ``make formal``). ``make formal`` passes end to end
-  in 9 min 56 s on the loaded shared machine (not timed idle); ``.ci/run``
-  runs it.
+  in 9 min 56 s on the loaded shared machine and in 4 minutes in the last
+  ``.ci/run``, which runs it.
 - ``formal-progress``: bounded completion is a bounded proof of the early
   acquires only: the ``progress`` task (one line, no atomics, MSHRS 2, every
   accepted A answered within 22 cycles) passes to depth 28, so it checks the
