@@ -40,7 +40,7 @@ reset, no clock crossing, no clock gating.
      pyl2_pipe ------ tagdir --- pyl2_tagdir  (tag, state, sharers, PLRU rows)
          |     ------ data ----- pyl2_data    (sub-banked data, SECDED, RMW, AMO ALU)
          | pipe_mshr
-     pyl2_mshr_unit   (MSHRs, line lock, fill queue, grant-ack table,
+     pyl2_mshr   (MSHRs, line lock, fill queue, grant-ack table,
                        probe engine, writeback buffer, memory requests)
      pyl2_pf          (trains on this bank's demand misses, issues into the pipe)
 
@@ -62,7 +62,7 @@ pyl2_pipe       rtl/pipe        S0..S5, S0 arbitration and booking, C ingress bu
                                 pool, same-set forwarding, every directory decision at S2
 pyl2_tagdir     rtl/arrays      tag/directory sub-banks, parity per way, reset walk
 pyl2_data       rtl/arrays      data sub-banks, SECDED, read-modify-write, AMO ALU
-pyl2_mshr_unit  rtl/mshr        MSHR file, line lock and waiter order, fill queue,
+pyl2_mshr  rtl/mshr        MSHR file, line lock and waiter order, fill queue,
                                 grant-ack table, probe engine, writeback buffer, memory
                                 requests
 pyl2_bank       rtl/bank        joins the above; merges D slots and error reports
@@ -545,7 +545,7 @@ AW alternating when both wait, W in AW order.
 - Probe engine (MSHR unit): multicast ProbeS/ProbeI for one line to a sharer
   mask; collects acks (their data already in the array) and reports the new
   directory image to the MSHR.
-- AMO: RISC-V AMOs on the data path's RMW (``pyl2_amo_alu`` in the data
+- AMO: RISC-V AMOs on the data path's RMW (``pyl2_amo`` in the data
   pipeline), after the MSHR has recalled all L1 copies.
 - I/O adapter (``pyl2_dma``, fabric): splits AXI4 bursts into line
   operations, one per line a burst touches, each sent to its bank (address
@@ -712,7 +712,7 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
      - C has no source field, so this is how a client matches a ReleaseAck
        to its Release
    * - AMO unit
-     - the AMO ALU (pyl2_amo_alu) sits in the data arrays' read-modify-write
+     - the AMO ALU (pyl2_amo) sits in the data arrays' read-modify-write
        path
      - the RMW pass already reads, corrects and re-encodes the word there
    * - CMO by set/way (section 8)

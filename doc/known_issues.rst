@@ -196,7 +196,7 @@ Implementation
   and +3.2 ps (46 minutes with two threads). The data unit's layout passed
   clock-tree synthesis and global route with its macros in rows
   (syn/macro_grid.tcl); its detail routing was killed by the out-of-memory
-  killer at 14 GB with other builds running. pipe, mshr_unit, fabric (with
+  killer at 14 GB with other builds running. pipe, mshr, fabric (with
   the DMA adapter), mem and cmo are not laid out; wrappers exist for data,
   tagdir and csr (the csr wrapper ties the maintenance engine's ports, so its
   command never finishes there). The gate-level test (``make pnr-gatesim``)
@@ -324,5 +324,5 @@ Implementation
   repeats the writeback buffer's beat loop; none is factored yet. Over the
   changes since eb33f75 the report lists 71 pairs, none with both sides in the product RTL: the proof-only eqy wrappers repeat the port lists of the modules they wrap (23 pairs),
   the formal lock harness wires the MSHR file, work issue and line lock as
-  ``pyl2_mshr_unit`` does, the new write-mux bench repeats the MSHR bench's
+  ``pyl2_mshr`` does, the new write-mux bench repeats the MSHR bench's
   clock, reset and memory model, and the formal file lists share their heads.

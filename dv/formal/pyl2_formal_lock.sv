@@ -69,7 +69,7 @@ module pyl2_formal_lock
   assign rst_ni = out_of_reset_q;
 
   // ---------------------------------------------------------------------------
-  // MSHR file, work issue and lock cam as pyl2_mshr_unit connects them
+  // MSHR file, work issue and lock cam as pyl2_mshr connects them
   // ---------------------------------------------------------------------------
   logic                               can_alloc;
   logic                               can_alloc_pf;

@@ -1,4 +1,4 @@
-// Formal checker bound into pyl2_mshr_unit: one MSHR per line. No two MSHRs hold
+// Formal checker bound into pyl2_mshr: one MSHR per line. No two MSHRs hold
 // one line, as request line or as victim line while evicting. Immediate assertion,
 // as Yosys proves it; one_mshr_per_line in rtl/mshr/pyl2_mshr_sva.sv is the same for Verilator.
 
@@ -34,7 +34,7 @@ module pyl2_formal_mshr_check
 
 endmodule
 
-bind pyl2_mshr_unit pyl2_formal_mshr_check u_formal_mshr_check (
+bind pyl2_mshr pyl2_formal_mshr_check u_formal_mshr_check (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .mshr_line(mshr_line),

@@ -1,4 +1,4 @@
-// Bound checker for pyl2_mshr_unit, simulation side of the formal one-MSHR-per-line check: no
+// Bound checker for pyl2_mshr, simulation side of the formal one-MSHR-per-line check: no
 // two MSHRs hold one line as request line or as victim line (one_mshr_per_line in
 // pyl2_mshr_sva covers the first two cases; this adds two victims of one line).
 
@@ -33,7 +33,7 @@ module pyl2_mshr_line_sva
 
 endmodule
 
-bind pyl2_mshr_unit pyl2_mshr_line_sva u_mshr_line_sva (
+bind pyl2_mshr pyl2_mshr_line_sva u_mshr_line_sva (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .mshr_line(mshr_line),

@@ -349,9 +349,9 @@ module pyl2_data
     end
   end
 
-  pyl2_amo_alu #(
+  pyl2_amo #(
       .BEAT_BITS(DATA_BITS)
-  ) u_amo_alu (
+  ) u_amo (
       .clk_i    (clk_i),
       .enable_i (c_rmw_q && c_rmw_args_q.amo),
       .beat_i   (c_data_q),

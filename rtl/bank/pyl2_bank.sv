@@ -166,7 +166,7 @@ module pyl2_bank
       .injected_o(injected_o)
   );
 
-  pyl2_mshr_unit u_mshr (
+  pyl2_mshr u_mshr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .bank_id_i(bank_id_i),

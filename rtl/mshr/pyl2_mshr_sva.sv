@@ -1,4 +1,4 @@
-// Bound checker for pyl2_mshr_unit: one MSHR per line, outcomes, grant-ack
+// Bound checker for pyl2_mshr: one MSHR per line, outcomes, grant-ack
 // lifetime, E always sunk, line waiters in arrival order, fill grants backed by their
 // entry, no probe against an unacknowledged grant, fill-queue flow control and the
 // valid/ready rules of B, work and memory.
@@ -303,7 +303,7 @@ module pyl2_mshr_sva
 
 endmodule
 
-bind pyl2_mshr_unit pyl2_mshr_sva u_mshr_sva (
+bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .mshr_line(mshr_line),

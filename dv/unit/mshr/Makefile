@@ -1,4 +1,4 @@
-# MSHR unit tests (pyl2_mshr_unit, and pyl2_mshr_wr_mux alone): builds and runs a few
+# MSHR unit tests (pyl2_mshr, and pyl2_mshr_wr_mux alone): builds and runs a few
 # configurations, then sums the results.
 ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/mshr/unit

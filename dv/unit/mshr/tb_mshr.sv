@@ -1,4 +1,4 @@
-// pyl2_mshr_unit unit test: a scripted pipe, a memory model with two R lanes and
+// pyl2_mshr unit test: a scripted pipe, a memory model with two R lanes and
 // held B responses, and a client-side D/E model. Expected data comes from the
 // test's own line patterns; directed cases, then a stream of misses on both ports.
 
@@ -20,7 +20,7 @@ module tb_mshr;
   err_rpt_t [MSHR_ERR_SRCS-1:0] err;
   bank_t bank_id;
 
-  pyl2_mshr_unit dut (
+  pyl2_mshr dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .bank_id_i(bank_id),

@@ -2,7 +2,7 @@
 // beat and returns, one cycle later (registered), the new value of the naturally
 // aligned 32- or 64-bit field. One stage: lane select, extend, add/compare, select.
 
-module pyl2_amo_alu
+module pyl2_amo
   import pyl2_pkg::*;
 #(
     parameter  int unsigned BEAT_BITS = DATA_BITS,

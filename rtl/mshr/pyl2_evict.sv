@@ -4,7 +4,7 @@
 // forwards its line to a miss of the same line (read-after-evict). A write waits for
 // the B of an older write of its line.
 
-module pyl2_wbuf
+module pyl2_evict
   import pyl2_pkg::*;
 (
     input logic clk_i,

@@ -2,7 +2,7 @@
 // fill queue, grant-ack table, writeback buffer and the bank's memory requests.
 // Structural, plus the registered error reports.
 
-module pyl2_mshr_unit
+module pyl2_mshr
   import pyl2_pkg::*;
 (
     input logic  clk_i,
@@ -474,7 +474,7 @@ module pyl2_mshr_unit
       .err_client_o(fill_err_client)
   );
 
-  pyl2_wbuf u_wbuf (
+  pyl2_evict u_wbuf (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .free_any_o(wb_free_any),
