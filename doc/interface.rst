@@ -308,7 +308,7 @@ After probes the request is looked up again and takes the row as it then is.
 ==================  ==================================  ===============================  ============
 request             directory state                     L2 action                        answer
 ==================  ==================================  ===============================  ============
-AcquireS            line absent                         fill from memory                 GrantData E
+AcquireS            line absent                         fill from memory                 GrantData E (S when merged)
 AcquireS            present, no others                  --                               GrantData E
 AcquireS            present, others share, none owns    --                               GrantData S
 AcquireS            present, owned (E/M) by another     ProbeS to the owner              GrantData S
@@ -326,6 +326,37 @@ Atomic              any                                 ProbeI to all holders, f
 After the grant the directory records the requester (owner for E and M).
 A GrantData S after a ProbeS becomes E if the owner answered I and no other
 holder remains.
+
+Secondary misses. Requests for a line whose fill from memory is in flight
+(the *primary* is the request or prefetch that missed) are served from that
+fill where they are compatible; the line is read from memory once.
+
+=========================  ==================================  =========================================
+primary                    later request of the line           answer
+=========================  ==================================  =========================================
+prefetch                   AcquireS, AcquireM fromI or fromS   adopts the fill: GrantData E (AcquireS) or
+                                                               M (AcquireM) from the fill; PF_USEFUL
+                                                               counts it; the line is not prefetched
+AcquireS, grant not yet    AcquireS of another client, while   joins: GrantData S to it and to the
+fixed as E                 no request waits on the line        primary (the primary gets S, not E)
+AcquireS granted E,        anything                            waits; served after the fill as in the
+AcquireM, Atomic                                               table above (AcquireS: ProbeS to the E
+                                                               holder, GrantData S)
+any                        Atomic, DMA operation, maintenance  waits, as above
+=========================  ==================================  =========================================
+
+- A join or adopt is possible until the fill is written into its way; a
+  request arriving later waits and is served from the array. Which of the two
+  happens near that point is not fixed at the ports; both answers are legal.
+- The grants of one fill are separate messages, primary first, then the
+  merged requests in the order they reached the bank; each has its own sink
+  and needs its own GrantAck. A merged grant carries the fill's data, with the
+  same ``corrupt`` beats as the primary's.
+- Once a request waits on the line, no later request joins the fill: it waits
+  behind it (so joins never starve an AcquireM, Atomic, DMA or maintenance
+  operation).
+- A Release from a merged requester that meets the fill is absorbed as any
+  Release; that client may acquire the line again and join the same fill.
 
 3.7 Ordering and races
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -525,7 +556,11 @@ ERR_INJECT      [0]      RW     ARM: the next data-array write of one beat in BA
                                 stored with an error; reads 1 until that write, then 0
 ERR_INJECT      [1]      RW     DOUBLE: 0 flips data bit 0, 1 flips data bits 0 and 1, of
                                 the beat's 64-bit word 0 (after encoding)
+ERR_INJECT      [2]      RW     TAG: 1 aims the injection at the tag array instead: the next
+                                tag-row write in BANK stores WAY's parity bit inverted
+                                (DOUBLE is ignored)
 ERR_INJECT      [10:8]   RW     BANK (bits >= BANK_BITS are ignored)
+ERR_INJECT      [19:16]  RW     WAY, for TAG (a way >= WAYS: the write disarms, nothing flips)
 PART_MASK[c]    [15:0]   RW     ways client c may allocate into; bits >= WAYS read 0;
                                 reset: all existing ways, ``(1 << WAYS) - 1``
 COUNTER[i]      [31:0]   WC     events, wrapping at 2^32
@@ -550,7 +585,7 @@ and none is sent for a line present or in flight. Strides are those a bank
 sees: a client's sequential stream is sequential in every bank, but with more
 than one bank the address hash scatters other strides so that a bank rarely
 sees a constant one. An acquire of a line being
-prefetched waits for that fill and is then a hit. Clearing PF_EN stops new
+prefetched adopts that fill (section 3.6, secondary misses). Clearing PF_EN stops new
 prefetches; those already sent complete. PF_ISSUED counts prefetch read
 bursts; PF_USEFUL counts the first client Acquire or Atomic served from a
 line a prefetch installed (also counted in HITS); a line evicted before such
@@ -590,7 +625,12 @@ or probe data, a read-modify-write (AMO) or a scrub rewrite. The first beat
 written from the cycle after the APB access phase takes the flip (a word 0
 written poisoned keeps its poison pattern, and the write still disarms); the
 bank's other beats and the tag array are untouched. A single flip reads back as a
-corrected error, a double flip as an uncorrectable one (section 8).
+corrected error, a double flip as an uncorrectable one (section 8). With TAG,
+only tag-row writes count (a hit's PLRU update, a fill, a probe's or
+release's directory update, an eviction, a maintenance operation); the first
+one in BANK from the cycle after the APB access phase stores the parity bit
+of WAY inverted and disarms, and the data array is untouched. Every later read
+of that row finds a tag parity error in WAY until the row is written again.
 
 Maintenance commands. Write CMO_ADDR or CMO_SETWAY first, then CMO_CMD. BUSY
 is 1 from the CMO_CMD write until the command finishes; then DONE and IRQ

@@ -155,6 +155,9 @@
 #define PYL2_ERR_INJECT_DOUBLE     0x00000002u
 #define PYL2_ERR_INJECT_BANK_SHIFT 8
 #define PYL2_ERR_INJECT_BANK_MASK  0x00000700u
+#define PYL2_ERR_INJECT_TAG        0x00000004u /* flip WAY's tag parity in the next row write */
+#define PYL2_ERR_INJECT_WAY_SHIFT  16
+#define PYL2_ERR_INJECT_WAY_MASK   0x000F0000u
 
 /* PART_MASK: bit w allows way w; bits >= WAYS read 0 */
 #define PYL2_PART_MASK_MASK 0x0000FFFFu

@@ -256,7 +256,9 @@ module pyl2_csr
   logic [CSR_COUNTERS-1:0][31:0] counter_q;
   logic inject_arm_q;
   logic inject_double_q;
+  logic inject_tag_q;
   logic [2:0] inject_bank_q;
+  logic [3:0] inject_way_q;
 
   // Register views for reads
   localparam logic [31:0] CONFIG0_VALUE = {8'(ADDR_BITS), 8'(WAYS), 8'(BANKS), 8'(CLIENTS)};
@@ -392,7 +394,8 @@ module pyl2_csr
           writable   = 1'b0;
         end
         CSR_ERR_UE_COUNT: read_value = ue_count_q;
-        CSR_ERR_INJECT: read_value = {21'b0, inject_bank_q, 6'b0, inject_double_q, inject_arm_q};
+        CSR_ERR_INJECT:
+        read_value = {12'b0, inject_way_q, 5'b0, inject_bank_q, 5'b0, inject_tag_q, inject_double_q, inject_arm_q};
         default: begin
           mapped   = 1'b0;
           writable = 1'b0;
@@ -521,12 +524,16 @@ module pyl2_csr
     if (!rst_ni) begin
       inject_arm_q <= 1'b0;
       inject_double_q <= 1'b0;
+      inject_tag_q <= 1'b0;
       inject_bank_q <= '0;
+      inject_way_q <= '0;
     end else begin
       if (wr_err_inject && pstrb_i[0]) inject_arm_q <= pwdata_i[0];
       else if (|bank_injected_i) inject_arm_q <= 1'b0;
       if (wr_err_inject && pstrb_i[0]) inject_double_q <= pwdata_i[1];
+      if (wr_err_inject && pstrb_i[0]) inject_tag_q <= pwdata_i[2];
       if (wr_err_inject && pstrb_i[1]) inject_bank_q <= pwdata_i[10:8];
+      if (wr_err_inject && pstrb_i[2]) inject_way_q <= pwdata_i[19:16];
     end
   end
 
@@ -673,6 +680,8 @@ module pyl2_csr
     end
   end
   assign cfg_o.inject_double = inject_double_q;
+  assign cfg_o.inject_tag = inject_tag_q;
+  assign cfg_o.inject_way = inject_way_q;
 
   // Protection attributes do not gate any register
   logic unused_pprot;

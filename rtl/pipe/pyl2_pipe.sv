@@ -533,6 +533,6 @@ module pyl2_pipe
 
   logic unused_pipe;
   assign unused_pipe = ^{s4_wr_set, dpath_busy, dslot_booked, cfg_i.pf_enable, cfg_i.pf_threshold,
-                        cfg_i.inject_arm, cfg_i.inject_double, scrub_issue, scrub_queue_valid};
+                        cfg_i.inject_arm, cfg_i.inject_double, cfg_i.inject_tag, cfg_i.inject_way, scrub_issue, scrub_queue_valid};
 
 endmodule

@@ -51,6 +51,7 @@ package pyl2_pkg;
   parameter int unsigned LINE_BITS = LINE_BYTES * 8;
   parameter int unsigned SUBBANKS = 4;  // set-interleaved one-port sub-banks (tag and data)
   parameter int unsigned DPOOL = 4;  // pipe-owned D messages per bank
+  parameter int unsigned DLANES = 2;  // beat lanes from a bank's D slots to the fabric
   // Fill-queue lines per bank: one per read in flight, so R beats always have a place
   // (AXI interleaves R bursts; a full queue would block the port behind a first beat)
   parameter int unsigned FILLQ = MSHRS;
@@ -378,7 +379,10 @@ package pyl2_pkg;
     OUT_CMO_WB    = 4'd7,  // CMO: VICTIM pass of the Dirty line in way (kept Clean for clean)
     OUT_DMA_WRITE = 4'd8,  // DMA write miss: memory write with the DMA strobes; hold until B
     OUT_DMA_ERR   = 4'd9,  // DMA op answered SLVERR (tag parity): the MSHR sends the done
-    OUT_PARK_WAY  = 4'd10  // CMO by set/way: its way is held; wait on the set, not as a waiter
+    OUT_PARK_WAY  = 4'd10,  // CMO by set/way: its way is held; wait on the set, not as a waiter
+    OUT_JOIN      = 4'd11,  // AcquireS secondary of an S-capped fill: granted S from that fill
+    OUT_ADOPT     = 4'd12,  // demand meeting a prefetch's fill: becomes its requester
+    OUT_ROW       = 4'd13   // walk row op: ways needing an operation and held ways to the engine
   } outcome_e;
 
   typedef struct packed {
@@ -486,6 +490,8 @@ package pyl2_pkg;
     logic [15:0] scrub_interval;  // cycles between forced scrub slots
     logic [BANKS-1:0] inject_arm;  // ERR_INJECT: flip bits in this bank's next data-array beat write
     logic inject_double;  // two data bits instead of one
+    logic inject_tag;  // flip WAY's parity in the next tag-row write instead of a data beat
+    logic [3:0] inject_way;  // way of a tag injection (>= WAYS: nothing flips)
   } cfg_t;
 
   typedef struct packed {
