@@ -8,6 +8,10 @@ export DESIGN_NICKNAME = $(patsubst pyl2_top_%,pyl2_%,$(patsubst %_flat,%,$(PYL2
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Flop arrays kept out of the macros on purpose: the I/O adapter's line buffers (16 x 512,
+# byte strobes) and line-wide queues that need more ports than a macro has; the RAM wrapper
+# maps every array it holds over 4,096 bits to macros, so this bound only admits those flops
+export SYNTH_MEMORY_MAX_BITS = 20480
 # A layout wrapper, or the placeholder for a top level with flat ports
 export VERILOG_FILES = $(or $(wildcard $(PYL2_ROOT)/syn/$(PYL2_TOP).sv),\
   $(PYL2_ROOT)/syn/pyl2_synth_files.sv)
