@@ -69,13 +69,15 @@ test:
 	python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD) --jobs $(JOBS) \
 	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))")
 
-# Line, branch and cover-point coverage of the test target's builds, merged (doc/coverage.rst);
-# a failing test still counts its coverage (make test judges it), missing data fails the report
+# make test on coverage builds (one verilation per build, the same runs give the verdicts and the
+# coverage data), then the merge of all builds: lines, branches, cover points and control-state
+# toggles (doc/coverage.rst). Fails on a failed test, below target, or on missing data.
 coverage:
 	rm -rf $(addsuffix /tb/logs,$(addprefix $(BUILD)/coverage/,$(BUILDS)))
-	-python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD)/coverage --jobs $(JOBS) --coverage --units none \
-	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))")
-	python3 $(ROOT)/dv/coverage/report.py --data $(BUILD)/coverage --builds "$(BUILDS)"
+	rc=0; python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD)/coverage --jobs $(JOBS) --coverage \
+	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))") || rc=1; \
+	python3 $(ROOT)/dv/coverage/report.py --data $(BUILD)/coverage --builds "$(BUILDS)" || rc=1; \
+	exit $$rc
 
 # The 30 faults of dv/mutants/mutants.tsv, each on a copy of the tree against its named test or
 # proof; MUTANT_UNITS are the units whose share runs (doc/coverage.rst names those still to come)

@@ -4,11 +4,13 @@
 # and ends with 'N passed, N failed'. Tests listed in doc/known_issues.rst do not fail the run.
 
 import argparse
+import collections
 import concurrent.futures as cf
 import os
 import re
 import subprocess
 import sys
+import threading
 import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -18,6 +20,26 @@ COVERAGE = os.path.join(ROOT, "dv", "coverage")
 TB_FILES = ["tb_pkg.sv", "tb_test_pkg.sv", "tb_l1.sv", "tb_axi_mem.sv", "tb_dma.sv", "tb_apb.sv", "tb_dir_mon.sv", "tb_top.sv"]
 KEYS = ["CLIENTS", "BANKS", "WAYS", "KIB", "MSHRS", "DATA_BITS", "ADDR_BITS", "SOURCE_BITS"]
 TEST_TIMEOUT = 900  # seconds of wall time per test run
+
+
+def run_timed(cmd, log_path, cwd, timeout=None):
+    # runs cmd with its output in log_path; returns (exit code or None on time-out, CPU seconds
+    # (user + sys) of the process and its descendants, from wait4)
+    expired = threading.Event()
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=cwd)
+
+        def expire():
+            expired.set()
+            proc.kill()
+        timer = threading.Timer(timeout, expire) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        if timer:
+            timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    return (None if expired.is_set() else proc.returncode), usage.ru_utime + usage.ru_stime
 
 
 def parse_builds(specs):
@@ -94,14 +116,14 @@ def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1"):
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
     cmd += [os.path.join(TB, f) for f in TB_FILES]
-    if coverage:  # RTL lines, branches and cover points; dv/coverage/coverage.vlt leaves the testbench out
+    if coverage:  # RTL lines, branches, toggles and cover points; dv/coverage/coverage.vlt leaves the testbench out
         # counters on branches split always blocks that Verilator otherwise orders as one
-        cmd[1:1] = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", os.path.join(COVERAGE, "coverage.vlt")]
+        cmd[1:1] = ["--coverage-line", "--coverage-user", "--coverage-toggle", "--coverage-max-width", "32",
+                    "-Wno-UNOPTFLAT", os.path.join(COVERAGE, "coverage.vlt")]
         cmd += ["-F", os.path.join(COVERAGE, "cover.f")]
-    with open(os.path.join(out, "build.log"), "w") as log:
-        rc = subprocess.call(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=out)
+    rc, cpu = run_timed(cmd, os.path.join(out, "build.log"), out)
     binary = os.path.join(out, "obj", "tb_top")
-    return rc == 0 and os.path.exists(binary), binary, os.path.join(out, "build.log")
+    return rc == 0 and os.path.exists(binary), binary, os.path.join(out, "build.log"), cpu
 
 
 def run_one(binary, build_name, test, seed, length, logdir, coverage=False):
@@ -111,15 +133,14 @@ def run_one(binary, build_name, test, seed, length, logdir, coverage=False):
     if coverage:
         cmd.append(f"+verilator+coverage+file+{os.path.join(logdir, tag + '.dat')}")
     log_path = os.path.join(logdir, tag + ".log")
-    try:
-        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=TEST_TIMEOUT,
-                              cwd=logdir, text=True, errors="replace")
-        output = proc.stdout
-    except subprocess.TimeoutExpired as exc:
-        output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        output += f"\nwall-clock timeout after {TEST_TIMEOUT} s\n"
-    with open(log_path, "w") as f:
-        f.write(output)
+    rc, cpu = run_timed(cmd, log_path, logdir, TEST_TIMEOUT)
+    if rc is None:
+        with open(log_path, "a") as f:
+            f.write(f"\nwall-clock timeout after {TEST_TIMEOUT} s\n")
+    with open(log_path, errors="replace") as f:
+        output = f.read()
+    with open(os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(logdir))), "cpu_runs.txt"), "a") as f:
+        f.write(f"{build_name} {tag} {cpu:.1f}\n")  # as runs finish, for a look during a long run
     verdict, detail = None, "no result line (crash or timeout); see " + log_path
     figures = []
     for line in output.splitlines():
@@ -128,19 +149,39 @@ def run_one(binary, build_name, test, seed, length, logdir, coverage=False):
             verdict, detail = m.group(2), m.group(3)
         if line.startswith("FIGURE "):
             figures.append(line)
-    return build_name, tag, verdict or "FAIL", detail, figures
+    return build_name, tag, verdict or "FAIL", detail, figures, cpu
 
 
-def run_unit(folder):
+def run_unit(folder, logdir):
     name = os.path.basename(folder.rstrip("/"))
-    proc = subprocess.run(["make", "-C", folder], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                          errors="replace")
+    os.makedirs(logdir, exist_ok=True)
+    log_path = os.path.join(logdir, f"unit_{name}.log")
+    rc, cpu = run_timed(["make", "-C", folder], log_path, folder)
+    with open(log_path, errors="replace") as f:
+        out = f.read()
     counts = None
-    for line in proc.stdout.splitlines():
+    for line in out.splitlines():
         m = re.match(r"^\s*(\d+) passed, (\d+) failed\s*$", line)
         if m:
             counts = (int(m.group(1)), int(m.group(2)))
-    return name, counts, proc.returncode, proc.stdout
+    return name, counts, rc, out, cpu
+
+
+def write_cpu_table(path, cpu):
+    # CPU seconds (user + sys) per test and build, builds and unit folders included, largest first
+    builds = sorted({b for _, b in cpu})
+    rows = collections.defaultdict(dict)
+    for (item, build), seconds in cpu.items():
+        rows[item][build] = seconds
+    order = sorted(rows, key=lambda item: -sum(rows[item].values()))
+    total = sum(cpu.values())
+    with open(path, "w") as f:
+        f.write(f"# CPU seconds (user + sys) per item and build; total {total:.0f} s\n")
+        f.write(f"{'item':<34}{'all':>8}" + "".join(f"{b:>9}" for b in builds) + "\n")
+        for item in order:
+            f.write(f"{item:<34}{sum(rows[item].values()):>8.0f}"
+                    + "".join(f"{rows[item].get(b, 0):>9.0f}" for b in builds) + "\n")
+    return total
 
 
 def main():
@@ -160,6 +201,8 @@ def main():
         tests = [t for t in tests if t["name"] in args.only.split(",")]
     known = read_known()
     known_units = read_known("unit")
+    os.makedirs(args.build_root, exist_ok=True)
+    open(os.path.join(args.build_root, "cpu_runs.txt"), "w").close()
     jobs = max(1, args.jobs)
     passed = failed = known_failed = 0
 
@@ -189,7 +232,9 @@ def main():
             return 1
         folders = wanted
     unit_pool = cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4))
-    unit_futs = [unit_pool.submit(run_unit, os.path.join(unit_dir, f)) for f in folders]
+    unit_futs = [unit_pool.submit(run_unit, os.path.join(unit_dir, f), os.path.join(args.build_root, "unit_logs"))
+                 for f in folders]
+    cpu = {}  # (test, build name) -> CPU seconds summed over seeds
 
     test_pool = cf.ThreadPoolExecutor(max_workers=jobs)
     test_futs = []
@@ -197,7 +242,8 @@ def main():
         futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage, args.opt): (name, cfg) for name, cfg in builds}
         for fut in cf.as_completed(futs):
             name, cfg = futs[fut]
-            ok, binary, log = fut.result()
+            ok, binary, log, build_cpu = fut.result()
+            cpu[("(verilate)", name)] = build_cpu
             if not ok:
                 print(f"FAIL build {name}: verilation failed, see {log}", flush=True)
                 failed += 1
@@ -206,8 +252,9 @@ def main():
             test_futs += [test_pool.submit(run_one, *r) for r in tests_of(name, cfg, binary)]
 
     for fut in cf.as_completed(test_futs):
-        build_name, tag, verdict, detail, figures = fut.result()
+        build_name, tag, verdict, detail, figures, run_cpu = fut.result()
         test_name = tag.split(".s")[0]
+        cpu[(test_name, build_name)] = cpu.get((test_name, build_name), 0.0) + run_cpu
         for fig in figures:
             print(f"{fig} ({build_name})", flush=True)
         listed = f"{test_name}@{build_name}" in known or f"{test_name}@all" in known
@@ -224,7 +271,8 @@ def main():
     test_pool.shutdown()
 
     for fut in unit_futs:
-        name, counts, rc, out = fut.result()
+        name, counts, rc, out, unit_cpu = fut.result()
+        cpu[(f"unit/{name}", "units")] = unit_cpu
         if counts is None:
             failed += 1
             tail = out.strip().splitlines()[-1:] or ["no output"]
@@ -241,6 +289,9 @@ def main():
                   f"{f' ({len(listed)} listed as known failing)' if listed else ''}", flush=True)
     unit_pool.shutdown()
 
+    table = os.path.join(args.build_root, "cpu_times.txt")
+    total = write_cpu_table(table, cpu)
+    print(f"CPU time of builds and runs: {total / 60:.1f} min (per test and build in {table})")
     print(f"known failing: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
