@@ -2,33 +2,92 @@ Coverage and mutants
 ====================
 
 Two sign-off targets of the requirements (verification and sign-off): ``make
-coverage`` and ``make mutants``. ``.ci/run`` runs ``make mutants``;
-``make coverage`` is not in CI yet (known issue ``coverage``).
+coverage`` and ``make mutants``, both run by ``.ci/run``.
 
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench of every test-target build
-with Verilator ``--coverage-line --coverage-user`` (``dv/run_tests.py
---coverage``), runs that build's tests, merges the data of all builds with
-``verilator_coverage --write`` and reports per RTL unit
-(``dv/coverage/report.py``):
+``make coverage`` is ``make test`` on coverage builds: the top-level
+testbench of every test-target build is verilated once with
+``--coverage-line --coverage-user --coverage-toggle --coverage-max-width 32``
+(``dv/run_tests.py --coverage``), and the same runs give the tests' verdicts
+(the runner's ``N passed, N failed`` line, known failures matched as in
+``make test``) and the coverage data. The unit benches run as in ``make
+test``; their data is not merged. The report (``dv/coverage/report.py``)
+merges the data of all seven builds with ``verilator_coverage --write`` and
+reports per RTL unit:
 
 - lines: Verilator line points (one per statement block, case item and
   ``if``/``else`` arm body);
 - branches: Verilator branch points (both arms of every ``if`` and ``?:``);
-- cover points: the SVA cover properties of ``pyl2_cover_points`` (below).
+- cover points: the SVA cover properties of ``pyl2_cover_points`` (below);
+- control-state toggles, without a target (below).
 
 Only RTL under ``rtl/`` counts; the testbench and the bound checkers are left
 out by ``dv/coverage/coverage.vlt``. A point counts as hit when any instance
-in any build hit it. The target fails when lines or branches are below 90 %,
-a cover point is not hit, a build has no data, or an exclusion matches no
-point. Every exclusion and its reason is in ``dv/coverage/exclusions.txt``:
-constant functions and build-parameter conditions, and case defaults that no
-legal state reaches. The unit
-benches (``dv/unit``) are not part of the merged figure. The report writes the
-merged data (``merged.dat``, lcov ``merged.info``), the list of missed points
-(``missed.txt``) and annotated sources under ``build/coverage``.
+in any build hit it. The target fails when a test fails, lines or branches
+are below 90 %, a cover point is not hit, a build has no data, a test run
+left no data file (unless the run is a listed known failure, which the report
+names), the merged file has a line it cannot read, there are no line, branch,
+cover or toggle points, or an exclusion is stale or matches no point. The
+report writes the merged data (``merged.dat``, lcov ``merged.info``), the list
+of missed points (``missed.txt``), the control-state toggle table
+(``toggle_control.txt``) and annotated sources under ``build/coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` anchors each exclusion on the text of its
+first and last source lines, so edits above it move it along and a changed
+line fails the report. Only code that never runs in simulation by
+construction is excluded:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - where
+     - points
+     - reason
+   * - ``pyl2_sram_1p``, ``pyl2_sram_1r1w``: the macro-table functions
+       (``macro_depth`` to ``best_kind``)
+     - all
+     - constant functions, evaluated at elaboration to pick the macro kind
+   * - ``pyl2_pipe_s0_arb``: the booking-mask functions (``line_mask`` to
+       ``line_rmw_subbank_mask``)
+     - all
+     - constant functions, evaluated at elaboration for localparams
+   * - ``pyl2_data``, ``pyl2_tagdir``: ``if (ROWS == 1) return '0;``
+     - branch
+     - condition on the build parameter ROWS, constant within a build
+   * - ``pyl2_mshr_file``: ``default: ;`` of the M_MISS victim-state case
+     - line
+     - the case names all four victim states
+   * - ``pyl2_mshr_file``: ``default: ;`` of the M_CMO_WB victim-state case
+     - line
+     - an M_CMO_WB entry holds only V_READY or V_PASS (OUT_CMO_WB sets
+       V_READY; the V_PASS arm frees it with V_NONE)
+   * - ``pyl2_mshr_file``: ``default: state_q[i] <= M_FREE;`` of the state
+       case
+     - line
+     - the unused state encodings; reset and every transition give a named
+       state
+
+Control-state toggles
+~~~~~~~~~~~~~~~~~~~~~
+
+Control state here is a flop (the RTL names flops ``*_q``) whose name says
+FSM state, valid or occupancy bit, or counter or pointer: a name ending in
+``state``, ``vstate``, ``phase``, ``valid``, ``live``, ``open``, ``pend``,
+``pending``, ``busy``, ``inflight``, ``in_flight``, ``outstanding``,
+``count``, ``counter``, ``credits``, ``ptr``, ``head``, ``tail``, ``beat``,
+``left``, ``age`` or ``budget``, then ``_q`` (``CONTROL`` in
+``dv/coverage/report.py``). Verilator's toggle points of those signals up to
+32 bits wide (wider ones carry no toggle point in the coverage build) are
+merged over all builds and instances; a bit counts as toggled when it went
+both 0 to 1 and 1 to 0. The report gives per unit the bits toggled, the
+registers and the registers with no bit toggled, and lists the latter. There
+is no target.
 
 Cover points
 ~~~~~~~~~~~~

@@ -123,8 +123,11 @@ def run_tests(dest, kind, folder, config, names, time_limit):
         cmd = ["python3", "-u", "dv/run_tests.py", "--build-root", os.path.join(dest, "build", "t"), "--jobs", "2",
                "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names), "--opt=-O0"]
     else:
+        # -O0 C++ (passed through to Verilator's makefile): the benches' runs are short, so compiling
+        # dominates; about half the CPU time of the default -Os for the pipe bench
         cmd = ["make", "-C", os.path.join("dv", "unit", folder), f"CONFIGS={config}",
-               f"BUILD={os.path.join(dest, 'build', 'unit', folder)}"]
+               f"BUILD={os.path.join(dest, 'build', 'unit', folder)}", "OPT_FAST=-O0", "OPT_SLOW=-O0",
+               "OPT_GLOBAL=-O0"]
     proc, out = run_command(cmd, dest, f"run-{kind}-{folder or config}.log", time_limit)
     if proc is None:
         return {n: ("timeout", f"no verdict within {time_limit} s") for n in names}

@@ -29,6 +29,7 @@ register port and two 256-bit AXI4 memory masters.
 ```
 bash .ci/run            # installs the Debian packages the checks use, then runs them
 make lint elab test     # all seven builds; give CLIENTS= BANKS= WAYS= KIB= MSHRS= DATA_BITS= for one
+make coverage           # make test on coverage builds, then lines, branches, cover points, toggles merged
 make protocol           # rumur model check of the client protocol
 make formal             # SymbiYosys proofs and bounded checks, and their SVA in Verilator
 make mutants            # the 30 planted faults of dv/mutants/mutants.tsv, each on a copy
@@ -61,12 +62,14 @@ invalidate and flush by address, by set/way and for the whole cache, all banks
 walked in parallel under traffic) and a per-bank stride prefetcher (four
 streams keyed by client, into L2 only, throttled by free MSHRs).
 
-CI (`.ci/run`) runs lint, elab, the protocol model, the tests, `make formal`
-and `make mutants`. `make formal` proves one MSHR per request line and single
+CI (`.ci/run`) runs lint and elab, the protocol model, `make formal` and
+`make mutants`, and `make coverage` in place of `make test` (the same tests,
+verdicts and known-failure matching, on builds that also count coverage),
+three groups side by side; it prints each stage's wall and CPU time. `make formal` proves one MSHR per request line and single
 writer in the directory by k-induction and checks one bank by BMC, completion
 only for the early acquires. `make mutants` applies 30 drawn one-line faults,
 each to a copy of the tree, and fails on a survivor neither proved nor waived
-(doc/coverage.rst). `make coverage` exists but is not in CI.
+(doc/coverage.rst).
 `doc/known_issues.rst` is the list, with the failing tests and the missed
 miss-bandwidth target.
 
