@@ -8,6 +8,7 @@ import collections
 import concurrent.futures as cf
 import os
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -19,13 +20,16 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 COVERAGE = os.path.join(ROOT, "dv", "coverage")
 TB_FILES = ["tb_pkg.sv", "tb_test_pkg.sv", "tb_l1.sv", "tb_axi_mem.sv", "tb_dma.sv", "tb_apb.sv", "tb_dir_mon.sv", "tb_top.sv"]
 KEYS = ["CLIENTS", "BANKS", "WAYS", "KIB", "MSHRS", "DATA_BITS", "ADDR_BITS", "SOURCE_BITS"]
-TEST_TIMEOUT = 900  # seconds of wall time per test run
+TEST_CPU_LIMIT = 900  # seconds of CPU time per test run (prlimit), the same on an idle or a loaded machine
+TEST_TIMEOUT = 10 * TEST_CPU_LIMIT  # seconds of wall time, for a run that hangs without using CPU
 
 
-def run_timed(cmd, log_path, cwd, timeout=None):
-    # runs cmd with its output in log_path; returns (exit code or None on time-out, CPU seconds
+def run_timed(cmd, log_path, cwd, timeout=None, cpu_limit=None):
+    # runs cmd with its output in log_path; returns (exit code, None on a time-out, CPU seconds
     # (user + sys) of the process and its descendants, from wait4)
     expired = threading.Event()
+    if cpu_limit:  # SIGXCPU at the limit, SIGKILL 10 s later
+        cmd = ["prlimit", f"--cpu={cpu_limit}:{cpu_limit + 10}", "--"] + cmd
     with open(log_path, "w") as log:
         proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=cwd)
 
@@ -39,7 +43,10 @@ def run_timed(cmd, log_path, cwd, timeout=None):
         if timer:
             timer.cancel()
         proc.returncode = os.waitstatus_to_exitcode(status)
-    return (None if expired.is_set() else proc.returncode), usage.ru_utime + usage.ru_stime
+    cpu = usage.ru_utime + usage.ru_stime
+    if cpu_limit and proc.returncode in (-signal.SIGXCPU, -signal.SIGKILL) and cpu >= cpu_limit:
+        expired.set()
+    return (None if expired.is_set() else proc.returncode), cpu
 
 
 def parse_builds(specs):
@@ -133,10 +140,10 @@ def run_one(binary, build_name, test, seed, length, logdir, coverage=False):
     if coverage:
         cmd.append(f"+verilator+coverage+file+{os.path.join(logdir, tag + '.dat')}")
     log_path = os.path.join(logdir, tag + ".log")
-    rc, cpu = run_timed(cmd, log_path, logdir, TEST_TIMEOUT)
+    rc, cpu = run_timed(cmd, log_path, logdir, TEST_TIMEOUT, TEST_CPU_LIMIT)
     if rc is None:
         with open(log_path, "a") as f:
-            f.write(f"\nwall-clock timeout after {TEST_TIMEOUT} s\n")
+            f.write(f"\ntimeout: CPU time limit of {TEST_CPU_LIMIT} s or wall time of {TEST_TIMEOUT} s reached\n")
     with open(log_path, errors="replace") as f:
         output = f.read()
     with open(os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(logdir))), "cpu_runs.txt"), "a") as f:

@@ -166,7 +166,8 @@ def top_verdict(out, name, config):
         if found:
             return "killed", f"assertion {found.group(1).split('.')[-1]}"
         if m:
-            return ("timeout", "wall-clock time-out") if "wall-clock timeout" in text else ("error", "crash")
+            timed_out = re.search(r"^(wall-clock timeout|timeout: CPU time limit)", text, re.M)
+            return ("timeout", "time-out in the test runner") if timed_out else ("error", "crash")
     return ("killed", failed[0][:120]) if failed else ("survived", f"{len(verdicts)} runs passed")
 
 
