@@ -120,11 +120,11 @@ under-count.
      - ``amo_shared3``
    * - ``cover_dma_partial_write_ok``
      - a partial DMA write answered OKAY
-     - none (DMA port not built)
+     - the DMA tests (not measured since the DMA port was built)
    * - ``cover_flush_under_traffic_mask_change``
      - CMO_STATUS reads DONE without ERROR after a maintenance command
        during which a partition mask was written, with A traffic
-     - none (maintenance engine not built)
+     - ``cmo_setway_mask`` (a default-build-only run missed it)
    * - ``cover_ce_dirty_victim_written_back``
      - a single-bit error reported on a line that is then written to memory
      - ``ecc_single_bit``
@@ -156,60 +156,76 @@ under-count.
 Measured
 ~~~~~~~~
 
-``make coverage BUILDS="min odd pnr"`` (one run, on a shared and loaded
-machine; the default, max, solo and crowd builds were not run, so this is not
-yet the merge over all builds that the requirements ask for). Verilator line
-points, branch points, hit over total, exclusions applied:
+The merge over all seven builds has not been measured yet: a clean-clone
+``.ci/run`` was started twice on the shared machine (load average 35 to 50 on
+eight cores) and neither reached the end of ``make coverage`` (the first was
+lost after 55 minutes, still building testbenches; see CI time below). The
+last figures over several builds are from ``make coverage BUILDS="min odd
+pnr"`` on the RTL before the DMA port, maintenance engine and prefetcher were
+built (495 line and 788 branch points then; the min build alone has 632 and
+1,038 now): 97.2 % of lines, 97.2 % of branches, twelve of the fifteen cover
+points. They say nothing about the RTL of today.
+
+The report, the exclusion anchors and the toggle table were checked on a
+min-build run of five tests (``smoke``, ``rand_mix`` with three seeds,
+``cmo_all_traffic``: ``dv/run_tests.py --coverage --only ...``), which is no
+figure of the suite: 537/632 lines (85.0 %), 788/1038 branches (75.9 %), 4 of
+15 cover points, 87 of 250 control-state bits toggled in 65 registers, 33 with
+no bit toggled (mostly DMA, prefetcher and scrub state, which those five tests
+do not use). Continuous assignments carry no Verilator line point (their
+``?:`` arms are branch points), so these figures are coarser than a
+simulator's statement coverage.
+
+Whether ``cover_flush_under_traffic_mask_change``, ``cover_dma_partial_write_ok``
+and ``cover_write_error`` are hit by the whole suite is therefore not known
+(known issue ``coverage``).
+
+CI time
+-------
+
+``.ci/run`` runs three groups side by side, each stage in its own subshell:
+lint then elab (two builds at a time, as the max build's elaboration needs
+about 10 GB); protocol, formal and mutants; and ``make coverage`` with
+``JOBS=$(nproc)``, which takes the place of ``make test`` (one verilation per
+build gives the verdicts and the coverage). It prints each stage's wall and
+CPU minutes (user + sys of the stage's children, from the shell's ``times``)
+and their sum, and fails if any stage fails. ``dv/run_tests.py`` writes the
+CPU seconds of every testbench build, test (all seeds) and unit folder to
+``<build root>/cpu_times.txt``, largest first, and each run's to
+``cpu_runs.txt`` as it finishes; a test run is stopped at 900 s of CPU time
+(``prlimit``), not of wall time, so a loaded machine does not time it out.
+
+Levers, measured in CPU seconds (user + sys) on the loaded machine:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 28 52 20
 
-   * - unit
-     - lines
-     - branches
-   * - arrays
-     - 53/53, 100.0 %
-     - 68/68, 100.0 %
-   * - common
-     - 9/9, 100.0 %
-     - 24/24, 100.0 %
-   * - csr
-     - 54/57, 94.7 %
-     - 57/62, 91.9 %
-   * - fabric
-     - 64/64, 100.0 %
-     - 72/72, 100.0 %
-   * - mem
-     - 21/21, 100.0 %
-     - 34/36, 94.4 %
-   * - mshr
-     - 146/147, 99.3 %
-     - 261/264, 98.9 %
-   * - pipe
-     - 123/127, 96.9 %
-     - 226/236, 95.8 %
-   * - top (DMA stub)
-     - 11/17, 64.7 %
-     - 24/26, 92.3 %
-   * - all
-     - 481/495, 97.2 %
-     - 766/788, 97.2 %
+   * - lever
+     - measured
+     - effect
+   * - one coverage build serves ``make test`` and ``make coverage``
+     - min build verilation and C++ at ``-O1``: 297 s plain, 322 s with line
+       and user coverage, 354 s with toggles too; the five runs above: 2 s,
+       3 s and 7 s
+     - one verilation per build saved against test then coverage; coverage
+       costs about 20 % on the build
+   * - mutants' unit benches at ``-O0``
+     - pipe bench, min: 147 s at the bench's ``-Os``, 80 s at ``-O0``, 19
+       passed both
+     - 25 of the 30 rows and the baseline build a unit bench
+   * - ccache (Debian package, installed by ``.ci/run``)
+     - pipe bench at ``-O0``: 89 s in a first copy of the tree; 57 s in a
+       second copy with one RTL line changed, as a mutant's copy (9 of 12
+       compiles from the cache; that fault was killed, so its run was
+       shorter too)
+     - only the mutants' copies repeat compiles within one run
 
-Each build alone: min 96.2 % lines and 96.7 % branches, odd 96.4 % and
-96.6 %, pnr 96.6 % and 96.8 %. Continuous assignments carry no Verilator line
-point (their ``?:`` arms are branch points) and toggle coverage is not
-measured, so these figures are coarser than a simulator's statement coverage.
-
-Twelve of the fifteen cover points are hit. Not hit: ``cover_dma_partial_write_ok``
-(DMA port not built), ``cover_flush_under_traffic_mask_change`` (maintenance
-engine not built) and ``cover_write_error`` (no test evicts dirty lines while
-memory returns BRESP errors), so the target fails. Missed points, by cause:
-tag-parity handling in the pipe's decision stage (no top-level test injects a
-tag parity error), memory R and B responses with unknown IDs, the writeback
-buffer's BRESP error path, the DMA stub's burst-rule cases, and a few CSR
-paths (event-counter reads, CMO_CMD and CMO_STATUS accesses; the
-csr unit bench covers them, but is not merged).
+Not measured: ``-O0`` or ``-O2`` for the top-level testbench builds,
+``--threads``, output splitting; the six corners' random run lengths are
+unchanged, as no per-test CPU table of a whole suite exists yet. Stage times
+of the clean-clone run: lint 6.7 CPU minutes (34.8 minutes wall, load above
+35); the other stages did not finish (known issue ``ci-time``).
 
 Mutants
 -------

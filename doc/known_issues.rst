@@ -13,8 +13,8 @@ Failing tests
 - ``test:bench_miss_bw@default``: streaming read misses reach 78.1 % of the two
   ports' read bandwidth (80.6 % before fill credits) against the 85 % target
   (see ``targets``).
-- ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
-  runner, not the testbench's cycle watchdog: the whole-cache walks of the
+- ``test:cmo_all_traffic@max``: time-out in the test runner (900 s, now of
+  CPU time), not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
   than that in simulation. Passes on the other six builds (``cmo-walk-time``).
   The other five maintenance tests rerun on max after the set/way park
@@ -42,23 +42,18 @@ Missed targets
 Features not built
 ------------------
 
-- ``coverage``: ``make coverage`` (doc/coverage.rst) was run once on the min,
-  odd and pnr builds only (``BUILDS="min odd pnr"``): 97.2 % of Verilator line
-  points and 97.2 % of branch points against the 90 % target; the default,
-  max, solo and crowd builds were not run (a run on the loaded shared machine
-  was stopped), so the merge over all builds is not measured. The target
-  fails: cover points ``cover_dma_partial_write_ok`` (DMA port not built),
-  ``cover_flush_under_traffic_mask_change`` (maintenance engine not built) and
-  ``cover_write_error`` (no test makes dirty victims while memory answers
-  BRESP errors: ``rand_memerr``'s 96 lines fit in the cache) are not hit.
-  Missed points: tag-parity handling of the pipe's decision stage (no
-  top-level test injects a tag parity error), memory responses with unknown
-  IDs, the writeback buffer's BRESP error path, the DMA stub's burst rules,
-  event-counter reads and CMO register accesses at the top level. The unit
-  benches are not merged; toggle coverage is not measured; continuous
-  assignments carry no line point. Not in ``.ci/run`` (CI time: one build's
-  coverage run took 1.5 minutes on an idle machine and over 20 on the loaded
-  one).
+- ``coverage``: ``make coverage`` (doc/coverage.rst) is now ``make test`` on
+  coverage builds of all seven builds, merged, and is in ``.ci/run`` in place
+  of ``make test``; the merge over all builds has not been measured: two
+  clean-clone ``.ci/run`` attempts on the loaded machine did not reach its
+  end. Last figures over several builds: 97.2 % lines, 97.2 % branches, 12 of
+  15 cover points (``make coverage BUILDS="min odd pnr"``, RTL before the DMA
+  port, maintenance engine and prefetcher). Not known for today's RTL: the 90 %
+  line and branch figures, and whether ``cover_flush_under_traffic_mask_change``
+  (missed by a default-build-only run), ``cover_dma_partial_write_ok`` and
+  ``cover_write_error`` are hit. Control-state toggles are reported without a
+  target; their list of never-toggled registers over the suite is not
+  measured either. Unit benches are not merged.
 - ``mutants``: ``make mutants`` (in ``.ci/run``; doc/coverage.rst): ``m03``
   (maintenance engine, ``error_q`` reset value) is proved through a
   proof-only wrapper that reads the engine's error only with ``finish_o``, as
@@ -209,13 +204,16 @@ Implementation
   passed lint on all builds and the default and min suites, but is not
   merged: it cost one cycle on every fill's GrantData (miss bandwidth 80.46 %
   against 80.7 %), and the bank testbench and elab were not run on it.
-- ``ci-time``: ``.ci/run`` on a clean clone took about 25 minutes for lint
-  and elab (the max build's elab most of it, about 10 GB), 4 for the protocol
-  runs, 35 for ``make test`` (seven testbench builds, 589 top-level runs and
-  the unit benches) and 4 for ``make formal``; ``make mutants`` took
-  20 minutes beside it (two at a time, on a loaded machine): about 90
-  minutes in all, against the ten-minute aim for lint, elab and test and
-  half an hour with coverage, formal and mutants.
+- ``ci-time``: before these changes ``.ci/run`` on a clean clone took 69 to
+  72 minutes on eight cores and 303 CPU minutes (user + sys) without
+  coverage; the requirement is at most 200 CPU minutes with coverage. After
+  them (``make coverage`` in place of ``make test``, mutants' unit benches at
+  ``-O0`` through ccache, groups side by side) it has not been measured end
+  to end: on the shared machine (load average 35 to 50) the first clean-clone
+  run was lost after 55 minutes (lint: 6.7 CPU minutes, 34.8 wall) and the
+  second had not finished when this was written. The corners' random run
+  lengths are unchanged: no per-test CPU table of a whole suite exists yet
+  (``dv/run_tests.py`` now writes one, ``cpu_times.txt``).
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).
