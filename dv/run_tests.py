@@ -246,7 +246,10 @@ def main():
     test_pool = cf.ThreadPoolExecutor(max_workers=jobs)
     test_futs = []
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as build_pool:
-        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage, args.opt): (name, cfg) for name, cfg in builds}
+        # largest builds first: their builds and runs are the longest, so they set the wall time
+        order = sorted(builds, key=lambda b: -b[1]["CLIENTS"] * b[1]["BANKS"] * b[1]["WAYS"] * b[1]["KIB"])
+        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage, args.opt): (name, cfg)
+                for name, cfg in order}
         for fut in cf.as_completed(futs):
             name, cfg = futs[fut]
             ok, binary, log, build_cpu = fut.result()
