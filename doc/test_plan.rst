@@ -382,3 +382,117 @@ the mutants table. Status as run on the builds named.
      - ``tagdir_no_parity_flag_without_read``,
        ``regfile_1r1w_read_data_holds`` (dv/unit/arrays)
      - pass on min, odd, default and macros
+
+Secondary misses, D held by one client, flush of a granted fill
+---------------------------------------------------------------
+
+Top-level tests (``dv/tests/cases/tests_merge.svh``) written from the
+interface specification (client ports: secondary misses; rules H2 to H4;
+registers: maintenance commands, PF_USEFUL) before merging, D return by lanes
+and walks by row were in the RTL. The model checks every run of these tests:
+each grant's sink unused by any grant not yet acknowledged (all tests),
+grants of a line in the order their acquires were accepted when accepted more
+than 16 cycles apart (``order_check``; first-valid cycle of the first beat),
+and no second memory read of a line while an acquire accepted before the
+previous read's data still waits and no ProbeI, Release or memory write of
+the line came since (``fill_read_check``). Expected caps, probes and read
+counts are the specification's tables. Memory latency is fixed (300 to 784
+cycles) so that every acquire of a group reaches its bank inside the merge
+window, unless a row says otherwise. Status: see the known-issues list
+(tests waiting on RTL) and the last run below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - case
+     - test
+     - requirement or review row
+   * - Two, three and all clients AcquireS one absent line 20 cycles apart:
+       every one GrantData S (the primary too), one memory read, no probe, in
+       arrival order; a second round with 40 % D backpressure and late E
+     - ``merge_two``, ``merge_three``, ``merge_all``
+     - secondary-miss merging (requirements, pyl2_mshr); spec secondary
+       misses, join row
+   * - AcquireS after the primary's E grant: ProbeS to the E holder, S; once
+       with the fill waiting on a dirty victim answered 500 cycles late
+     - ``merge_late_after_e``
+     - spec secondary misses, "granted E: waits" row
+   * - AcquireM after AcquireS (and a joiner) on a pending fill: S grants,
+       ProbeI to each reader, GrantData M; an AcquireS after the AcquireM
+       waits behind it (ProbeS to the writer)
+     - ``merge_acquirem_parks``
+     - spec secondary misses, "once a request waits, no later request joins"
+   * - PF_EN, trained stream; a demand (AcquireS, then AcquireM) of the line
+       whose prefetch is in flight (700-cycle memory): GrantData E or M, one
+       memory read, PF_USEFUL +1, a later acquire of the line counts nothing
+     - ``merge_adopt_prefetch``
+     - spec secondary misses, adopt row; registers, PF_USEFUL
+   * - Merge while the fill's victim is evicted from a dirty L1 copy
+       (answered at once and 300 cycles late): S to every reader, one read,
+       the victim written back once with the holder's data
+     - ``merge_victim_dirty``
+     - requirements corner case (inclusive eviction of a Modified line while
+       a miss waits on the set), with merging
+   * - Join, Release into the fill and rejoin while the FILL pass waits on a
+       victim answered 600 cycles late: S, S, S with one read and no probe;
+       inclusion after the fill; a writer's AcquireM probes the rejoined
+       client
+     - ``merge_release_rejoin``
+     - design review R23
+   * - Second AcquireS issued 28 to 47 cycles after the primary's AR
+       (40-cycle memory), sweeping the fill's arrival and FILL pass, grants
+       held back by a held (D low 120 cycles) or stalled (70 %) D return:
+       joined (S, S, no probe) or parked (E, ProbeS, S), nothing else;
+       inclusion; the next AcquireM probes every holder
+     - ``merge_join_fill_pass``
+     - design review R22
+   * - Readers of a fill drop and acquire again, back to back, 20 times,
+       while an AcquireM and a DMA write wait on the line: the AcquireM's
+       grant and the DMA write's B each within memory latency + 2,000 cycles
+       of their issue
+     - ``merge_joins_starve_parked``
+     - design review R24; worst-wait figure of the requirements as the bound
+   * - Fill with an RRESP-errored and a RUSER-poisoned beat merged into up to
+       four readers: each grant S, not denied, both beats corrupt (per-beat
+       model compare); UE log MEM_READ or POISON_IN
+     - ``merge_fill_errors``
+     - spec secondary misses ("same corrupt beats"); errors, RRESP and poison
+   * - Up to twelve lines of one bank each acquired by up to eight clients at
+       once, E held back up to 300 cycles: more grants than the bank's
+       grant-ack entries; unique sinks, one read per line, the first line's
+       readers all S with no ProbeS, at least MSHRS grants unacknowledged at
+       once
+     - ``merge_gack_short``
+     - spec secondary misses ("each has its own sink"); R2
+   * - Random loads, stores, atomics, releases and drops by every client on
+       six lines of one set, two ways allowed (constant misses on shared
+       lines), 80..300-cycle memory with backpressure; golden memory
+     - ``merge_rand_hot`` (two seeds)
+     - the four invariants of the requirements, with merging
+   * - Eight clients read one stream together (64-cycle memory): memory
+       reads per distinct line (must be 1.00), mean A-to-first-D cycles of
+       primaries and of secondaries accepted before the primary's grant
+     - ``bench_merge_stream`` (default)
+     - architecture changes, merging figures
+   * - One client's stream with PF_EN: mean A-to-first-D cycles of demands
+       that met their prefetch in flight, against plain misses
+     - ``bench_adopt_latency`` (default)
+     - architecture changes, merging figures
+   * - One client, then eight, streaming with two acquires in flight each,
+       PF_EN off and on: lines granted a cycle
+     - ``bench_pf_gain`` (default)
+     - known issue ``prefetch-gain``
+   * - Client 0 holds D low 10,000 cycles with a hit, a miss and a Release
+       answered meanwhile; the others run loads and stores in the same banks:
+       none waits more than 2,000 cycles for D; client 0's answers arrive
+       afterwards and are checked
+     - ``d_lane_hold``
+     - D return by lanes; rule C2; worst-wait figure as the bound
+   * - Whole-cache (two lines) and set/way flush started while lines granted
+       M before the command wait for their FILL pass (victims answered 500
+       cycles late), the lines dirty in client 0: DONE only after each line's
+       writeback B, memory holds client 0's data, no L1 holds the lines
+     - ``cmo_flush_granted_fill_pending``
+     - design review R25; spec maintenance commands ("a line granted before
+       the command counts as present")

@@ -233,6 +233,7 @@ module tb_axi_mem
         rq.push_back(r);
         touch(r.line);
         mem_event(MEV_AR, r.line);
+        merge_note_ar(r.line);
         if (debug) $display("%0d MEM %0d AR id %0d line %h", cycle, PORT, arid, r.line);
       end
       if (awvalid && awready) begin
@@ -243,6 +244,7 @@ module tb_axi_mem
         awq.push_back(a);
         touch(a.line);
         mem_event(MEV_AW, a.line);
+        merge_note_excuse(a.line);
       end
       if (wvalid && wready) begin
         wcur.data[DBITS*wbeat+:DBITS] = wdata;
@@ -262,6 +264,7 @@ module tb_axi_mem
         automatic rd_t r = rq[r_cur];
         if (measure) mem_r_beats[PORT]++;
         touch(r.line);
+        if (r.beat == 0) merge_note_r(r.line);
         r.beat++;
         if (r.beat == NBEATS) begin
           if (debug) $display("%0d MEM %0d R last id %0d line %h", cycle, PORT, r.id, r.line);

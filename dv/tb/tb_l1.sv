@@ -134,6 +134,7 @@ package tb_l1_pkg;
   logic [SINK_BITS-1:0] d_cur_sink;
   line_data_t d_buf;
   logic [7:0] d_corr;
+  longint d_head_since;  // first cycle the head D beat was valid (grant order checks)
 
   int d_stall, b_stall;
   int last_debug_op;
@@ -249,6 +250,7 @@ package tb_l1_pkg;
     r.opid = opid;
     relq[bank_of(line)].push_back(r);
     ref_set_state(ID, line, ST_I);
+    merge_note_excuse(line);
     put(line, e);
   endfunction
 
@@ -489,6 +491,8 @@ package tb_l1_pkg;
     if (e.probe_open)
       tb_error($sformatf("client %0d second probe of line %h before its answer was sent", ID, line));
     new_st = (opcode == B_PROBE_S && e.st != ST_I) ? ST_S : ST_I;
+    if (opcode == B_PROBE_I) merge_note_excuse(line);
+    merge_note_probe(ID, line, opcode);
     case (e.st)
       ST_M: push_c_data(C_PROBE_ACK_DATA, line, e, 1'b1, 0);
       default: push_c(C_PROBE_ACK, e.st, line, 1'b1, 0);
@@ -625,6 +629,10 @@ package tb_l1_pkg;
       d_beat = 0;
       d_corr = '0;
       d_buf = '0;
+      if ((d_opcode == D_GRANT_DATA || d_opcode == D_GRANT) && srcs[d_source].valid)
+        merge_note_grant(ID, int'(d_source), srcs[d_source].line, (d_head_since >= 0) ? d_head_since : cycle, d_param,
+                         d_denied, int'(d_sink));
+      d_head_since = -1;
       if (d_opcode != D_RELEASE_ACK && srcs[d_source].valid && !srcs[d_source].d_seen) begin
         srcs[d_source].d_seen = 1'b1;
         if (measure && srcs[d_source].t_valid >= 0 && cycle - srcs[d_source].t_valid > worst_wait) begin
@@ -754,6 +762,7 @@ package tb_l1_pkg;
       c_beat = 0;
       n_out = 0;
       d_busy = 1'b0;
+      d_head_since = -1;
       d_stall = 0;
       b_stall = 0;
       b_seen = 1'b0;
@@ -770,6 +779,8 @@ package tb_l1_pkg;
         automatic a_msg_t m = aq.pop_front();
         if (debug) $display("%0d L1 %0d A op %0d param %0d src %0d addr %h", cycle, ID, m.opcode, m.param, m.source, m.addr);
         if (srcs[m.source].valid) srcs[m.source].t_accept = cycle;
+        if (srcs[m.source].valid && (m.opcode == A_ACQUIRE_S || m.opcode == A_ACQUIRE_M) && srcs[m.source].kind != K_RAW)
+          merge_note_accept(ID, int'(m.source), srcs[m.source].line, m.opcode == A_ACQUIRE_M);
         touch(m.addr >> 6);
       end
       if (c_valid && c_ready) begin
@@ -790,6 +801,7 @@ package tb_l1_pkg;
       end
       if (e_valid && e_ready) begin
         automatic e_msg_t m = eq.pop_front();
+        if (!m.raw) merge_note_ack(int'(m.sink));
         if (!m.raw) begin
           automatic l1e_t e = entry(m.line);
           touch(m.line);
@@ -805,6 +817,7 @@ package tb_l1_pkg;
         end
         finish_op(m.opid, 1'b0, 1'b0, 2'd0, 2'd0, 0);
       end
+      if (d_valid && !d_busy && d_head_since < 0) d_head_since = cycle;
       if (d_valid && d_ready) begin
         if (debug) $display("%0d L1 %0d D op %0d param %0d src %0d sink %h den %0d corrupt %0d line %h data %h", cycle, ID,
                             d_opcode, d_param, d_source, d_sink, d_denied, d_corrupt, srcs[d_source].line, d_data);

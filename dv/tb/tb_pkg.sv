@@ -356,6 +356,7 @@ package tb_pkg;
     held_answer.delete();
     elog_reset();
     mon_reset();
+    merge_reset();
   endfunction
 
   // ---- single writer or many readers -----------------------------------------
@@ -1115,6 +1116,184 @@ package tb_pkg;
     mon_data_msgs = 0;
     mon_mem_writes = 0;
     mon_mem_write_lines = {};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fill and grant order per line (interface specification, secondary misses): acquires in
+  // the order their A was accepted, the first-valid cycle of each grant, memory reads, and
+  // the sink of every grant not yet acknowledged. Merged grants are legal; these check that
+  // they come in order, each with its own sink, and from one memory read.
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    int client;
+    int source;
+    logic is_store;
+    longint accepted;  // A handshake
+    longint first_valid;  // first cycle the grant's first beat was valid at the port
+    logic granted;
+    logic [1:0] cap;
+    logic denied;
+  } macq_t;
+
+  macq_t macq[u64][$];  // acquires of each line in acceptance order
+  longint fill_ar_at[u64];  // last memory read (AR) of the line
+  longint fill_r_at[u64];  // first R beat of that read (-1 until it comes)
+  longint line_excuse_at[u64];  // last ProbeI, Release or memory write of the line
+  int sink_owner[int];  // sink -> client holding that grant unacknowledged
+  logic order_check = '0;  // acquires accepted order_slack cycles apart are granted in order
+  int order_slack = 16;
+  logic fill_read_check = '0;  // no second AR while an acquire waits on the line's fill
+  int fill_read_errors = '0;
+
+  typedef struct packed {
+    u64 line;
+    int client;
+    logic is_store;
+    longint accepted;
+    longint first_valid;
+    logic [1:0] cap;
+  } grant_rec_t;
+  grant_rec_t grant_log[$];  // every grant while grant_log_on, for the benchmarks
+  logic grant_log_on = '0;
+
+  function automatic void merge_reset();
+    macq.delete();
+    fill_ar_at.delete();
+    fill_r_at.delete();
+    line_excuse_at.delete();
+    sink_owner.delete();
+    grant_log = {};
+    probe_log = {};
+    sink_peak = 0;
+  endfunction
+
+  // A client's acquire of a line was accepted on A
+  function automatic void merge_note_accept(input int client, input int source, input u64 line, input logic is_store);
+    macq_t a = '0;
+    a.client = client;
+    a.source = source;
+    a.is_store = is_store;
+    a.accepted = cycle;
+    a.first_valid = -1;
+    if (!macq.exists(line)) macq[line] = {};
+    // drop acquires granted long ago so the lists stay short
+    while (macq[line].size() > 0 && macq[line][0].granted && cycle - macq[line][0].first_valid > 20000)
+      void'(macq[line].pop_front());
+    macq[line].push_back(a);
+  endfunction
+
+  // The first beat of a Grant or GrantData was taken; first_valid is when it was first offered
+  function automatic void merge_note_grant(input int client, input int source, input u64 line, input longint first_valid,
+                                           input logic [1:0] cap, input logic denied, input int sink);
+    int k = -1;
+    macq_t me;
+    if (!denied) begin
+      if (sink_owner.exists(sink))
+        tb_error($sformatf("client %0d granted line %h with sink %h, which client %0d has not acknowledged yet", client,
+                           line, sink, sink_owner[sink]));
+      sink_owner[sink] = client;
+      if (sink_owner.size() > sink_peak) sink_peak = sink_owner.size();
+    end
+    if (macq.exists(line))
+      foreach (macq[line][i])
+        if (macq[line][i].client == client && macq[line][i].source == source && !macq[line][i].granted) begin
+          k = i;
+          break;
+        end
+    if (k < 0) return;  // accepted before the records were reset
+    me = macq[line][k];
+    me.granted = 1'b1;
+    me.first_valid = first_valid;
+    me.cap = cap;
+    me.denied = denied;
+    macq[line][k] = me;
+    if (grant_log_on) begin
+      grant_rec_t g;
+      g.line = line;
+      g.client = client;
+      g.is_store = me.is_store;
+      g.accepted = me.accepted;
+      g.first_valid = first_valid;
+      g.cap = cap;
+      grant_log.push_back(g);
+    end
+    // H4 and secondary misses: a later arrival is never granted before an earlier one
+    if (order_check && !denied)
+      foreach (macq[line][i]) begin
+        macq_t o = macq[line][i];
+        if (i == k || !o.granted || o.denied || o.client == client) continue;
+        if (me.accepted + longint'(order_slack) < o.accepted && o.first_valid < first_valid)
+          tb_error($sformatf("line %h: client %0d (A at %0d) granted at %0d, after client %0d (A at %0d, granted at %0d)",
+                             line, client, me.accepted, first_valid, o.client, o.accepted, o.first_valid));
+      end
+  endfunction
+
+  // E with this sink was sent
+  function automatic void merge_note_ack(input int sink);
+    if (sink_owner.exists(sink)) sink_owner.delete(sink);
+  endfunction
+
+  // Events after which the line may leave L2 and need a new memory read
+  function automatic void merge_note_excuse(input u64 line);
+    line_excuse_at[line] = cycle;
+  endfunction
+
+  // Memory read of a line (AR handshake): not while an acquire accepted before the previous
+  // read's data still waits and nothing could have taken the line out of L2 since
+  function automatic void merge_note_ar(input u64 line);
+    if (fill_read_check && fill_ar_at.exists(line) && fill_r_at[line] >= 0 && macq.exists(line) &&
+        !(line_excuse_at.exists(line) && line_excuse_at[line] >= fill_ar_at[line]))
+      foreach (macq[line][i]) begin
+        macq_t a = macq[line][i];
+        if (a.granted || a.accepted >= fill_r_at[line]) continue;
+        fill_read_errors++;
+        tb_error($sformatf("second memory read of line %h (first at %0d, data at %0d) while client %0d's acquire of %0d waits on it",
+                           line, fill_ar_at[line], fill_r_at[line], a.client, a.accepted));
+        break;
+      end
+    fill_ar_at[line] = cycle;
+    fill_r_at[line] = -1;
+  endfunction
+
+  function automatic void merge_note_r(input u64 line);
+    if (fill_ar_at.exists(line) && fill_r_at[line] < 0) fill_r_at[line] = cycle;
+  endfunction
+
+  // Probes received by the client models, for tests that count them per line and kind
+  typedef struct packed {
+    int client;
+    u64 line;
+    logic [1:0] opcode;
+    longint at;
+  } probe_ev_t;
+  probe_ev_t probe_log[$];
+  int sink_peak = '0;  // most grants unacknowledged at one time
+
+  function automatic void merge_note_probe(input int client, input u64 line, input logic [1:0] opcode);
+    probe_ev_t e;
+    e.client = client;
+    e.line = line;
+    e.opcode = opcode;
+    e.at = cycle;
+    probe_log.push_back(e);
+    if (probe_log.size() > 100000) void'(probe_log.pop_front());
+  endfunction
+
+  // Probes of a line of one kind since a cycle, to one client or (client < 0) to any
+  function automatic int probes_of(input u64 line, input logic [1:0] opcode, input int client, input longint since);
+    int n = 0;
+    foreach (probe_log[i])
+      if (probe_log[i].line == line && probe_log[i].opcode == opcode && probe_log[i].at >= since &&
+          (client < 0 || probe_log[i].client == client))
+        n++;
+    return n;
+  endfunction
+
+  // Acquires of a line accepted at or after a cycle, in acceptance order
+  function automatic void merge_acquires(input u64 line, input longint since, ref macq_t out[$]);
+    out = {};
+    if (!macq.exists(line)) return;
+    foreach (macq[line][i]) if (macq[line][i].accepted >= since) out.push_back(macq[line][i]);
   endfunction
 
 endpackage

@@ -16,6 +16,7 @@ package tb_test_pkg;
 `include "tests_pf.svh"
 `include "tests_races.svh"
 `include "tests_faults.svh"
+`include "tests_merge.svh"
   endclass
 
 endpackage
