@@ -59,6 +59,7 @@ endfunction
 // ---------------------------------------------------------------------------------------
 task t_merge_n(input int n);
   merge_setup(400 + MERGE_SPACING * n);
+  order_check = n <= NMSHRS;  // with fewer MSHRs some acquires wait outside the bank, in the fabric's order
   for (int round = 0; round < 2; round++) begin
     u64 line = merge_line(16 * n + round);
     int clients[$];
