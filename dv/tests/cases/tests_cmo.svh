@@ -388,16 +388,48 @@ task t_cmo_all_traffic();
   end_check();
 endtask
 
+// A set/way flush of a busy way with PART_MASK writes issued between its CMO_CMD write and
+// DONE; a mask write followed by a status read that still shows BUSY was in flight for sure
+task flush_with_masks(input int bank, input int set, input logic [31:0] ways_rest, inout int in_flight);
+  logic [31:0] status, irq_status;
+  logic err;
+  int writes = $urandom_range(3, 1);
+  logic wrote = 1'b0;
+  cmo_start(CMO_FLUSH, SCOPE_SETWAY, 0, setway_of(bank, set, $urandom_range(NWAYS - 1, 1)), err);
+  if (err) tb_error("busy_way: CMO_CMD write got PSLVERR with no command busy");
+  status = CMO_BUSY;
+  while (status[0] && cycle - cmo_started_at < 100000) begin
+    if (writes > 0) begin
+      logic [31:0] m = '0;
+      while ((m & ways_rest) == 0) m = 32'($urandom_range(32'hFFFF)) & ways_rest;
+      write_mask($urandom_range(NCL - 1), m);  // its read-back of PART_MASK follows the write
+      writes--;
+      wrote = 1'b1;
+    end
+    csr_read(REG_CMO_STATUS, status, err);
+    if (wrote && status[0]) begin
+      in_flight++;
+      wrote = 1'b0;
+    end
+  end
+  cmo_done_at = cycle;
+  if (status[0]) tb_error("busy_way: maintenance command still BUSY after 100000 cycles");
+  apb_read_ok(REG_IRQ_STATUS, irq_status, "IRQ_STATUS");
+  if (status[2:1] != 2'b01 || !irq_status[3] || irq_status[4])
+    tb_error($sformatf("busy_way: CMO_STATUS %h IRQ_STATUS %h, expected DONE and CMO_DONE only", status, irq_status));
+endtask
+
 // ---------------------------------------------------------------------------------------
 // Requirements corner case: set/way flushes under traffic in one set while partition masks
 // change. Way 0 holds a dirty line no traffic can displace (every mask leaves way 0 out);
-// its flush must write it back at DONE; flushes of the busy ways must all end with DONE
+// its flush must write it back at DONE; flushes of the busy ways must all end with DONE, with
+// one to three PART_MASK writes issued while each is in flight
 // ---------------------------------------------------------------------------------------
 task t_cmo_setway_mask();
   int bank = 0, set = 45;
   u64 pinned = line_in_set(bank, set, 1000);
   logic [31:0] ways_rest = 32'((1 << NWAYS) - 1) & ~32'h1;
-  int flushes = 0, mask_writes = 0;
+  int flushes = 0, mask_writes = 0, masks_in_flight = 0;
   int n = 0;
   place_in_way(0, pinned, 0, 1'b1, 64'h9177_0000_0000_0001);
   for (int c = 0; c < NCL; c++) write_mask(c, ways_rest);
@@ -414,7 +446,7 @@ task t_cmo_setway_mask();
       write_mask($urandom_range(NCL - 1), m);
       mask_writes++;
     end else begin
-      cmo_run(CMO_FLUSH, SCOPE_SETWAY, 0, setway_of(bank, set, $urandom_range(NWAYS - 1, 1)), 1'b0, "busy_way", 100000);
+      flush_with_masks(bank, set, ways_rest, masks_in_flight);
       flushes++;
     end
     tick($urandom_range(60, 5));
@@ -428,7 +460,9 @@ task t_cmo_setway_mask();
   for (int c = 0; c < NCL; c++) rnd_ops[c] = 0;
   wait_all_idle(int'(max_cycles));
   for (int c = 0; c < NCL; c++) write_mask(c, 32'((1 << NWAYS) - 1));
-  details = {details, $sformatf("flushes=%0d mask_writes=%0d ", flushes, mask_writes)};
+  if (flushes > 0 && masks_in_flight == 0) tb_error("case not formed: no PART_MASK write landed while a flush was BUSY");
+  details = {details, $sformatf("flushes=%0d mask_writes=%0d masks_in_flight=%0d ", flushes, mask_writes,
+                                masks_in_flight)};
   end_check();
 endtask
 
