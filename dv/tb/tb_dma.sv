@@ -1,7 +1,7 @@
 // DMA master on the AXI4 slave port (128 bits): INCR, WRAP and FIXED bursts, narrow and
 // unaligned transfers, random strobes, several IDs. Read beats (data and RRESP) are checked
-// against the golden versions since their AR, BRESP against the memory port; writes enter the
-// golden order as remote writes.
+// against the golden versions since their AR, all beats of one line operation against one
+// version; BRESP against the memory port; writes enter the golden order as remote writes.
 
 module tb_dma
   import tb_pkg::*;
@@ -52,7 +52,19 @@ module tb_dma
     int beat;
     int slverr_beats;
     longint issued;
+    int key;  // run_beats index
+    u64 run_line;  // line of the beats in run_beats
   } track_t;
+
+  // Beats of a read's current run of beats in one line: one line operation, so they all come
+  // from one version of the line (interface specification, DMA port: atomicity per line)
+  typedef struct packed {
+    line_data_t obs;
+    logic [63:0] mask;
+    logic [1:0] resp;
+  } rbeat_t;
+  rbeat_t run_beats[int][$];
+  int next_key;
 
   track_t rd_out[$];  // reads in flight, in issue order
   track_t wr_out[$];  // writes whose AW went out, in order
@@ -103,6 +115,7 @@ module tb_dma
       end
     end
     foreach (per_line[line]) begin
+      if (dma_parity_lines.exists(line)) continue;  // denied: the line is not written
       rop_ids[c.opid].push_back(rop_add(line, per_line[line]));
       rop_ids[c.opid].push_back(int'(line));
       rop_ids[c.opid].push_back(int'(line >> 32));
@@ -124,13 +137,14 @@ module tb_dma
   endfunction
 
   // Interface specification, DMA port: B is SLVERR when a line of the burst missed and its
-  // memory write was answered with an error. Seen at the ports: an errored memory B of one of
-  // the burst's lines while the burst was open.
+  // memory write was answered with an error, or a line meets a tag parity error. Seen at the
+  // ports: an errored memory B of one of the burst's lines while the burst was open; parity
+  // errors the test made (dma_parity_lines).
   function automatic logic [1:0] expected_bresp(input dma_cmd_t c, input longint issued);
     u64 lines[$];
     if (!dma_legal(c)) return RESP_SLVERR;
     dma_lines(c, lines);
-    foreach (lines[i]) if (mem_b_error_since(lines[i], issued)) return RESP_SLVERR;
+    foreach (lines[i]) if (mem_b_error_since(lines[i], issued) || dma_parity_lines.exists(lines[i])) return RESP_SLVERR;
     return RESP_OKAY;
   endfunction
 
@@ -150,20 +164,42 @@ module tb_dma
     return "";
   endfunction
 
-  // The latest version, or pending remote writes placed in the order the beat shows, or a
-  // version that was the latest at some time since the AR (later writes may have passed it)
-  function automatic string observe(input u64 line, input line_data_t obs, input logic [63:0] mask,
-                                    input logic [1:0] resp, input longint issued);
+  // Every beat of the run against one version; the first mismatch, or empty
+  function automatic string run_vs_version(input gline_t g, input rbeat_t beats[$]);
+    foreach (beats[i]) begin
+      string why = beat_vs_version(g, beats[i].obs, beats[i].mask, beats[i].resp);
+      if (why != "") return (beats.size() > 1) ? $sformatf("beat %0d of the line's %0d: %s", i, beats.size(), why) : why;
+    end
+    return "";
+  endfunction
+
+  // Does some kept version since the AR fit the beats (no remote write placed)?
+  function automatic logic fits_a_version(input u64 line, input rbeat_t beats[$], input longint issued);
+    int n = hist[line].size();
+    for (int h = 0; h < n; h++) begin
+      if (h + 1 < n && hist_since[line][h+1] <= issued) continue;
+      if (run_vs_version(hist[line][h], beats) == "") return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One version for every beat of the run so far: the latest, or the latest with pending
+  // remote writes placed in the order the beats show, or a version that was the latest at
+  // some time since the AR (later writes may have passed it)
+  function automatic string observe(input u64 line, input rbeat_t beats[$], input longint issued);
     gline_t g = gold_get(line);
-    string why = beat_vs_version(g, obs, mask, resp);
+    string why = run_vs_version(g, beats);
     int pend[$];
     int n;
+    logic any_okay = 1'b0;
+    rbeat_t last_beat[$];
     if (why == "") return "";
-    if (resp == RESP_OKAY && rops.exists(line)) begin
+    foreach (beats[i]) if (beats[i].resp == RESP_OKAY) any_okay = 1'b1;
+    if (any_okay && rops.exists(line)) begin
       foreach (rops[line][k]) if (!rops[line][k].applied) pend.push_back(k);
       foreach (pend[i]) begin
         gline_t g1 = rop_apply(g, rops[line][pend[i]]);
-        if (beat_vs_version(g1, obs, mask, resp) == "") begin
+        if (run_vs_version(g1, beats) == "") begin
           rop_commit(line, pend[i], g);
           return "";
         end
@@ -171,7 +207,7 @@ module tb_dma
           gline_t g2;
           if (j == i) continue;
           g2 = rop_apply(g1, rops[line][pend[j]]);
-          if (beat_vs_version(g2, obs, mask, resp) == "") begin
+          if (run_vs_version(g2, beats) == "") begin
             rop_commit(line, pend[i], g);
             rop_commit(line, pend[j], g1);
             return "";
@@ -179,15 +215,15 @@ module tb_dma
         end
       end
     end
-    n = hist[line].size();
-    for (int h = 0; h < n; h++) begin
-      if (h + 1 < n && hist_since[line][h+1] <= issued) continue;  // replaced before the AR
-      if (beat_vs_version(hist[line][h], obs, mask, resp) == "") return "";
-    end
+    if (fits_a_version(line, beats, issued)) return "";
     if (hist_since[line][0] > issued) begin
       dma_reads_undecided++;  // the versions of the window's start were dropped
       return "";
     end
+    last_beat.push_back(beats[beats.size()-1]);
+    if (beats.size() > 1 && fits_a_version(line, last_beat, issued))
+      return $sformatf("its bytes fit a version, but not one that the line's %0d earlier beats of this read fit (%s)",
+                       beats.size() - 1, why);
     return why;
   endfunction
 
@@ -198,6 +234,7 @@ module tb_dma
     line_data_t obs = '0;
     logic [63:0] mask = '0;
     int base = int'((a & ~u64'(15)) & 63);
+    rbeat_t rb;
     string why;
     if (resp != RESP_OKAY) t.slverr_beats++;
     if (!dma_legal(t.cmd)) begin
@@ -207,12 +244,24 @@ module tb_dma
       return;
     end
     if (resp != RESP_OKAY) dma_slverr_seen++;
+    if (dma_parity_lines.exists(line)) begin
+      if (resp != RESP_SLVERR)
+        tb_error($sformatf("DMA read id %0d addr %h beat %0d RRESP %0d, expected SLVERR (tag parity error)", t.cmd.id,
+                           a, t.beat, resp));
+      return;
+    end
     for (int k = 0; k < 16; k++)
       if (lanes[k]) begin
         mask[base+k] = 1'b1;
         obs[8*(base+k)+:8] = d[8*k+:8];
       end
-    why = observe(line, obs, mask, resp, t.issued);
+    rb.obs = obs;
+    rb.mask = mask;
+    rb.resp = resp;
+    if (!run_beats.exists(t.key) || line != t.run_line) run_beats[t.key] = {};
+    t.run_line = line;
+    run_beats[t.key].push_back(rb);
+    why = observe(line, run_beats[t.key], t.issued);
     if (why != "") tb_error($sformatf("DMA read id %0d addr %h beat %0d: %s", t.cmd.id, a, t.beat, why));
   endfunction
 
@@ -229,6 +278,8 @@ module tb_dma
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_out.delete();
+      run_beats.delete();
+      next_key = 0;
       wr_out.delete();
       dma_rbeats.delete();
       dma_rresps.delete();
@@ -245,6 +296,7 @@ module tb_dma
         dma_ar_count++;
         t.cmd = dma_q.pop_front();
         t.issued = cycle;
+        t.key = next_key++;
         rd_out.push_back(t);
       end
       if (awvalid && awready) begin
@@ -288,6 +340,7 @@ module tb_dma
             tb_error($sformatf("DMA read id %0d RLAST %0d on beat %0d of %0d", rid, rlast, t.beat, t.cmd.len + 1));
           t.beat++;
           if (rlast || t.beat > int'(t.cmd.len)) begin
+            run_beats.delete(t.key);
             finish(t, rresp);
             rd_out.delete(k);
           end else rd_out[k] = t;

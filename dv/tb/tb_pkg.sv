@@ -818,6 +818,7 @@ package tb_pkg;
   longint dma_reads_undecided = '0;  // read beats whose window fell outside the kept versions
   logic dma_back_to_back = '0;  // AR/AW on consecutive cycles (else a gap cycle after each handshake)
   int dma_rready_pct = 90;
+  logic dma_parity_lines[u64];  // lines whose DMA operations meet a tag parity error: SLVERR, no write
   int dma_bready_pct = 90;
   longint dma_ar_count = '0;  // AR handshakes
   longint dma_r_beats = '0;  // R handshakes
