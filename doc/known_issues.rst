@@ -21,6 +21,13 @@ Failing tests
   (``cmo_setway``, ``cmo_all``, ``cmo_setway_mask``, ``cmo_done_after_b``,
   ``cmo_flush_pending_fill``) pass there.
 
+- ``test:err_tag_acquire@all``, ``test:err_tag_dma@all``,
+  ``test:err_tag_cmo@all``: tag-parity injection (ERR_INJECT TAG and WAY) has
+  its register side only; the bank and tag-array side is not merged, so ARM
+  stays 1 after the tag-row write, nothing flips and nothing is denied (first
+  error on min: ``ERR_INJECT 00010005 still armed after a tag-row write in
+  bank 0``). Waiting on that RTL (``tag-parity-inject``).
+
 Missed targets
 --------------
 
@@ -103,9 +110,11 @@ Features not built
 Implementation
 --------------
 
-- ``cmo-untested``: no test reaches a tag parity error on a CMO operation,
-  and ERROR from a BRESP error is tested only at the engine's unit level
-  (stand-in banks).
+- ``cmo-untested``: a tag parity error on a CMO operation is tested by
+  ``err_tag_cmo`` (by address, and a whole-cache clean that meets a bad way),
+  which waits on the tag-parity injection RTL (``tag-parity-inject``); ERROR
+  from a BRESP error is tested only at the engine's unit level (stand-in
+  banks).
 - ``cmo-walk-time``: the whole-cache walk issues one operation per set and
   way, invalid ways included, and the engine is one A candidate in S0's
   round-robin, so a walk slows with the demand traffic of its bank:
@@ -131,8 +140,9 @@ Implementation
   over in the cycle of the last R beat, and let the allocation pick include
   MSHRs handing over in that cycle (about 2 cycles a miss, by reading);
   FILLQ above MSHRS costs D slots (``fill-slots``).
-- ``dma-errors``: the DMA SLVERR of a tag parity error (S2) is reached by no
-  top-level test: nothing at the ports injects a tag parity error. The other
+- ``dma-errors``: the DMA SLVERR of a tag parity error (S2) is tested by
+  ``err_tag_dma`` (read, full and partial write of a line in the bad way),
+  which waits on the tag-parity injection RTL (``tag-parity-inject``). The other
   DMA error paths and the poison rule of a partial DMA write are tested at the
   top level (``dma_slverr``, ``dma_read_miss_error``, ``dma_read_hit_error``,
   ``dma_write_miss_error``, ``dma_partial_poison``; test plan). A DMA partial
@@ -171,6 +181,13 @@ Implementation
 - ``dma-read-check``: the testbench accepts a DMA read beat if it matches any
   version of its line that was the latest at some time since the read's AR,
   not one serialization point.
+- ``tag-parity-inject``: the three ``err_tag_*`` tests are written from the
+  interface specification (ERR_INJECT TAG, WAY; errors) before the bank side
+  exists and have not passed yet. Two readings they rely on: a Release's
+  directory update is a tag-row write (``err_tag_cmo`` makes its second flip
+  with one), and a whole-cache clean writes no row for a Clean line with no
+  holder (else the walk could rewrite the bad row before reaching its way).
+  The CLIENT and SOURCE fields of a DMA or CMO tag parity log are not checked.
 - ``dma-miss-lock``: when S2 sends a DMA miss to its MSHR, the lock cam treats
   way 0 of that set as locked for one cycle; this only narrows the victim
   choice of a same-set miss in that cycle.

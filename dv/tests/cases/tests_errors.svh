@@ -1,5 +1,6 @@
 // Error tests (included in the test runner class): error-log and IRQ semantics checked
-// against the log model of tb_pkg, bad input on every port, and ERR_INJECT data errors.
+// against the log model of tb_pkg, bad input on every port, ERR_INJECT data errors, and
+// tag parity errors injected with ERR_INJECT TAG on acquires, DMA and maintenance.
 
 localparam logic [11:0] OFF_IRQ_STATUS = 12'h020;
 localparam logic [11:0] OFF_IRQ_ENABLE = 12'h024;
@@ -584,6 +585,252 @@ task inject_released(input int bank, input int set, input int k, input int write
   if (armed) tb_error($sformatf("ERR_INJECT still armed after a ReleaseData into bank %0d", bank));
 endtask
 
+// ---------------------------------------------------------------------------------------
+// Tag parity (interface specification, registers: ERR_INJECT TAG and WAY; errors): a flip
+// stored by the first tag-row write in the bank after arming, read as a parity error in WAY
+// until the row is written again. A hit is served when its own way's parity is good; a miss
+// is denied when any way of the set is bad; a denied request changes nothing.
+// ---------------------------------------------------------------------------------------
+localparam logic [31:0] INJ_ARM = 32'h1, INJ_TAG = 32'h4;
+
+task inject_tag_arm(input int bank, input int way);
+  apb_write_ok(OFF_ERR_INJECT, INJ_ARM | INJ_TAG | 32'(bank << 8) | 32'(way << 16), "ERR_INJECT tag arm");
+endtask
+
+// The line is placed in the way by client 0 (partition mask), then released: in L2, no holder
+task place_released(input u64 line, input int way, input logic dirty, input logic [63:0] v);
+  op_result_t r;
+  place_in_way(0, line, way, dirty, v);
+  do_op(0, OP_RELEASE, line, r);
+endtask
+
+// With the bank quiet, arm TAG for `way` and make one tag-row write on `trigger`, a line of
+// the same set in another way: a hit by `client`, or (by_release) the Release of the line
+// the client holds. ARM must read 1 before (for an existing way) and 0 after.
+task tag_flip(input int way, input u64 trigger, input int client, input logic by_release = 1'b0);
+  logic [31:0] v;
+  logic [63:0] d;
+  op_result_t r;
+  wait_all_idle();
+  tick(100);
+  inject_tag_arm(bank_of(trigger), way);
+  apb_read_ok(OFF_ERR_INJECT, v, "ERR_INJECT");
+  // a WAY >= WAYS flips nothing; whether its arm is dropped at once or by the row write is not fixed
+  if (way < NWAYS && (!v[0] || !v[2] || int'(v[19:16]) != way))
+    tb_error($sformatf("ERR_INJECT reads %h after a tag arm of way %0d", v, way));
+  if (by_release) do_op(client, OP_RELEASE, trigger, r);  // its directory update is the row write
+  else begin
+    load(client, trigger, 0, d, r);  // a hit: its PLRU and directory update is the row write
+    if (r.denied) tb_error($sformatf("hit of line %h that writes the row for the flip denied", trigger));
+  end
+  tick(20);
+  apb_read_ok(OFF_ERR_INJECT, v, "ERR_INJECT");
+  if (v[0]) tb_error($sformatf("ERR_INJECT %h still armed after a tag-row write in bank %0d", v, bank_of(trigger)));
+endtask
+
+// The UE log's first error is TAG_PARITY in (bank, set, way), from SOURCE (-1: not checked)
+task expect_tag_log(input int bank, input int set, input int way, input string what, input int source = 0);
+  logic [31:0] info, set_v;
+  apb_read_ok(elog_base(ELOG_UE), info, "ERR_UE_INFO");
+  apb_read_ok(elog_base(ELOG_UE) + 12'h04, set_v, "ERR_UE_SET");
+  if (!info[31] || int'(info[3:0]) != ERRK_TAG_PARITY || int'(info[10:8]) != bank ||
+      (source >= 0 && int'(info[13:12]) != source) ||
+      int'(info[19:16]) != way || int'(set_v[14:0]) != set)
+    tb_error($sformatf("%s: UE INFO %h SET %h, expected TAG_PARITY from bank %0d, set %0d, way %0d", what, info, set_v,
+                       bank, set, way));
+endtask
+
+function err_rec_t tag_err(input int client, input u64 line);
+  return err_rec(ERRK_TAG_PARITY, client, bank_of(line), set_of(line), 1'b0, 0);
+endfunction
+
+// err_tag_acquire: a hit on the bad way is denied, a miss into the set is denied, a hit on
+// another way of the set is served and its row write clears the error: the bad way and the
+// miss are then served. A WAY >= WAYS disarms with no flip.
+task t_err_tag_acquire();
+  int bank = NBANKS - 1, set = 20;
+  int way_bad = 1, way_trig = 2, way_hit = 3;
+  u64 bad = line_in_set(bank, set, 0), trig = line_in_set(bank, set, 1), hit = line_in_set(bank, set, 2);
+  u64 miss = line_in_set(bank, set, 3);
+  int obs = NCL - 1;
+  logic [63:0] v;
+  logic [31:0] status;
+  op_result_t r;
+  place_released(bad, way_bad, 1'b1, 64'h7A60_0000_0000_0001);
+  place_released(trig, way_trig, 1'b0, 0);
+  place_released(hit, way_hit, 1'b0, 0);
+  apb_write_ok(OFF_IRQ_ENABLE, 32'h2, "IRQ_ENABLE UE");
+  tag_flip(way_bad, trig, 0);
+  expect_denied = 1'b1;
+  load(obs, bad, 0, v, r);
+  expect_denied_answer("hit on the way with bad parity", r, 1'b0);
+  elog_add(tag_err(obs, bad));
+  elog_wait();
+  elog_check("hit on the bad way");
+  expect_tag_log(bank, set, way_bad, "hit on the bad way");
+  tick(2);
+  if (!mon_irq) tb_error("irq_o low with a TAG_PARITY error logged and UE enabled");
+  load(obs, miss, 0, v, r);
+  expect_denied_answer("miss into the set with a bad way", r, 1'b0);
+  elog_add(tag_err(obs, miss));
+  expect_denied = 1'b0;
+  elog_wait();
+  elog_spread(ELOG_UE);
+  elog_check("miss into the set");
+  expect_tag_log(bank, set, way_bad, "miss into the set (the log keeps the first)");
+  // a hit on a good way of the set is served; its row write clears the bad parity
+  load(obs, hit, 0, v, r);
+  if (r.denied) tb_error("hit on a good way of a set with a bad way denied");
+  do_op(obs, OP_DROP, hit, r);
+  elog_wait();
+  elog_check("hit on a good way");
+  load(obs, bad, 8, v, r);
+  if (r.denied) tb_error("hit on the flipped way after the row was written again denied");
+  load(obs, miss, 0, v, r);
+  if (r.denied) tb_error("miss into the set after the row was written again denied");
+  elog_wait();
+  elog_check("after the row was written again");
+  // WAY >= WAYS: the next row write disarms and flips nothing
+  if (NWAYS < 16) begin
+    tag_flip(NWAYS, hit, 0);
+    for (int k = 0; k < 3; k++) begin
+      load(obs, line_in_set(bank, set, k), 16, v, r);
+      if (r.denied) tb_error($sformatf("line %0d of the set denied after a tag arm with WAY = WAYS", k));
+    end
+    elog_wait();
+    elog_check("tag arm with WAY = WAYS");
+  end
+  apb_write_ok(OFF_IRQ_ENABLE, 32'h0, "IRQ_ENABLE off");
+  end_check();
+endtask
+
+// err_tag_dma: DMA reads and writes of the line in the bad way get SLVERR (every read beat,
+// B) and change nothing; a DMA read of another way of the set is served; after the row is
+// written again the line reads and writes OKAY
+task t_err_tag_dma();
+  int bank = NBANKS - 1, set = 21;
+  int way_bad = 1, way_trig = 2, way_hit = 3;
+  u64 bad = line_in_set(bank, set, 0), trig = line_in_set(bank, set, 1), hit = line_in_set(bank, set, 2);
+  int obs = NCL - 1;
+  int ids[$];
+  logic [63:0] v;
+  op_result_t r;
+  place_released(bad, way_bad, 1'b1, 64'h7A61_0000_0000_0001);
+  place_released(trig, way_trig, 1'b0, 0);
+  place_released(hit, way_hit, 1'b0, 0);
+  tag_flip(way_bad, trig, 0);
+  dma_parity_lines[bad] = 1'b1;
+  ids.push_back(dma_read_cmd(1, bad << 6, 4, 4, DMA_INCR));
+  dma_wait(ids[0], "DMA read of the bad way");
+  ids.push_back(dma_push(1, 2, bad << 6, 4, 4, DMA_INCR, 77));
+  dma_wait(ids[1], "DMA write of the bad way");
+  ids.push_back(dma_push(1, 3, (bad << 6) + 8, 1, 2, DMA_INCR, 78));
+  dma_wait(ids[2], "DMA partial write of the bad way");
+  dma_expect_resp(ids[0], RESP_SLVERR, "DMA read of the bad way");
+  dma_expect_resp(ids[1], RESP_SLVERR, "DMA write of the bad way");
+  dma_expect_resp(ids[2], RESP_SLVERR, "DMA partial write of the bad way");
+  if (results[ids[0]].value[63:32] != 4)
+    tb_error($sformatf("DMA read of the bad way: %0d SLVERR beats of 4", results[ids[0]].value[63:32]));
+  for (int k = 0; k < 3; k++) elog_add(tag_err(-1, bad));
+  elog_wait();
+  elog_spread(ELOG_UE);
+  elog_check("DMA operations on the bad way");
+  expect_tag_log(bank, set, way_bad, "DMA operations on the bad way", -1);
+  dma_parity_lines.delete(bad);
+  // another way of the set: served
+  ids.push_back(dma_read_cmd(4, hit << 6, 4, 4, DMA_INCR));
+  dma_wait(ids[3], "DMA read of a good way");
+  dma_expect_resp(ids[3], RESP_OKAY, "DMA read of a good way");
+  // a client hit on a good way writes the row: the line reads and writes OKAY again
+  load(obs, hit, 0, v, r);
+  if (r.denied) tb_error("hit on a good way of a set with a bad way denied");
+  ids.push_back(dma_read_cmd(5, bad << 6, 4, 4, DMA_INCR));
+  dma_wait(ids[4], "DMA read after the row was written again");
+  dma_expect_resp(ids[4], RESP_OKAY, "DMA read after the row was written again");
+  ids.push_back(dma_push(1, 6, bad << 6, 4, 4, DMA_INCR, 79));
+  dma_wait(ids[5], "DMA write after the row was written again");
+  dma_expect_resp(ids[5], RESP_OKAY, "DMA write after the row was written again");
+  elog_wait();
+  elog_check("after the row was written again");
+  end_check();
+endtask
+
+// err_tag_cmo: a clean or flush by address of the line in the bad way ends with ERROR, logs
+// TAG_PARITY and writes nothing back; a clean of another way of the set ends DONE and its
+// row write clears the error, so the flush then writes the line back. A whole-cache clean
+// that meets a bad way ends with ERROR but still cleans every other line.
+task t_err_tag_cmo();
+  int bank = NBANKS - 1, set = 22, set2 = 24;
+  int way_bad = 1, way_trig = 2;
+  u64 bad = line_in_set(bank, set, 0), trig = line_in_set(bank, set, 1);
+  u64 bad2 = line_in_set(bank, set2, 0), trig2 = line_in_set(bank, set2, 1);
+  u64 lines[$];
+  logic dirty[$];
+  line_data_t mem_bad;
+  longint t0;
+  logic [31:0] v;
+  op_result_t r;
+  place_released(bad, way_bad, 1'b1, 64'h7A62_0000_0000_0001);
+  place_released(trig, way_trig, 1'b1, 64'h7A62_0000_0000_0002);
+  tag_flip(way_bad, trig, 0);  // client 0 now holds trig (E of a Dirty line)
+  mem_bad = mem_read(bad);
+  t0 = cycle;
+  cmo_run(CMO_FLUSH, SCOPE_ADDR, bad, 0, 1'b1, "flush_bad_way");
+  elog_add(tag_err(-1, bad));
+  cmo_run(CMO_CLEAN, SCOPE_ADDR, bad, 0, 1'b1, "clean_bad_way");
+  elog_add(tag_err(-1, bad));
+  apb_write_ok(REG_IRQ_STATUS, IRQ_BIT_CMO_DONE | IRQ_BIT_CMO_ERR, "IRQ_STATUS clear");
+  elog_wait();
+  elog_spread(ELOG_UE);
+  elog_check("maintenance by address on the bad way");
+  expect_tag_log(bank, set, way_bad, "maintenance by address on the bad way");
+  expect_writes(bad, t0, 0, "maintenance by address on the bad way");
+  if (mem_read(bad) !== mem_bad) tb_error("maintenance on the bad way changed memory");
+  // a clean of the trigger line (good way) is served; its row write clears the bad parity
+  cmo_run(CMO_CLEAN, SCOPE_ADDR, trig, 0, 1'b0, "clean_good_way");
+  expect_mem_latest(trig, "clean of a good way");
+  cmo_run(CMO_FLUSH, SCOPE_ADDR, bad, 0, 1'b0, "flush_after_rewrite");
+  expect_mem_latest(bad, "flush after the row was written again");
+  expect_writes(bad, t0, 1, "flush after the row was written again");
+  apb_write_ok(REG_IRQ_STATUS, IRQ_BIT_CMO_DONE | IRQ_BIT_CMO_ERR, "IRQ_STATUS clear");
+  elog_wait();
+  elog_check("after the row was written again");
+  // whole cache: the bad way's line operation fails, the others go on. The other line of the
+  // set is Clean with no holder after the Release that makes the flip, so the clean has
+  // nothing to write in that row
+  place_released(bad2, way_bad, 1'b1, 64'h7A62_0000_0000_0003);
+  place_in_way(0, trig2, way_trig, 1'b0, 0);
+  tag_flip(way_bad, trig2, 0, 1'b1);
+  populate(7, lines, dirty);
+  elog_clear_all();
+  mem_bad = mem_read(bad2);
+  t0 = cycle;
+  cmo_run(CMO_CLEAN, SCOPE_ALL, 0, 0, 1'b1, "clean_all_bad_way", 200000);
+  elog_add(tag_err(-1, bad2));
+  apb_write_ok(REG_IRQ_STATUS, IRQ_BIT_CMO_DONE | IRQ_BIT_CMO_ERR, "IRQ_STATUS clear");
+  foreach (lines[i]) begin
+    expect_mem_latest(lines[i], "whole-cache clean past a bad way");
+    expect_writes(lines[i], t0, dirty[i] ? 1 : 0, "whole-cache clean past a bad way");
+  end
+  expect_writes(bad2, t0, 0, "whole-cache clean past a bad way");
+  if (mem_read(bad2) !== mem_bad) tb_error("whole-cache clean wrote the line of the bad way");
+  elog_wait();
+  elog_check("whole-cache clean past a bad way");
+  expect_tag_log(bank, set2, way_bad, "whole-cache clean past a bad way");
+  // a hit on the other way writes the row; the bad way's line is then flushed
+  begin
+    logic [63:0] d;
+    load(NCL - 1, trig2, 0, d, r);
+    if (r.denied) tb_error("hit on a good way of a set with a bad way denied");
+  end
+  cmo_run(CMO_FLUSH, SCOPE_ADDR, bad2, 0, 1'b0, "flush2_after_rewrite");
+  expect_mem_latest(bad2, "flush after the row was written again");
+  apb_write_ok(REG_IRQ_STATUS, IRQ_BIT_CMO_DONE | IRQ_BIT_CMO_ERR, "IRQ_STATUS clear");
+  elog_wait();
+  elog_check("end");
+  end_check();
+endtask
+
 task run_error_test(input string name, output logic found);
   found = 1'b1;
   case (name)
@@ -591,6 +838,9 @@ task run_error_test(input string name, output logic found);
     "err_bad_inputs": t_err_bad_inputs();
     "err_dma_bad": t_err_dma_bad();
     "err_apb_bad": t_err_apb_bad();
+    "err_tag_acquire": t_err_tag_acquire();
+    "err_tag_dma": t_err_tag_dma();
+    "err_tag_cmo": t_err_tag_cmo();
     default: found = 1'b0;
   endcase
 endtask

@@ -1,5 +1,6 @@
 // Top-level tests for the deliberate checker bugs of dv/faults that no other test reached:
-// misses of one set back to back, and ReleaseAcks of one client waiting in one bank.
+// misses of one set back to back (also behind prefetches), and ReleaseAcks of one client
+// waiting in one bank.
 
 // ---------------------------------------------------------------------------------------
 // Misses of one set back to back: the set is filled with Dirty lines (or lines Modified in
@@ -224,12 +225,133 @@ task t_amo_miss_one_way();
   end_check();
 endtask
 
+// ---------------------------------------------------------------------------------------
+// Victim choice with same-set ops one and two stages ahead. A prefetch books no data cycles
+// (architecture, prefetcher: S0 takes it in a cycle no A candidate goes), so it can enter the
+// pipe between two acquires of one set that wait on their data sub-bank; acquires of one set
+// follow each other BEATS cycles apart. Client 0 streams reads through one bank (stride 1,
+// PF_EN, PF_THRESHOLD 0), so each of its demands asks for a prefetch a few sets ahead; the
+// other clients (client 0 itself in a one-client build) then miss new tags of that set back
+// to back, A on consecutive cycles. Every set is full of valid lines and every client's
+// partition mask has one or two ways, so a miss or prefetch behind another has its victim
+// way already taken. Checked: golden data and single writer (client models), one grant and
+// one E per acquire, inclusion every round, no tag in two ways (directory monitor). Formed:
+// memory reads of two lines of one set within one and two cycles (two-way rounds).
+// ---------------------------------------------------------------------------------------
+task t_victim_choice_ahead();
+  int bank = NBANKS - 1;
+  int rounds = (len > 0) ? len : 48;
+  int first = (NCL > 1) ? 1 : 0;  // clients that burst: 1.., or client 0 alone
+  u64 stream[$];
+  int close1 = 0, close2 = 0, close1_pf = 0;
+  longint grants0 = 0, acks0 = 0, grants1 = 0, acks1 = 0;
+  int acquires = 0;
+  logic [31:0] pf_issued;
+  if (rounds > NSETS - 12) rounds = NSETS - 12;
+  l1_capacity = 8;
+  silent_pct = 100;
+  // the stream: consecutive bank-local indices from set 0, so each demand is one set further
+  for (int k = 0; k < rounds + 12; k++) begin
+    u64 idx = (u64'(16'h100) << SET_BITS) + u64'(k);
+    stream.push_back(line_at(bank, int'(idx & u64'(NSETS - 1)), idx >> SET_BITS));
+  end
+  // every set the rounds meet holds NWAYS valid lines (invalid ways would be taken first)
+  begin
+    int ids[$];
+    for (int s = 0; s < rounds + 12; s++)
+      for (int w = 0; w < NWAYS; w++) ids.push_back(push((s + w) % NCL, OP_LOAD, line_at(bank, s, u64'(16'h200 + w))));
+    foreach (ids[i]) wait_op(ids[i], 50000);
+    wait_all_idle();
+    tick(100);
+  end
+  apb_write_ok(12'h014, 32'd0, "PF_THRESHOLD");
+  apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
+  for (int c = 0; c < NCL; c++) begin
+    grants0 += mon_grants[c];
+    acks0 += mon_e_count[c];
+  end
+  // three demands at stride 1 confirm the stream and send its first prefetches
+  for (int k = 0; k < 3; k++) begin
+    int id = push(0, OP_LOAD, stream[k]);
+    wait_op(id);
+    acquires++;
+  end
+  tick(200);
+  for (int r = 0; r < rounds; r++) begin
+    int k = r + 3;
+    int ahead = 3 + r % 4;  // how far ahead of the demand the prefetch is asked: not fixed at the ports
+    int gap = (r / 4) % 5;  // cycles between the demand and the burst
+    int set = set_of(stream[k + ahead]);
+    int mask_ways = (r % 2 == 0) ? 1 : 2;
+    logic [31:0] mask = '0;
+    u64 lines[$];
+    int ids[$];
+    longint t0;
+    longint ar_at[$];
+    logic ar_pf[$];
+    for (int j = 0; j < mask_ways; j++) mask[(r + 5 * j) % NWAYS] = 1'b1;
+    for (int c = 0; c < NCL; c++) write_mask(c, mask);
+    wait_all_idle();
+    t0 = cycle;
+    ids.push_back(push(0, OP_LOAD, stream[k], 8 * (r % 8)));
+    tick(gap);
+    for (int i = 0; i < 3; i++)
+      for (int c = first; c < NCL; c++) begin
+        u64 line = line_at(bank, set, u64'(16'h400 + 8 * r + NCL * i + c));
+        lines.push_back(line);
+        if ((i + c + r) % 3 == 0) ids.push_back(push(c, OP_STORE, line, 8 * (i % 8), 8, ~u64'(line)));
+        else ids.push_back(push(c, OP_LOAD, line, 8 * (i % 8)));
+      end
+    acquires += ids.size();
+    foreach (ids[i]) begin
+      wait_op(ids[i], 50000);
+      if (results[ids[i]].denied) tb_error($sformatf("round %0d: acquire %0d denied", r, i));
+    end
+    wait_all_idle();
+    tick(150);  // prefetches still in flight land
+    ref_check_inclusion(1'b1, 0);
+    // memory reads of the set's lines since the demand: the burst's and the prefetch's
+    foreach (lines[i]) if (mem_first(MEV_AR, lines[i], t0) >= 0) begin
+      ar_at.push_back(mem_first(MEV_AR, lines[i], t0));
+      ar_pf.push_back(1'b0);
+    end
+    for (int j = k + 1; j < stream.size(); j++)
+      if (set_of(stream[j]) == set && mem_first(MEV_AR, stream[j], t0) >= 0) begin
+        ar_at.push_back(mem_first(MEV_AR, stream[j], t0));
+        ar_pf.push_back(1'b1);
+      end
+    foreach (ar_at[i])
+      for (int j = i + 1; j < ar_at.size(); j++) begin
+        longint d = (ar_at[i] > ar_at[j]) ? ar_at[i] - ar_at[j] : ar_at[j] - ar_at[i];
+        if (d <= 1) close1++;
+        if (d <= 1 && (ar_pf[i] || ar_pf[j])) close1_pf++;
+        if (d <= 2) close2++;
+      end
+  end
+  for (int c = 0; c < NCL; c++) write_mask(c, 32'((1 << NWAYS) - 1));
+  counter_read(CNT_PF_ISSUED, pf_issued);
+  apb_write_ok(12'h010, 32'h0, "CTRL off");
+  for (int c = 0; c < NCL; c++) begin
+    grants1 += mon_grants[c];
+    acks1 += mon_e_count[c];
+  end
+  if (grants1 - grants0 != longint'(acquires))
+    tb_error($sformatf("%0d grants for %0d acquires", grants1 - grants0, acquires));
+  if (acks1 - acks0 != longint'(acquires)) tb_error($sformatf("%0d GrantAcks sunk for %0d grants", acks1 - acks0, acquires));
+  if (pf_issued == 0) tb_error("case not formed: PF_ISSUED is 0");
+  if (close2 == 0) tb_error("case not formed: no two memory reads of one set within 2 cycles");
+  details = {details, $sformatf("rounds=%0d pf_issued=%0d close_reads_1=%0d (with a prefetch %0d) close_reads_2=%0d ",
+                                rounds, pf_issued, close1, close1_pf, close2)};
+  end_check();
+endtask
+
 task run_fault_test(input string name, output logic found);
   found = 1'b1;
   case (name)
     "miss_same_set_b2b": t_miss_same_set_b2b();
     "release_ack_order": t_release_ack_order();
     "amo_miss_one_way": t_amo_miss_one_way();
+    "victim_choice_ahead": t_victim_choice_ahead();
     default: found = 1'b0;
   endcase
 endtask
