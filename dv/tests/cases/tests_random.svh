@@ -133,8 +133,9 @@ task t_part_mask_traffic();
   end_check();
 endtask
 
-// Random traffic with single-bit ERR_INJECT flips armed at random times in random banks;
-// every value seen is golden and no UE appears. Which beat takes a flip and whether it is
+// Random traffic with single-bit ERR_INJECT flips armed at random times in random banks,
+// then kept armed in one bank under fills and ReleaseData together; every value seen is
+// golden and no UE appears. Which beat takes a flip and whether it is
 // read before being overwritten is not visible at the ports, so the CE count of the random
 // part is bounded (at most one per data message, memory write or walk find); injections into
 // a released line read once at the end must add exactly one CE each.
@@ -169,9 +170,48 @@ task t_rand_inject();
   end
   for (int c = 0; c < NCL; c++) rnd_ops[c] = 0;
   wait_all_idle(int'(max_cycles));
+  // Two data-array writes in one cycle: ReleaseData beats go into the array at their S0 pass
+  // while fill beats of the bank's misses are written beside them, so every client misses
+  // and writes back dirty lines in one bank at a high rate (stores, small L1s, releases,
+  // short memory latency, no C gaps), and the injection is re-armed within a few cycles of
+  // each write that takes it
+  begin
+    int bank = NBANKS - 1;
+    int polls = 0;
+    tick(100);
+    inject_armed(armed);
+    if (armed_n > 0 && !armed) consumed++;
+    footprint = {};
+    for (int s = 0; s < 4; s++) for (int k = 0; k < NWAYS + 4; k++) footprint.push_back(line_in_set(bank, 60 + s, k));
+    pct_store = 60;
+    pct_release = 30;
+    l1_capacity = 4;
+    silent_pct = 0;
+    c_gap_pct = 0;
+    a_gap_pct = 0;
+    mem_lat_min = 5;
+    mem_lat_max = 30;
+    for (int c = 0; c < NCL; c++) rnd_issue_pct[c] = 90;
+    inject_arm(bank, 1'b0);
+    armed_n++;
+    for (int c = 0; c < NCL; c++) rnd_ops[c] = len;
+    tick(2);
+    while (!(&l1_idle) && polls < 20000) begin
+      tick($urandom_range(8, 1));
+      inject_armed(armed);
+      if (!armed) begin
+        consumed++;
+        inject_arm(bank, 1'b0);
+        armed_n++;
+      end
+      polls++;
+    end
+    for (int c = 0; c < NCL; c++) rnd_ops[c] = 0;
+    wait_all_idle(int'(max_cycles));
+  end
   tick(100);
   inject_armed(armed);
-  if (armed_n > 0 && !armed) consumed++;
+  if (!armed) consumed++;
   apb_write_ok(OFF_ERR_INJECT, 32'h0, "ERR_INJECT disarm");
   apb_write_ok(12'h010, 32'h0, "CTRL scrub off");
   if (consumed == 0) tb_error($sformatf("none of %0d injections was written", armed_n));
