@@ -31,7 +31,8 @@ case $build_name in
   *) echo "FAIL $name: unknown build $build_name"; exit 1 ;;
 esac
 if [ "$kind" = unit ]; then
-  make -C "$copy/dv/unit/$folder" CONFIGS="$build_name" > "$copy/run.log" 2>&1
+  # a BUILD given to this make must not reach the bench's: its logs go under the copy
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$copy/dv/unit/$folder" CONFIGS="$build_name" > "$copy/run.log" 2>&1
   status=$?
   logs="$copy/run.log $copy/build"
 else

@@ -1,5 +1,5 @@
 # Deliberate test bug: victim choice ignores the ways the ops one and two stages ahead take, so two misses of a set back to back can pick one victim.
 # file: rtl/pipe/pyl2_pipe_decide.sv
-# run: top min miss_same_set_b2b
+# run: top min victim_choice_ahead
 # expect: one_evictor_per_victim
 146s/candidates = part_ways & ~cam_i.set_locked_ways & ~ahead_ways;/candidates = part_ways \& ~cam_i.set_locked_ways;/
