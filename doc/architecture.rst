@@ -279,7 +279,10 @@ cam           S1       pipe->mshr   ``cam_valid``, ``cam_line``, ``cam_is_replay
 cam result    S2       mshr->pipe   ``cam_result``: line locked, locked ways of the set, probe,
                                     fill and writeback matches
 outcome       S2       pipe->mshr   ``out_valid``, ``outcome``: DONE, PARK, PARK_SET, MISS,
-                                    PROBE, RETRY, with way, probe mask, victim, cap
+                                    PROBE, RETRY, JOIN, ADOPT, with way, probe mask, victim,
+                                    cap, lead
+merge         S2       mshr->pipe   ``merge_join_ok``, ``merge_adopt_ok``: the cam's lead miss
+                                    (``lead_match``, ``lead_mshr``) still takes a secondary
 gack          S2       both         ``gack_avail``, ``gack_id``; ``gack_take``, ``gack_entry``
                                     (line, way, client) for a clean hit
 ack           S3+      pipe->mshr   ``ack_valid``, ``ack``: a C message's row and data writes
@@ -487,8 +490,8 @@ Steps:
    beat, with the grant-ack entry taken before it.
 4. At the last R beat, or when the victim is done if later, the MSHR frees
    and the fill entry carries the rest: the FILL pass writes the directory
-   entry ``{tag, Clean or Dirty, owned for E/M, sharers = requester minus any
-   released bits}`` and the data into the victim way.
+   entry ``{tag, Clean or Dirty, owned for E/M, sharers = the entry's live
+   sharer vector}`` and the data into the victim way (secondary misses below).
 5. The writeback entry writes memory and frees on B.
 
 Hits with probes: an AcquireS of a line owned elsewhere gets OUT_PROBE
@@ -532,6 +535,76 @@ cycles left, so a continuous stream of DMA hits in one bank delays read-miss
 beats, write-miss W beats and B dones (no bound is enforced). Memory writes
 of the writeback buffer and of DMA write misses share the bank's write port,
 AW alternating when both wait, W in AW order.
+
+Secondary misses. A *lead* is an MSHR in M_MISS for an AcquireS or a
+prefetch whose fill has taken no R beat yet. The cam reports the line's lead
+(``lead_match``, ``lead_mshr``) and whether another MSHR waits on the line
+(``line_waiters``); in S2 the MSHR unit answers ``merge_join_ok`` and
+``merge_adopt_ok`` from this cycle's state, so an R beat that came after the
+cam closes the window in time and no recorded merge is undone.
+
+=====================================  ==============================================================
+S2 finds (line locked by a lead,       then
+no waiter on the line, window open)
+=====================================  ==============================================================
+lead AcquireS, op AcquireS             OUT_JOIN: the op's MSHR waits (M_FILLWAIT, joined) in the
+                                       lead's join list; the lead's cap becomes S; no AR
+lead prefetch, op AcquireS or          OUT_ADOPT: the op's request replaces the lead's (cap E for
+AcquireM (fromI or fromS)              AcquireS, M for AcquireM) and its MSHR frees; the line is not
+                                       marked prefetched; HITS and PF_USEFUL count it; no AR
+anything else (AcquireM of an          OUT_PARK, as before
+AcquireS lead, Atomic, DMA, CMO,
+a waiter on the line, window shut)
+=====================================  ==============================================================
+
+===========================  ===================================================================
+window                       event
+===========================  ===================================================================
+opens                        the lead's OUT_MISS (seen by ops two or more stages behind it)
+closes                       the lead's fill entry takes R beat 0 (``merge_*_ok`` low that cycle)
+shut while                   any MSHR waits on the line (R24)
+===========================  ===================================================================
+
+The window closes at the first R beat, before the hand-off and long before
+the FILL pass (R22): at that beat the fill entry copies the lead's request,
+cap and join list (its MSHRs and their clients), and the cap is fixed. A
+late secondary parks and is served from the array after the fill.
+
+Grants from the fill entry's one D slot, one message after another:
+
+====  =========================================================================================
+step  D slot
+====  =========================================================================================
+1     primary (the adopter, if any): grant-ack entry taken, GrantData S if joined, else E or M
+2..   after the previous message's done: the oldest joined MSHR (allocation order, the order
+      the requests reached the bank) is loaded (client, source, cap S) and frees; a new
+      grant-ack entry is taken before beat 0; each grant has its own sink and E
+end   after the last done the entry frees once its FILL pass is written
+====  =========================================================================================
+
+Every grant reads the entry's beats and poison flags, so merged grants carry
+the primary's corrupt beats. The line stays locked by the lead, then the
+fill entry, then each grant-ack entry until its E; when the entry frees,
+its grant-ack entries that still wait become the line's last holders.
+
+Live sharer vector, one per fill entry (R23), written by the FILL pass (and
+by its rewrite after a late Release merge):
+
+=================  ==================================================================
+event              vector
+=================  ==================================================================
+R beat 0           primary (if it grants) and every joined client
+grant loaded       sets its client
+Release merged     clears the sender
+FILL pass          writes the vector; owned only when the lead's cap is E or M (sole grant)
+=================  ==================================================================
+
+A client releases only after its grant, which comes after R beat 0, when
+the window is shut, so its next AcquireS parks and there is no rejoin of the
+same fill; the vector is still kept in event order. Bound checks (pyl2_fillq,
+pyl2_mshr checkers): one memory read per line in flight, one grant per
+joined MSHR, no S grant of a fill beside an E or M grant of it, and the
+FILL pass's sharers cover every requester granted or still to be granted.
 
 
 8. Other units
@@ -741,6 +814,13 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
        ``pyl2_cmo_if`` joins them to the engine in pyl2_top
      - the bank and pipe benches and the formal harness instantiate the bank
        without an engine
+   * - secondary misses (section 7)
+     - the merge window closes at the lead's first R beat, not at its FILL
+       pass
+     - the fill entry copies the request, cap and join list at that beat,
+       which also fixes the cap; joins and adopts stay possible for the whole
+       memory latency, the grant sequence stays out of the hand-off, and no
+       join can meet a FILL pass (R22) or a release of the same fill (R23)
    * - tag row (section 5)
      - one ``prefetched`` bit per way
      - PF_USEFUL counts exactly the first demand hit on a prefetched line;
@@ -801,6 +881,7 @@ whose row has a parity error or whose set has no unlocked candidate way is
 dropped (OUT_DONE; it wakes no waiter). Otherwise it is a miss (OUT_MISS, PF_ISSUED):
 AR at once, the victim evicted as for a demand miss, the MSHR frees at hand-off
 and the fill entry writes ``{tag, Clean, no sharers, prefetched}`` with no grant.
-A demand that meets the line meanwhile parks behind the lock and replays after
-the fill. A demand clean hit or in-pipe AMO clears ``prefetched`` in its row
+A demand acquire that meets the line before its first R beat adopts the
+fill (section 7, secondary misses); later, or an Atomic, parks behind the lock
+and replays after the fill. A demand clean hit or in-pipe AMO clears ``prefetched`` in its row
 write and counts PF_USEFUL.

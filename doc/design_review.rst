@@ -9,7 +9,9 @@ of the plan against the requirements found five cases: two were R13 and R14
 again (their rows name the top-level tests added for them) and three are R15
 to R17. A third review, of the DMA port, maintenance engine, prefetcher and
 fill credits as planned, found R18 to R21; each was then checked against the
-RTL. Test names are
+RTL. A fourth review, of secondary-miss merging as planned, found R22 to
+R24; their top-level tests are the ``merge_*`` cases of
+``dv/tests/cases/tests_merge.svh``. Test names are
 top-level tests (``dv/tests/cases``), bank testbench tests (``dv/unit/bank``),
 unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
 
@@ -245,3 +247,36 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - Cost stated per invalid way, valid way, dirty line, probe and park
        (interface specification, section 6; architecture, maintenance).
      - none (documentation)
+   * - R22
+     - Client 0's AcquireS misses into fill entry F, client 1 joins (cap S);
+       the FILL pass writes sharers {0, 1} while F still waits to send both
+       grants; client 2's AcquireS reaches S2 after it, joins, and the row
+       never records it; a later AcquireM probes {0, 1} only. Same gap: a
+       cap fixed as E after a FILL pass that wrote "not owned", and an adopt
+       one cycle behind a prefetch's FILL pass.
+     - critical
+     - Joins and adopts are taken only until the lead's first R beat, which
+       comes before its hand-off and FILL pass and fixes its cap; the MSHR
+       unit checks that at S2 against the cycle's state; later requests park
+       (architecture, section 7, secondary misses).
+     - top: ``merge_join_fill_pass``; mshr unit: ``join`` (closed at the
+       first beat, FILL sharers); checker ``fill_sharers_cover_requesters``
+   * - R23
+     - Client 1 joins, gets S, sends E, then Release(S) merges into F; its
+       new AcquireS joins F again and is granted S; the FILL pass writes
+       {0, 1} minus {1} = {0}; a later AcquireM does not probe client 1.
+     - critical
+     - F keeps one live sharer vector in event order (a grant sets, a merged
+       Release clears), which the FILL pass writes; a rejoin cannot happen,
+       as a grant and so a Release come only after the window has shut.
+     - top: ``merge_release_rejoin``; mshr unit: ``join`` (primary's Release
+       merged before the FILL); checker ``fill_sharers_cover_requesters``
+   * - R24
+     - Crowd build: client 15's AcquireM parks behind F; clients 1 to 5 join,
+       take S, drop silently and join again faster than F's D slot drains
+       them, so F never frees and the AcquireM never replays.
+     - major
+     - A join or adopt is taken only while no MSHR waits on the line (the cam
+       reports ``line_waiters``), and only before the first R beat (R22).
+     - top: ``merge_joins_starve_parked``; mshr unit: ``join_behind_waiter``;
+       pipe unit: ``merge``

@@ -345,9 +345,11 @@ AcquireM, Atomic                                               table above (Acqu
 any                        Atomic, DMA operation, maintenance  waits, as above
 =========================  ==================================  =========================================
 
-- A join or adopt is possible until the fill is written into its way; a
-  request arriving later waits and is served from the array. Which of the two
-  happens near that point is not fixed at the ports; both answers are legal.
+- A join or adopt is possible until the fill's first data beat reaches the
+  bank from memory (its first R beat), never after the fill is written into
+  its way; a request arriving later waits and is served from the array. Which
+  of the two happens near that point is not fixed at the ports; both answers
+  are legal.
 - The grants of one fill are separate messages, primary first, then the
   merged requests in the order they reached the bank; each has its own sink
   and needs its own GrantAck. A merged grant carries the fill's data, with the
@@ -356,7 +358,8 @@ any                        Atomic, DMA operation, maintenance  waits, as above
   behind it (so joins never starve an AcquireM, Atomic, DMA or maintenance
   operation).
 - A Release from a merged requester that meets the fill is absorbed as any
-  Release; that client may acquire the line again and join the same fill.
+  Release. That client may acquire the line again; as its grant came after
+  the first data beat, the new request waits and is served from the array.
 
 3.7 Ordering and races
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -618,6 +621,9 @@ i   name        counts
 6   DMA_READS   DMA line read operations
 7   DMA_WRITES  DMA line write operations
 ==  ==========  ==========================================================
+
+A request merged into another's fill (section 3.6) counts in neither HITS nor
+MISSES; one adopting a prefetch's fill counts in HITS and PF_USEFUL.
 
 Error injection. A write with ARM = 1 arms (or re-arms with new fields) the
 bank; ARM = 0 disarms. Any write into the data array counts: a fill, release

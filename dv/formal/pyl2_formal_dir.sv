@@ -14,7 +14,9 @@ module pyl2_formal_dir
     input cam_result_t                         cam,
     input ahead_lock_t [        1:0]           ahead,
     input logic                                gack_avail,
-    input gack_id_t                            gack_id
+    input gack_id_t                            gack_id,
+    input logic                                merge_join_ok,
+    input logic                                merge_adopt_ok
 );
   ahead_lock_t ahead_stages[2];
   assign ahead_stages[0] = ahead[0];
@@ -35,6 +37,8 @@ module pyl2_formal_dir
       .ahead_i(ahead_stages),
       .gack_avail_i(gack_avail),
       .gack_id_i(gack_id),
+      .join_ok_i(merge_join_ok),
+      .adopt_ok_i(merge_adopt_ok),
       .row_wr_o(row_wr),
       .row_o(row_new),
       .out_valid_o(),

@@ -9,6 +9,7 @@
 // S2      cam result  mshr->pipe   registered answer to the S1 cam
 // S2      outcome     pipe->mshr   what an A-side op or replay did (outcome_e)
 // S2      gack        both         a clean hit takes a grant-ack entry
+// S2      merge       mshr->pipe   the cam's lead miss can still take a join / an adopt
 // S3+     ack         pipe->mshr   a C message's row and data writes are issued
 // S2..    fill read   pipe->mshr   fill-queue beat for a FILL pass (combinational)
 // S3+     fill merge  pipe->mshr   ReleaseData beat merged into a live fill entry
@@ -39,6 +40,8 @@ interface pyl2_pipe_mshr_if;
   logic cam_is_replay;  // the op is a replay of cam_mshr: it does not wait on itself
   mshr_id_t cam_mshr;
   cam_result_t cam_result;
+  logic merge_join_ok;  // S2: cam_result's lead is an AcquireS miss with no R beat yet
+  logic merge_adopt_ok;  // S2: cam_result's lead is a prefetch miss with no R beat yet
 
   // S2 outcome of an A-side op or replay (one per op that holds an MSHR)
   logic out_valid;
@@ -80,6 +83,7 @@ interface pyl2_pipe_mshr_if;
       input can_alloc, input can_alloc_pf, input alloc_id, output alloc_valid, output alloc_req,
       input work_valid, input work, output work_ready,
       output cam_valid, output cam_line, output cam_is_replay, output cam_mshr, input cam_result,
+      input merge_join_ok, input merge_adopt_ok,
       output out_valid, output outcome,
       input gack_avail, input gack_id, output gack_take, output gack_entry,
       output ack_valid, output ack,
@@ -93,6 +97,7 @@ interface pyl2_pipe_mshr_if;
       output can_alloc, output can_alloc_pf, output alloc_id, input alloc_valid, input alloc_req,
       output work_valid, output work, input work_ready,
       input cam_valid, input cam_line, input cam_is_replay, input cam_mshr, output cam_result,
+      output merge_join_ok, output merge_adopt_ok,
       input out_valid, input outcome,
       output gack_avail, output gack_id, input gack_take, input gack_entry,
       input ack_valid, input ack,

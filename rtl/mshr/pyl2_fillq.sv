@@ -2,7 +2,8 @@
 // forward) starts only with a fill credit, so its first beat always has an entry;
 // the entry streams GrantData as beats arrive and writes the line by a FILL pass.
 // A DMA read miss's entry sends its beats to the adapter instead and frees without
-// a FILL pass.
+// a FILL pass. Secondaries joined to the miss are granted S from the entry's D slot
+// after the primary, oldest first, each with its own grant-ack entry.
 
 module pyl2_fillq
   import pyl2_pkg::*;
@@ -44,6 +45,13 @@ module pyl2_fillq
     input logic    [MSHRS-1:0] mshr_dma_i,     // DMA read: beats to the adapter, no FILL
     input dma_tag_t [MSHRS-1:0] mshr_dma_tag_i,
 
+    // merging: the lead's joined MSHRs, read at its first beat, granted oldest first
+    input logic [MSHRS-1:0][MSHRS-1:0] mshr_join_members_i,  // [lead]
+    input client_mask_t [MSHRS-1:0] mshr_join_clients_i,  // [lead]
+    input logic [MSHRS-1:0][MSHRS-1:0] mshr_older_i,  // [i][j]: i allocated before j
+    output logic [MSHRS-1:0] first_beat_o,  // a line's first beat took an entry
+    output logic [MSHRS-1:0] join_start_o,  // a joined grant is loaded (frees)
+
     output logic [MSHRS-1:0] last_beat_o,  // the line's last beat was taken (pulse)
     input  logic [MSHRS-1:0] handoff_i,    // MSHR done with the victim: the entry may write
     output logic [MSHRS-1:0] written_o,    // FILL written and entry freed, for MSHRs that replay
@@ -51,10 +59,9 @@ module pyl2_fillq
     // grant-ack entry, taken before beat 0 is offered
     output logic        gack_take_o,
     output gack_entry_t gack_entry_o,
+    output fill_id_t    gack_fill_o,   // the entry taking it
     input  logic        gack_grant_i,
     input  gack_id_t    gack_id_i,
-    input  logic        gack_freed_i,    // an E freed this grant-ack entry
-    input  gack_id_t    gack_freed_id_i,
 
     // D slots (one per entry)
     output logic       [FILLQ-1:0]            d_valid_o,
@@ -105,9 +112,8 @@ module pyl2_fillq
     // one entry freed this cycle (wakes its line)
     output logic     freed_o,
     output line_t    freed_line_o,
-    output logic     freed_gack_open_o,  // its grant-ack entry still waits for its E
-    output gack_id_t freed_gack_id_o,
-    output logic     freed_replay_o,     // its MSHR still holds the line
+    output logic     freed_replay_o,  // its MSHR still holds the line
+    output fill_id_t freed_id_o,
 
     output logic      [MEM_PORTS-1:0] err_valid_o,  // one report per memory lane
     output err_kind_e [MEM_PORTS-1:0] err_kind_o,
@@ -128,10 +134,10 @@ module pyl2_fillq
   logic         [FILLQ-1:0]              loaded_q;
   logic         [FILLQ-1:0]              written_q;
   logic         [FILLQ-1:0]              refill_q;
-  logic         [FILLQ-1:0]              gack_open_q;  // taken and its E not yet in
   logic         [FILLQ-1:0]              rel_hit;
-  logic         [FILLQ-1:0]              gack_held_q;
-  logic         [FILLQ-1:0]              d_done_q;
+  logic         [FILLQ-1:0]              gack_held_q;  // the grant in the D slot has its entry
+  logic         [FILLQ-1:0]              gdone_q;  // the D slot's grant is done, next one to load
+  logic         [FILLQ-1:0]              d_done_q;  // every grant of the entry is done
   logic         [FILLQ-1:0]              dirty_q;
   logic         [FILLQ-1:0]              grant_q;
   logic         [FILLQ-1:0]              replay_q;
@@ -143,13 +149,15 @@ module pyl2_fillq
   logic         [FILLQ-1:0][GUARD_W-1:0] guard_q;
   logic         [FILLQ-1:0][  BEATS-1:0] beat_in_q;
   logic         [FILLQ-1:0][  BEATS-1:0] poison_q;
-  client_mask_t [FILLQ-1:0]              released_q;
+  client_mask_t [FILLQ-1:0]              sharers_q;  // live: granted or to be, minus releases
+  logic         [FILLQ-1:0][  MSHRS-1:0] members_q;  // joined MSHRs not yet granted
   mshr_id_t     [FILLQ-1:0]              owner_q;
   line_t        [FILLQ-1:0]              line_q;
   way_t         [FILLQ-1:0]              way_q;
-  client_t      [FILLQ-1:0]              client_q;
+  client_t      [FILLQ-1:0]              client_q;  // the D slot's grant
   source_t      [FILLQ-1:0]              source_q;
   mesi_e        [FILLQ-1:0]              cap_q;
+  mesi_e        [FILLQ-1:0]              lead_cap_q;  // the primary's cap: S when joined
   gack_id_t     [FILLQ-1:0]              gack_id_q;
   beat_data_t   [FILLQ-1:0][  BEATS-1:0] data_q;
 
@@ -208,7 +216,11 @@ module pyl2_fillq
 
   always_comb begin
     for (int l = 0; l < MEM_PORTS; l++) r_ready_o[l] = cont[l] || got[l];
-    fwd_ready_o = cont[FWD_LANE] || got[FWD_LANE];
+    fwd_ready_o  = cont[FWD_LANE] || got[FWD_LANE];
+    first_beat_o = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (accept[l] && got[l]) first_beat_o[lane_tag[l]] = 1'b1;
+    end
   end
 
   // the beat a lane writes and whether it is the line's last
@@ -229,11 +241,11 @@ module pyl2_fillq
     for (int f = 0; f < FILLQ; f++) rel_hit[f] = rel_valid_i && (rel_id_i == fill_id_t'(f));
   end
 
-  // grant-ack request: lowest entry that grants and has none yet
+  // grant-ack request: lowest entry whose next grant has none yet
   logic [FILLQ-1:0] gack_want;
   fill_id_t gack_pick;
   always_comb begin
-    gack_want = live_q & grant_q & ~gack_held_q;
+    gack_want = live_q & grant_q & ~gack_held_q & ~gdone_q & ~d_done_q;
     gack_pick = '0;
     for (int f = FILLQ - 1; f >= 0; f--) begin
       if (gack_want[f]) gack_pick = fill_id_t'(f);
@@ -245,6 +257,35 @@ module pyl2_fillq
           way: way_q[gack_pick],
           client: client_q[gack_pick]
       };
+  assign gack_fill_o = gack_pick;
+
+  // Next merged grant: one entry a cycle whose grant is done loads its oldest joined
+  // MSHR into its D slot; that MSHR then frees
+  logic [FILLQ-1:0] next_want;
+  fill_id_t next_pick;
+  logic [MSHRS-1:0] next_member;
+  mshr_id_t next_mshr;
+  always_comb begin
+    next_want = live_q & gdone_q;
+    next_pick = '0;
+    for (int f = FILLQ - 1; f >= 0; f--) begin
+      if (next_want[f]) next_pick = fill_id_t'(f);
+    end
+    for (int i = 0; i < MSHRS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < MSHRS; j++) begin
+        if (members_q[next_pick][j] && mshr_older_i[j][i]) beaten = 1'b1;
+      end
+      next_member[i] = members_q[next_pick][i] && !beaten;
+    end
+    next_mshr = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) begin
+      if (next_member[i]) next_mshr = mshr_id_t'(i);
+    end
+    join_start_o = '0;
+    if (next_want != '0) join_start_o[next_mshr] = 1'b1;
+  end
 
   // DMA beats: round-robin over entries with a beat in and not sent, lowest such beat
   // (beats arrive in order)
@@ -310,10 +351,8 @@ module pyl2_fillq
     if (freeable != '0) free_onehot[free_pick] = 1'b1;
   end
   assign freed_o = |freeable;
+  assign freed_id_o = free_pick;
   assign freed_line_o = line_q[free_pick];
-  assign freed_gack_open_o = gack_open_q[free_pick] &&
-      !(gack_freed_i && (gack_freed_id_i == gack_id_q[free_pick]));
-  assign freed_gack_id_o = gack_id_q[free_pick];
   assign freed_replay_o = replay_q[free_pick];
 
   // Credits: reads in flight plus live entries never exceed FILLQ, so memory R is
@@ -339,8 +378,8 @@ module pyl2_fillq
       loaded_q <= '0;
       written_q <= '0;
       refill_q <= '0;
-      gack_open_q <= '0;
       gack_held_q <= '0;
+      gdone_q <= '0;
       d_done_q <= '0;
       dirty_q <= '0;
       grant_q <= '0;
@@ -351,7 +390,8 @@ module pyl2_fillq
       beats_q <= '0;
       guard_q <= '0;
       beat_in_q <= '0;
-      released_q <= '0;
+      sharers_q <= '0;
+      members_q <= '0;
       owner_q <= '0;
     end else begin
       for (int f = 0; f < FILLQ; f++) begin
@@ -378,17 +418,24 @@ module pyl2_fillq
             refill_q[f] <= 1'b1;
           end
         end
-        if (gack_freed_i && (gack_freed_id_i == gack_id_q[f])) gack_open_q[f] <= 1'b0;
-        if (gack_grant_i && (gack_pick == fill_id_t'(f))) begin
-          gack_held_q[f] <= 1'b1;
-          gack_open_q[f] <= 1'b1;
+        if (gack_grant_i && (gack_pick == fill_id_t'(f))) gack_held_q[f] <= 1'b1;
+        // grants in order: primary, then each joined MSHR; the last one ends the slot
+        if (d_done_i[f]) begin
+          if (members_q[f] != '0) gdone_q[f] <= 1'b1;
+          else d_done_q[f] <= 1'b1;
         end
-        if (d_done_i[f]) d_done_q[f] <= 1'b1;
+        if ((next_want != '0) && (next_pick == fill_id_t'(f))) begin
+          gdone_q[f] <= 1'b0;
+          gack_held_q[f] <= 1'b0;
+          members_q[f][next_mshr] <= 1'b0;
+          sharers_q[f][mshr_client_i[next_mshr]] <= 1'b1;  // a grant sets its bit
+        end
         if (dma_rd_grant_i && dma_pick_onehot[f]) sent_q[f] <= sent_q[f] | dma_beat_onehot;
         if (cam_hit_i[f]) guard_q[f] <= GUARD_W'(GUARD_CYCLES);
         else if (guard_q[f] != '0) guard_q[f] <= guard_q[f] - 1'b1;
         if (rel_hit[f]) begin
-          released_q[f] <= released_q[f] | (client_mask_t'(1) << rel_client_i);
+          // a merged Release clears its bit (cleared after any set of the same cycle)
+          sharers_q[f][rel_client_i] <= 1'b0;
           if (rel_dirty_i) dirty_q[f] <= 1'b1;
           if (!cam_hit_i[f]) guard_q[f] <= '0;
         end
@@ -406,12 +453,15 @@ module pyl2_fillq
           loaded_q[alloc_id[l]] <= 1'b0;
           written_q[alloc_id[l]] <= 1'b0;
           refill_q[alloc_id[l]] <= 1'b0;
-          gack_open_q[alloc_id[l]] <= 1'b0;
           gack_held_q[alloc_id[l]] <= 1'b0;
+          gdone_q[alloc_id[l]] <= 1'b0;
           d_done_q[alloc_id[l]] <= 1'b0;
           dirty_q[alloc_id[l]] <= 1'b0;
           guard_q[alloc_id[l]] <= '0;
-          released_q[alloc_id[l]] <= '0;
+          // the requesters are known at the first beat: primary and joined MSHRs
+          sharers_q[alloc_id[l]] <= mshr_join_clients_i[lane_tag[l]] |
+              (mshr_grant_i[lane_tag[l]] ? (client_mask_t'(1) << mshr_client_i[lane_tag[l]]) : '0);
+          members_q[alloc_id[l]] <= mshr_join_members_i[lane_tag[l]];
           grant_q[alloc_id[l]] <= mshr_grant_i[lane_tag[l]];
           replay_q[alloc_id[l]] <= mshr_replay_i[lane_tag[l]];
           prefetch_q[alloc_id[l]] <= mshr_prefetch_i[lane_tag[l]];
@@ -442,6 +492,7 @@ module pyl2_fillq
         client_q[alloc_id[l]] <= mshr_client_i[lane_tag[l]];
         source_q[alloc_id[l]] <= mshr_source_i[lane_tag[l]];
         cap_q[alloc_id[l]] <= mshr_cap_i[lane_tag[l]];
+        lead_cap_q[alloc_id[l]] <= mshr_cap_i[lane_tag[l]];
         dma_tag_q[alloc_id[l]] <= mshr_dma_tag_i[lane_tag[l]];
       end
     end
@@ -450,12 +501,17 @@ module pyl2_fillq
       poison_q[wr_id_i][wr_beat_i] <= wr_corrupt_i;
     end
     if (gack_grant_i) gack_id_q[gack_pick] <= gack_id_i;
+    if (next_want != '0) begin
+      client_q[next_pick] <= mshr_client_i[next_mshr];
+      source_q[next_pick] <= mshr_source_i[next_mshr];
+      cap_q[next_pick] <= MESI_S;
+    end
   end
 
   // D slots
   always_comb begin
     for (int f = 0; f < FILLQ; f++) begin
-      d_valid_o[f] = live_q[f] && grant_q[f] && gack_held_q[f] && !d_done_q[f];
+      d_valid_o[f] = live_q[f] && grant_q[f] && gack_held_q[f] && !gdone_q[f] && !d_done_q[f];
       d_hdr_o[f] = '{
           opcode: D_GRANT_DATA,
           param: cap_q[f],
@@ -474,14 +530,12 @@ module pyl2_fillq
   // the cycle the FILL loads is seen one cycle late; its merge then costs a rewrite.
   always_comb begin
     for (int f = 0; f < FILLQ; f++) begin
-      client_mask_t sharers;
-      sharers = grant_q[f] ? ((client_mask_t'(1) << client_q[f]) & ~released_q[f]) : '0;
       work_ready_o[f] = live_q[f] && !dma_q[f] && handed_q[f] && !loaded_q[f] && (guard_q[f] == '0);
       dir_o[f] = '{
           tag: tag_of(line_q[f]),
           state: dirty_q[f] ? L2_DIRTY : L2_CLEAN,
-          owned: (sharers != '0) && ((cap_q[f] == MESI_E) || (cap_q[f] == MESI_M)),
-          sharers: sharers,
+          owned: (sharers_q[f] != '0) && ((lead_cap_q[f] == MESI_E) || (lead_cap_q[f] == MESI_M)),
+          sharers: sharers_q[f],
           prefetched: prefetch_q[f]
       };
     end

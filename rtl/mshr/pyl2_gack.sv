@@ -1,6 +1,7 @@
 // Grant-ack table of one bank: an entry {line, way, client} per grant not yet
 // acknowledged. Taken by the pipe (clean hits, S2) and by fill entries (the pipe
-// wins); freed only by E, which is always taken. A live entry locks its line.
+// wins); freed only by E, which is always taken. A live entry locks its line. A fill
+// entry may take several (one per merged grant); each remembers its taker.
 
 module pyl2_gack
   import pyl2_pkg::*;
@@ -17,6 +18,7 @@ module pyl2_gack
     // fill entries: take free_id_o when the pipe does not
     input  logic        fill_take_i,
     input  gack_entry_t fill_entry_i,
+    input  fill_id_t    fill_id_i,
     output logic        fill_grant_o,
 
     // E channel
@@ -28,9 +30,10 @@ module pyl2_gack
     output logic        [GACK_ENTRIES-1:0] live_o,
     output gack_entry_t [GACK_ENTRIES-1:0] entry_o,
 
-    // a fill entry freed this cycle: its grant-ack entry is now the line's last holder
-    input logic     unchain_valid_i,
-    input gack_id_t unchain_id_i,
+    // a fill entry freed this cycle: its grant-ack entries are now the line's last holders
+    input  logic     unchain_valid_i,
+    input  fill_id_t unchain_fill_i,
+    output logic     unchain_open_o,   // one of them still waits for its E
 
     // an entry freed by E this cycle (wakes its line and the retry waiters)
     output logic  freed_o,
@@ -43,6 +46,8 @@ module pyl2_gack
 );
   logic [GACK_ENTRIES-1:0] live_q;
   logic [GACK_ENTRIES-1:0] chained_q;
+  fill_id_t [GACK_ENTRIES-1:0] taker_q;
+  logic [GACK_ENTRIES-1:0] unchain;
   logic [GACK_ENTRIES-1:0] live_d;
   gack_entry_t [GACK_ENTRIES-1:0] entry_q;
   logic avail_q;
@@ -78,6 +83,13 @@ module pyl2_gack
 
   assign live_d = (live_q | take_onehot) & ~e_onehot;
 
+  always_comb begin
+    for (int g = 0; g < GACK_ENTRIES; g++) begin
+      unchain[g] = unchain_valid_i && chained_q[g] && (taker_q[g] == unchain_fill_i);
+    end
+  end
+  assign unchain_open_o = ((unchain & live_q & ~e_onehot) != '0);
+
   // Next free entry: gack_take comes late in S2, so both answers are prepared from
   // the mask after this cycle's E and the take only selects (free_id_q is free
   // whenever avail_q is set)
@@ -108,7 +120,7 @@ module pyl2_gack
       free_id_q <= '0;
     end else begin
       live_q <= live_d;
-      if (unchain_valid_i) chained_q[unchain_id_i] <= 1'b0;
+      chained_q <= chained_q & ~unchain;
       if (take) chained_q[free_id_q] <= fill_grant_o;
       avail_q   <= any_free_next;
       free_id_q <= pick_next;
@@ -118,6 +130,7 @@ module pyl2_gack
   // Entry payload is meaningful only while live
   always_ff @(posedge clk_i) begin
     if (take) entry_q[free_id_q] <= take_entry;
+    if (take) taker_q[free_id_q] <= fill_id_i;
   end
 
   assign avail_o = avail_q;
@@ -126,8 +139,7 @@ module pyl2_gack
   assign entry_o = entry_q;
   assign freed_o = e_hit;
   assign freed_line_o = entry_q[e_entry_i].line;
-  assign freed_chained_o = chained_q[e_entry_i] &&
-      !(unchain_valid_i && (unchain_id_i == e_entry_i));
+  assign freed_chained_o = chained_q[e_entry_i] && !unchain[e_entry_i];
   assign err_valid_o = e_valid_i && !e_hit;
   assign err_client_o = e_client_i;
 

@@ -111,12 +111,20 @@ module pyl2_mshr
   logic [MSHRS-1:0] set_hit;
   logic gack_freed_any;
 
+  // merging: leads (misses that take secondaries) and their joined MSHRs
+  logic [MSHRS-1:0] mshr_lead;
+  logic [MSHRS-1:0] first_beat;
+  logic [MSHRS-1:0] join_start;
+  logic [MSHRS-1:0][MSHRS-1:0] join_members;
+  client_mask_t [MSHRS-1:0] join_clients;
+
   // fill queue
   logic [MSHRS-1:0] last_beat;
   logic [MSHRS-1:0] handoff;
   logic [MSHRS-1:0] written;
   logic fill_gack_take;
   gack_entry_t fill_gack_entry;
+  fill_id_t fill_gack_fill;
   logic fill_gack_grant;
   logic [FILLQ-1:0] fill_work_ready;
   dir_entry_t [FILLQ-1:0] fill_dir;
@@ -129,9 +137,9 @@ module pyl2_mshr
   way_t [FILLQ-1:0] fill_way;
   client_mask_t [FILLQ-1:0] fill_sharers;  // a Release merges only from a holder in the image
   logic fill_freed;
+  fill_id_t fill_freed_id;
   line_t fill_freed_line;
   logic fill_freed_gack_open;
-  gack_id_t fill_freed_gack_id;
   logic fill_freed_replay;
   logic [MEM_PORTS-1:0] fill_err_valid;
   err_kind_e [MEM_PORTS-1:0] fill_err_kind;
@@ -224,6 +232,11 @@ module pyl2_mshr
       .grant_o(mshr_grant),
       .fill_replay_o(mshr_fill_replay),
       .cap_o(mshr_cap),
+      .first_beat_i(first_beat),
+      .join_start_i(join_start),
+      .lead_o(mshr_lead),
+      .join_members_o(join_members),
+      .join_clients_o(join_clients),
       .vdone_valid_i(vdone_valid),
       .vdone_mshr_i(pipe.done.mshr),
       .dma_free_i(dma_free),
@@ -290,6 +303,7 @@ module pyl2_mshr
       .mshr_vprobing_i(mshr_vprobing),
       .mshr_probe_op_i(mshr_probe_op),
       .older_i(mshr_older),
+      .mshr_lead_i(mshr_lead),
       .fill_live_i(fill_live),
       .fill_merge_ok_i(fill_merge_ok),
       .fill_keeps_way_i(fill_keeps_way),
@@ -375,14 +389,16 @@ module pyl2_mshr
       .pipe_entry_i(pipe.gack_entry),
       .fill_take_i(fill_gack_take),
       .fill_entry_i(fill_gack_entry),
+      .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
       .e_valid_i(e_in.valid),
       .e_client_i(e_in.client),
       .e_entry_i(e_in.entry),
       .live_o(gack_live),
       .entry_o(gack_entry),
-      .unchain_valid_i(fill_freed && fill_freed_gack_open),
-      .unchain_id_i(fill_freed_gack_id),
+      .unchain_valid_i(fill_freed),
+      .unchain_fill_i(fill_freed_id),
+      .unchain_open_o(fill_freed_gack_open),
       .freed_o(gack_freed),
       .freed_line_o(gack_freed_line),
       .freed_chained_o(gack_freed_chained),
@@ -390,6 +406,26 @@ module pyl2_mshr
       .err_client_o(gack_err_client)
   );
   assign pipe.gack_id = gack_free_id;
+
+  // S2: may the op join or adopt the miss its cam found as lead? Checked against this
+  // cycle's state, since the lead's first R beat may have come since the cam; a beat
+  // for the lead in this cycle shuts the window too (the fill entry copies the lead now)
+  logic s2_lead_open;
+  logic s2_lead_beat;
+  req_kind_e s2_lead_kind;
+  always_comb begin
+    s2_lead_beat = fwd_valid && (fwd_mshr == pipe.cam_result.lead_mshr);
+    for (int p = 0; p < MEM_PORTS; p++) begin
+      if (mem.r_valid[p] && (mem.r_tag[p] == MEM_TAG_W'(pipe.cam_result.lead_mshr))) begin
+        s2_lead_beat = 1'b1;
+      end
+    end
+  end
+  assign s2_lead_open = pipe.cam_result.lead_match && mshr_lead[pipe.cam_result.lead_mshr] &&
+      !s2_lead_beat;
+  assign s2_lead_kind = mshr_req[pipe.cam_result.lead_mshr].kind;
+  assign pipe.merge_join_ok = s2_lead_open && (s2_lead_kind == REQ_ACQUIRE_S);
+  assign pipe.merge_adopt_ok = s2_lead_open && (s2_lead_kind == REQ_PREFETCH);
 
   pyl2_fillq u_fillq (
       .clk_i(clk_i),
@@ -420,15 +456,19 @@ module pyl2_mshr
       .mshr_prefetch_i(mshr_prefetch),
       .mshr_dma_i(mshr_dma_read),
       .mshr_dma_tag_i(mshr_dma_tag),
+      .mshr_join_members_i(join_members),
+      .mshr_join_clients_i(join_clients),
+      .mshr_older_i(mshr_older),
+      .first_beat_o(first_beat),
+      .join_start_o(join_start),
       .last_beat_o(last_beat),
       .handoff_i(handoff),
       .written_o(written),
       .gack_take_o(fill_gack_take),
       .gack_entry_o(fill_gack_entry),
+      .gack_fill_o(fill_gack_fill),
       .gack_grant_i(fill_gack_grant),
       .gack_id_i(gack_free_id),
-      .gack_freed_i(gack_freed),
-      .gack_freed_id_i(e_in.entry),
       .d_valid_o(fill_d.valid),
       .d_hdr_o(fill_d.hdr),
       .d_beat_valid_o(fill_d.beat_valid),
@@ -464,9 +504,8 @@ module pyl2_mshr
       .line_o(fill_line),
       .way_o(fill_way),
       .freed_o(fill_freed),
+      .freed_id_o(fill_freed_id),
       .freed_line_o(fill_freed_line),
-      .freed_gack_open_o(fill_freed_gack_open),
-      .freed_gack_id_o(fill_freed_gack_id),
       .freed_replay_o(fill_freed_replay),
       .err_valid_o(fill_err_valid),
       .err_kind_o(fill_err_kind),

@@ -1,6 +1,6 @@
 // MSHR file of one bank: MSHRS entries reserved at S0, sequenced by their S2
 // outcome (park, retry, probe then replay, miss with AR and victim eviction, CMO
-// writeback),
+// writeback, join or adopt of a miss in flight),
 // with an allocation age matrix for waiter order and the memory read queue.
 
 module pyl2_mshr_file
@@ -43,6 +43,13 @@ module pyl2_mshr_file
     output logic  [MSHRS-1:0] grant_o,        // the fill entry grants
     output logic  [MSHRS-1:0] fill_replay_o,  // the MSHR replays once the fill is written
     output mesi_e [MSHRS-1:0] cap_o,
+
+    // merging: a miss takes secondaries until its first R beat (outcome_i.lead)
+    input  logic         [MSHRS-1:0]            first_beat_i,    // its fill entry took beat 0
+    input  logic         [MSHRS-1:0]            join_start_i,    // a joined grant started
+    output logic         [MSHRS-1:0]            lead_o,          // mergeable miss (no beat yet)
+    output logic         [MSHRS-1:0][MSHRS-1:0] join_members_o,  // [lead]: its joined MSHRs
+    output client_mask_t [MSHRS-1:0]            join_clients_o,  // [lead]: their clients
 
     // VICTIM pass done
     input logic     vdone_valid_i,
@@ -103,7 +110,8 @@ module pyl2_mshr_file
     M_READY     = 4'd5,  // replay wanted
     M_PROBE     = 4'd6,  // probes out, replay when all acks are in
     M_MISS      = 4'd7,  // AR sent, victim evicting, fill arriving
-    M_FILLWAIT  = 4'd8,  // fill handed over; replay once it is written and its entry freed
+    M_FILLWAIT  = 4'd8,  // fill handed over; replay once it is written and its entry freed,
+                         // or (joined) free once its grant starts from the lead's fill entry
     M_CMO_WB    = 4'd9,  // CMO: VICTIM pass of its Dirty line, done when it is issued
     M_DMA       = 4'd10  // DMA write miss until B, or a DMA error: the done frees it
   } mshr_state_e;
@@ -126,6 +134,10 @@ module pyl2_mshr_file
   logic          [MSHRS-1:0]            pend_gack_q;
   logic          [MSHRS-1:0]            rd_pend_q;
   logic          [MSHRS-1:0]            r_done_q;
+  logic          [MSHRS-1:0]            started_q;  // M_MISS: the fill took its first beat
+  logic          [MSHRS-1:0]            joined_q;  // M_FILLWAIT as a joined secondary
+  logic          [MSHRS-1:0][MSHRS-1:0] join_members_q;
+  client_mask_t  [MSHRS-1:0]            join_clients_q;
   logic          [MSHRS-1:0][MSHRS-1:0] older_q;
   req_t          [MSHRS-1:0]            req_q;
   line_t         [MSHRS-1:0]            vline_q;
@@ -147,6 +159,9 @@ module pyl2_mshr_file
   logic          [MSHRS-1:0]            grants;
   logic          [MSHRS-1:0]            frees_at_handoff;
   logic          [MSHRS-1:0]            is_dma;
+  logic                                 join_now;
+  logic                                 adopt_now;
+  req_t                                 out_req;
 
   always_comb begin
     alloc_onehot = '0;
@@ -155,6 +170,9 @@ module pyl2_mshr_file
     if (out_valid_i) out_onehot[outcome_i.mshr] = 1'b1;
     vdone_onehot = '0;
     if (vdone_valid_i) vdone_onehot[vdone_mshr_i] = 1'b1;
+    join_now  = out_valid_i && (outcome_i.kind == OUT_JOIN);
+    adopt_now = out_valid_i && (outcome_i.kind == OUT_ADOPT);
+    out_req   = req_q[outcome_i.mshr];
     for (int i = 0; i < MSHRS; i++) begin
       free_now[i] = (state_q[i] == M_FREE);
       grants[i] = (req_q[i].kind == REQ_ACQUIRE_S) || (req_q[i].kind == REQ_ACQUIRE_M);
@@ -321,6 +339,10 @@ module pyl2_mshr_file
       pend_gack_q <= '0;
       rd_pend_q <= '0;
       r_done_q <= '0;
+      started_q <= '0;
+      joined_q <= '0;
+      join_members_q <= '0;
+      join_clients_q <= '0;
       older_q <= '0;
     end else begin
       rd_pend_q <= (rd_pend_q & ~(rd_load_queued ? rd_grant : '0)) | rd_queue;
@@ -370,6 +392,9 @@ module pyl2_mshr_file
                   vline_q[i] <= outcome_i.victim_line;
                   cap_q[i] <= outcome_i.grant_cap;
                   r_done_q[i] <= 1'b0;
+                  started_q[i] <= 1'b0;
+                  join_members_q[i] <= '0;
+                  join_clients_q[i] <= '0;
                   if (!outcome_i.victim_valid) vstate_q[i] <= V_NONE;
                   else if (outcome_i.probe_mask != '0) vstate_q[i] <= V_PROBE;
                   else vstate_q[i] <= V_READY;
@@ -387,6 +412,13 @@ module pyl2_mshr_file
                   holds_q[i] <= 1'b1;
                 end
                 OUT_DMA_ERR: state_q[i] <= M_DMA;
+                // granted from the lead's fill entry, which takes it at its first beat
+                OUT_JOIN: begin
+                  state_q[i]  <= M_FILLWAIT;
+                  joined_q[i] <= 1'b1;
+                end
+                // the request moved into the lead, which now misses for it
+                OUT_ADOPT: state_q[i] <= M_FREE;
                 default: state_q[i] <= M_FREE;
               endcase
             end
@@ -409,6 +441,7 @@ module pyl2_mshr_file
           end
           M_MISS: begin
             if (last_beat_i[i]) r_done_q[i] <= 1'b1;
+            if (first_beat_i[i]) started_q[i] <= 1'b1;
             unique case (vstate_q[i])
               V_NONE:  ;
               V_PROBE: if (probe_done_i[i]) vstate_q[i] <= V_READY;
@@ -427,7 +460,14 @@ module pyl2_mshr_file
             end
           end
           M_FILLWAIT: begin
-            if (written_i[i]) state_q[i] <= M_READY;
+            if (joined_q[i]) begin
+              if (join_start_i[i]) begin
+                state_q[i]  <= M_FREE;
+                joined_q[i] <= 1'b0;
+              end
+            end else if (written_i[i]) begin
+              state_q[i] <= M_READY;
+            end
           end
           M_CMO_WB: begin
             unique case (vstate_q[i])
@@ -452,6 +492,16 @@ module pyl2_mshr_file
           default: state_q[i] <= M_FREE;
         endcase
 
+        // the lead of a join grants S to all; an adopter's cap replaces the prefetch's
+        if (join_now && (outcome_i.lead == mshr_id_t'(i))) begin
+          cap_q[i] <= MESI_S;
+          join_members_q[i][outcome_i.mshr] <= 1'b1;
+          join_clients_q[i][out_req.client] <= 1'b1;
+        end
+        if (adopt_now && (outcome_i.lead == mshr_id_t'(i))) begin
+          cap_q[i] <= (out_req.kind == REQ_ACQUIRE_S) ? MESI_E : MESI_M;
+        end
+
         if (alloc_onehot[i]) begin
           state_q[i] <= M_PIPE;
           vstate_q[i] <= V_NONE;
@@ -461,6 +511,7 @@ module pyl2_mshr_file
           pend_set_q[i] <= 1'b0;
           pend_gack_q[i] <= 1'b0;
           r_done_q[i] <= 1'b0;
+          joined_q[i] <= 1'b0;
           // every live entry is older than the new one
           for (int j = 0; j < MSHRS; j++) begin
             older_q[j][i] <= (j != i) && !free_now[j];
@@ -473,6 +524,7 @@ module pyl2_mshr_file
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) req_q[alloc_id_q] <= alloc_req_i;
+    if (adopt_now) req_q[outcome_i.lead] <= out_req;
     if (out_valid_i && (outcome_i.kind == OUT_RELINE)) begin
       req_q[outcome_i.mshr].line <= outcome_i.line;
       req_q[outcome_i.mshr].cmo_by_way <= 1'b0;
@@ -493,8 +545,13 @@ module pyl2_mshr_file
       vheld_o[i] = ((state_q[i] == M_MISS) || (state_q[i] == M_CMO_WB)) && (vstate_q[i] != V_NONE);
       probing_o[i] = (state_q[i] == M_PROBE);
       vprobing_o[i] = (state_q[i] == M_MISS) && (vstate_q[i] == V_PROBE);
+      lead_o[i] = (state_q[i] == M_MISS) && !started_q[i] &&
+          ((req_q[i].kind == REQ_ACQUIRE_S) || (req_q[i].kind == REQ_PREFETCH));
     end
   end
+
+  assign join_members_o = join_members_q;
+  assign join_clients_o = join_clients_q;
 
   assign grant_o = grants;
   assign fill_replay_o = ~frees_at_handoff;
@@ -508,13 +565,16 @@ module pyl2_mshr_file
   assign waits_o = waits_q;
   assign older_o = older_q;
 
-  // also when a retrying hit parks and so gives up its way (set waiters may use it);
-  // a set/way CMO that found its way invalid held no line, and a dropped prefetch held nothing
+  // also when a retrying hit parks or merges and so gives up its way (set waiters may use
+  // it); a set/way CMO that found its way invalid held no line, and a dropped prefetch held
+  // nothing
   assign ev_done_valid_o = out_valid_i &&
       (((outcome_i.kind == OUT_DONE) && !gack_take_i && !req_q[outcome_i.mshr].cmo_by_way &&
         (req_q[outcome_i.mshr].kind != REQ_PREFETCH)) ||
        (waylock_q[outcome_i.mshr] && ((outcome_i.kind == OUT_PARK) ||
-                                      (outcome_i.kind == OUT_PARK_SET))));
+                                      (outcome_i.kind == OUT_PARK_SET) ||
+                                      (outcome_i.kind == OUT_JOIN) ||
+                                      (outcome_i.kind == OUT_ADOPT))));
   assign ev_done_line_o = req_q[outcome_i.mshr].line;
   assign ev_victim_valid_o = vdone_valid_i && (vstate_q[vdone_mshr_i] == V_PASS);
   assign ev_victim_line_o = vline_q[vdone_mshr_i];

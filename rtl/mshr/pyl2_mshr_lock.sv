@@ -29,6 +29,7 @@ module pyl2_mshr_lock
     input logic [MSHRS-1:0] mshr_vprobing_i,  // probes out for its victim line
     input b_opcode_e [MSHRS-1:0] mshr_probe_op_i,  // request-line probes; a victim's are ProbeI
     input logic [MSHRS-1:0][MSHRS-1:0] older_i,  // [i][j]: i was allocated before j
+    input logic [MSHRS-1:0] mshr_lead_i,  // a miss that can still take secondaries
 
     // fill entries
     input logic [FILLQ-1:0] fill_live_i,
@@ -163,6 +164,14 @@ module pyl2_mshr_lock
         result.fill_holders = fill_sharers_i[f];
       end
     end
+    // a join needs the line's miss as lead and no waiter of the line but the op itself
+    for (int i = MSHRS - 1; i >= 0; i--) begin
+      if (req_eq[i] && mshr_lead_i[i]) begin
+        result.lead_match = 1'b1;
+        result.lead_mshr  = mshr_id_t'(i);
+      end
+    end
+    result.line_waiters = ((req_eq & mshr_waits_i & ~self) != '0) || (out_waits && !out_self && (outcome_i.line == cam_line_i));
     result.wb_match = (wb_eq != '0);
     for (int e = WB_ENTRIES - 1; e >= 0; e--) begin
       if (wb_eq[e]) result.wb_id = wb_id_t'(e);

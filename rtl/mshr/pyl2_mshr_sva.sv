@@ -1,6 +1,7 @@
 // Bound checker for pyl2_mshr: one MSHR per line, outcomes, grant-ack
 // lifetime, E always sunk, line waiters in arrival order, fill grants backed by their
-// entry, no probe against an unacknowledged grant, fill-queue flow control and the
+// entry, no probe against an unacknowledged grant, fill-queue flow control, one memory
+// read per line in flight, every joined MSHR owed one grant, and the
 // valid/ready rules of B, work and memory.
 
 module pyl2_mshr_sva
@@ -67,7 +68,14 @@ module pyl2_mshr_sva
     input logic w_valid,
     input logic w_ready,
     input beat_data_t w_data,
-    input logic w_last
+    input logic w_last,
+
+    // merging
+    input logic [MSHRS-1:0] last_beat,
+    input logic [MSHRS-1:0] joined,  // waits for its merged grant
+    input logic [MSHRS-1:0] lead,
+    input logic [MSHRS-1:0][MSHRS-1:0] join_members,  // [lead]
+    input logic [FILLQ-1:0][MSHRS-1:0] fill_members
 );
   // ---------------------------------------------------------------------------
   // one MSHR per line: no two holders of one line, request or victim
@@ -292,6 +300,51 @@ module pyl2_mshr_sva
       .payload({w_data, w_last})
   );
 
+  // ---------------------------------------------------------------------------
+  // merging: one memory read per line in flight (from AR to the last R beat), and
+  // every joined MSHR owed its grant by exactly one lead or one fill entry
+  // ---------------------------------------------------------------------------
+  logic  [MSHRS-1:0] reading_q;
+  line_t [MSHRS-1:0] reading_line_q;
+  logic              read_of_line_in_flight;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reading_q <= '0;
+    end else begin
+      reading_q <= reading_q & ~last_beat;
+      if (rd_valid && rd_ready) reading_q[mshr_id_t'(rd_tag)] <= 1'b1;
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    if (rd_valid && rd_ready) reading_line_q[mshr_id_t'(rd_tag)] <= rd_line;
+  end
+
+  always_comb begin
+    read_of_line_in_flight = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (reading_q[i] && !last_beat[i] && (reading_line_q[i] == rd_line)) begin
+        read_of_line_in_flight = 1'b1;
+      end
+    end
+  end
+
+  one_memory_read_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_valid && rd_ready |-> !read_of_line_in_flight);
+
+  for (genvar i = 0; i < MSHRS; i++) begin : g_joined
+    logic [MSHRS+FILLQ-1:0] owed_by;
+    always_comb begin
+      for (int m = 0; m < MSHRS; m++) owed_by[m] = lead[m] && join_members[m][i];
+      for (int f = 0; f < FILLQ; f++) owed_by[MSHRS+f] = fill_live[f] && fill_members[f][i];
+    end
+    joined_mshr_owed_one_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) joined[i] |-> $onehot(owed_by));
+    only_joined_mshrs_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !joined[i] |-> (owed_by == '0));
+  end
+
   // reads carry {0, MSHR}, writebacks {0, entry}, DMA write misses {1, MSHR}
   read_tag_is_an_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -351,5 +404,10 @@ bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .w_valid(mem.w_valid),
     .w_ready(mem.w_ready),
     .w_data(mem.w_data),
-    .w_last(mem.w_last)
+    .w_last(mem.w_last),
+    .last_beat(last_beat),
+    .joined(u_file.joined_q),
+    .lead(u_file.lead_o),
+    .join_members(join_members),
+    .fill_members(u_fillq.members_q)
 );

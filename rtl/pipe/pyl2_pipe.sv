@@ -333,6 +333,8 @@ module pyl2_pipe
       .ahead_i(ahead),
       .gack_avail_i(mshr.gack_avail),
       .gack_id_i(mshr.gack_id),
+      .join_ok_i(mshr.merge_join_ok),
+      .adopt_ok_i(mshr.merge_adopt_ok),
       .row_wr_o(row_wr),
       .row_o(row_new),
       .out_valid_o(mshr.out_valid),

@@ -16,6 +16,8 @@ module pyl2_pipe_decide
     input ahead_lock_t ahead_i     [2],  // ops in S3 and S4
     input logic        gack_avail_i,
     input gack_id_t    gack_id_i,
+    input logic        join_ok_i,        // cam_i's lead miss takes a join now
+    input logic        adopt_ok_i,       // cam_i's lead prefetch can be adopted now
 
     // Row write at S3
     output logic     row_wr_o,
@@ -108,6 +110,26 @@ module pyl2_pipe_decide
 
   logic locked;
   assign locked = cam_i.line_locked || ahead_line_locked;
+
+  // Secondary miss: an acquire meeting a lead miss with nothing parked on the line joins
+  // it (AcquireS of an AcquireS) or adopts it (a prefetch); the lead's first R beat closes
+  // both, which the MSHR unit reports this cycle
+  logic ahead_waits;
+  logic merge_base;
+  logic merge_join;
+  logic merge_adopt;
+  always_comb begin
+    ahead_waits = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      if (ahead_i[i].line_valid && ahead_i[i].line_waits && (ahead_i[i].line == op_i.line)) begin
+        ahead_waits = 1'b1;
+      end
+    end
+  end
+  assign merge_base = (op_i.kind == OPK_ACQUIRE) && cam_i.lead_match && !cam_i.line_waiters &&
+      !ahead_waits && !hit;
+  assign merge_adopt = merge_base && adopt_ok_i;
+  assign merge_join = merge_base && join_ok_i && (op_i.req.kind == REQ_ACQUIRE_S);
 
   // A FILL pass just ahead put the line in the array: a Release goes there, not
   // into the fill entry the cam still reports
@@ -311,6 +333,18 @@ module pyl2_pipe_decide
             dslot_hdr_o.denied = 1'b1;
             err_o.valid = 1'b1;
             err_o.kind = ERR_TAG_PARITY;
+          end else if (locked && merge_adopt) begin
+            // Served by the prefetch's fill as if it had missed (PF_USEFUL, and HITS)
+            outcome_o.kind = OUT_ADOPT;
+            outcome_o.lead = cam_i.lead_mshr;
+            lock_o.line_valid = 1'b1;
+            evt_o.hit = 1'b1;
+            evt_o.pf_useful = 1'b1;
+          end else if (locked && merge_join) begin
+            // Granted S from the lead's fill after the lead; no memory read
+            outcome_o.kind = OUT_JOIN;
+            outcome_o.lead = cam_i.lead_mshr;
+            lock_o.line_valid = 1'b1;
           end else if (locked) begin
             outcome_o.kind = OUT_PARK;
             lock_o.line_valid = 1'b1;

@@ -380,8 +380,8 @@ package pyl2_pkg;
     OUT_DMA_WRITE = 4'd8,  // DMA write miss: memory write with the DMA strobes; hold until B
     OUT_DMA_ERR   = 4'd9,  // DMA op answered SLVERR (tag parity): the MSHR sends the done
     OUT_PARK_WAY  = 4'd10,  // CMO by set/way: its way is held; wait on the set, not as a waiter
-    OUT_JOIN      = 4'd11,  // AcquireS secondary of an S-capped fill: granted S from that fill
-    OUT_ADOPT     = 4'd12,  // demand meeting a prefetch's fill: becomes its requester
+    OUT_JOIN      = 4'd11,  // AcquireS secondary of an AcquireS miss: both granted S from its fill
+    OUT_ADOPT     = 4'd12,  // demand meeting a prefetch's miss: becomes its requester, MSHR frees
     OUT_ROW       = 4'd13   // walk row op: ways needing an operation and held ways to the engine
   } outcome_e;
 
@@ -398,6 +398,7 @@ package pyl2_pkg;
     logic wb_hit;  // OUT_MISS: line is in the writeback buffer; fill from there, no AR
                    // OUT_DMA_WRITE: the memory write waits until that entry frees
     wb_id_t wb_id;
+    mshr_id_t lead;  // OUT_JOIN, OUT_ADOPT: the MSHR of the miss merged into
   } outcome_t;
 
   typedef enum logic [2:0] {
@@ -451,6 +452,9 @@ package pyl2_pkg;
     client_mask_t fill_holders;  // fill_match: that entry's directory image (sharers)
     logic wb_match;  // the line waits in the writeback buffer
     wb_id_t wb_id;
+    logic lead_match;  // the line's holder is a mergeable miss (AcquireS or prefetch, no R beat yet)
+    mshr_id_t lead_mshr;
+    logic line_waiters;  // some other MSHR waits on the line (no join then)
   } cam_result_t;
 
   typedef struct packed {

@@ -1,6 +1,7 @@
 // pyl2_mshr unit test: a scripted pipe, a memory model with two R lanes and
 // held B responses, and a client-side D/E model. Expected data comes from the
-// test's own line patterns; directed cases, then a stream of misses on both ports.
+// test's own line patterns; directed cases (secondary misses too), then a stream of
+// misses on both ports.
 
 module tb_mshr;
   import pyl2_pkg::*;
@@ -543,6 +544,10 @@ module tb_mshr;
     end
     check(w.line == line && w.way == way, {what, ": FILL line and way"});
     check(w.fill_dir == dir, {what, ": FILL directory entry"});
+    if (w.fill_dir != dir)
+      $display("  FILL dir state %0d owned %0d sharers %b prefetched %0d, want %0d %0d %b %0d",
+               w.fill_dir.state, w.fill_dir.owned, w.fill_dir.sharers, w.fill_dir.prefetched,
+               dir.state, dir.owned, dir.sharers, dir.prefetched);
     check(data_ok, {what, ": FILL beats"});
     if (!data_ok)
       for (int b = 0; b < BEATS; b++) $display("  beat %0d %h", b, fill_seen[w.fill_id][b]);
@@ -1027,6 +1032,190 @@ module tb_mshr;
     wait_idle("atomic/prefetch");
   endtask
 
+  // Secondary misses, by the unit's rules: AcquireS joins of an AcquireS miss until its
+  // first R beat (one read; GrantData S to the primary, then to each secondary in
+  // arrival order, each with its own sink; FILL sharers all of them, not owned); a
+  // Release of the primary merged before the FILL clears only its bit; after the
+  // first beat the cam offers no join
+  task automatic join_one(input line_t line, input client_t client, input source_t source,
+                          input mshr_id_t lead, output mshr_id_t id);
+    cam_result_t cr;
+    gack_id_t gack;
+    outcome_t o;
+    alloc(make_req(REQ_ACQUIRE_S, client, source, line), id);
+    cam(line, 1'b0, id, cr);
+    check(cr.line_locked && cr.lead_match && cr.lead_mshr == lead && !cr.line_waiters,
+          "join: cam finds the miss as lead");
+    check(pipe.merge_join_ok && !pipe.merge_adopt_ok, "join: window open");
+    o = '0;
+    o.mshr = id;
+    o.kind = OUT_JOIN;
+    o.line = line;
+    o.lead = lead;
+    outcome(o, 1'b0, '0, gack);
+  endtask
+
+  task automatic test_join();
+    mshr_id_t lead;
+    mshr_id_t sec[3];
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    int unsigned reads_before;
+    int secondaries;
+    client_mask_t all;
+    gack_id_t sinks[$];
+    outcome_t o;
+    line = line_in_set(21, 40);
+    secondaries = (CLIENTS - 1 < 3) ? CLIENTS - 1 : 3;
+    if (MSHRS - 1 < secondaries) secondaries = MSHRS - 1;
+    reads_before = reads_seen;
+    hold_d = 1'b1;
+    victim_dirty = 1'b0;
+    alloc(make_req(REQ_ACQUIRE_S, 0, 7, line), lead);
+    cam(line, 1'b0, lead, cr);
+    // a victim whose probe answer holds the hand-off, so the FILL waits for the Release
+    o = miss_out(lead, line, 1, MESI_E);
+    o.victim_valid = 1'b1;
+    o.victim_line = line_in_set(21, 41);
+    o.probe_mask = client_mask_t'(1) << (CLIENTS - 1);
+    outcome(o, 1'b0, '0, gack);
+    all = client_mask_t'(1);
+    for (int n = 0; n < secondaries; n++) begin
+      join_one(line, client_t'(n + 1), source_t'(n + 2), lead, sec[n]);
+      all[n+1] = 1'b1;
+    end
+    // past the first beat the lead takes no more joins
+    tick(MEM_LAT + 4);
+    cam(line, 1'b0, '0, cr);
+    check(cr.line_locked && !cr.lead_match && !pipe.merge_join_ok, "join: closed at the first beat");
+    hold_d = 1'b0;
+    wait_grants(secondaries + 1, 400, ok);
+    check(ok, "join: a grant for the primary and each secondary");
+    if (ok) begin
+      grant_t g;
+      g = grants.pop_front();
+      check_grant(g, line, 0, 7, MESI_S, "join: primary first, capped S");
+      sinks.push_back(gack_id_t'(g.hdr.sink));
+      for (int n = 0; n < secondaries; n++) begin
+        g = grants.pop_front();
+        check_grant(g, line, client_t'(n + 1), source_t'(n + 2), MESI_S,
+                    $sformatf("join: secondary %0d in arrival order", n));
+        foreach (sinks[k]) check(sinks[k] != gack_id_t'(g.hdr.sink), "join: a sink per grant");
+        sinks.push_back(gack_id_t'(g.hdr.sink));
+      end
+    end
+    check(reads_seen == reads_before + 1, "join: one memory read for the line");
+    // the primary's Release merges before the FILL: its bit goes, the others stay
+    tick(e_delay + 4);
+    cam(line, 1'b0, '0, cr);
+    check(cr.fill_match && cr.fill_holders == all, "join: fill image holds every requester");
+    pipe.ack_valid = 1'b1;
+    pipe.ack = '0;
+    pipe.ack.kind = ACK_RELEASE_FILL;
+    pipe.ack.fill_id = cr.fill_id;
+    pipe.ack.client = 0;
+    tick();
+    pipe.ack_valid = 1'b0;
+    tick(8);
+    probe_ack(lead, client_t'(CLIENTS - 1));
+    wait_for_work(WORK_VICTIM, 50, w, ok);
+    check(ok, "join: VICTIM pass after the probe answer");
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, "join: FILL issued");
+    victim_dirty = 1'b1;
+    all[0] = 1'b0;
+    if (ok) check_fill(w, line, 1, fill_dir(line, L2_CLEAN, 1'b0, all), "join");
+    wait_idle("join");
+    check(grants.size() == 0, "join: no grant more");
+  endtask
+
+  // A demand adopting a prefetch's miss: one GrantData M to the adopter from the fill,
+  // the line not marked prefetched, owned by it; the adopter's MSHR frees at once
+  task automatic test_adopt();
+    mshr_id_t pf_id;
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    outcome_t o;
+    int unsigned reads_before;
+    line = line_in_set(22, 41);
+    reads_before = reads_seen;
+    work_stall = 1'b1;
+    alloc(make_req(REQ_PREFETCH, 0, 0, line), pf_id);
+    cam(line, 1'b0, pf_id, cr);
+    outcome(miss_out(pf_id, line, 2, MESI_I), 1'b0, '0, gack);
+    alloc(make_req(REQ_ACQUIRE_M, 1 % CLIENTS, 4, line), id);
+    cam(line, 1'b0, id, cr);
+    check(cr.lead_match && cr.lead_mshr == pf_id, "adopt: cam finds the prefetch as lead");
+    check(pipe.merge_adopt_ok && !pipe.merge_join_ok, "adopt: window open");
+    o = '0;
+    o.mshr = id;
+    o.kind = OUT_ADOPT;
+    o.line = line;
+    o.lead = pf_id;
+    outcome(o, 1'b0, '0, gack);
+    wait_grants(1, 200, ok);
+    check(ok, "adopt: GrantData from the prefetch's fill");
+    if (ok) check_grant(grants.pop_front(), line, 1 % CLIENTS, 4, MESI_M, "adopt");
+    check(reads_seen == reads_before + 1, "adopt: no read of its own");
+    work_stall = 1'b0;
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok, "adopt: FILL issued");
+    if (ok) check_fill(w, line, 2, fill_dir(line, L2_CLEAN, 1'b1, 1 << (1 % CLIENTS)), "adopt");
+    wait_idle("adopt");
+  endtask
+
+  // a waiter on the line closes the window (the cam reports it)
+  task automatic test_join_behind_waiter();
+    mshr_id_t lead;
+    mshr_id_t waiter;
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    outcome_t o;
+    line_t line;
+    bit ok;
+    work_t w;
+    line = line_in_set(23, 42);
+    alloc(make_req(REQ_ACQUIRE_S, 0, 1, line), lead);
+    cam(line, 1'b0, lead, cr);
+    outcome(miss_out(lead, line, 0, MESI_E), 1'b0, '0, gack);
+    alloc(make_req(REQ_ACQUIRE_M, 1 % CLIENTS, 2, line), waiter);
+    cam(line, 1'b0, waiter, cr);
+    o = '0;
+    o.mshr = waiter;
+    o.kind = OUT_PARK;
+    o.line = line;
+    outcome(o, 1'b0, '0, gack);
+    alloc(make_req(REQ_ACQUIRE_S, 1 % CLIENTS, 3, line), id);
+    cam(line, 1'b0, id, cr);
+    check(cr.lead_match && cr.line_waiters, "join behind a waiter: cam reports the waiter");
+    o.mshr = id;
+    outcome(o, 1'b0, '0, gack);
+    wait_grants(1, 200, ok);
+    if (ok) check_grant(grants.pop_front(), line, 0, 1, MESI_E, "join behind a waiter: primary E");
+    // both waiters replay in order after the fill and its E; end them as hits would
+    for (int n = 0; n < 2; n++) begin
+      wait_for_work(WORK_REPLAY, 300, w, ok);
+      check(ok && w.mshr == ((n == 0) ? waiter : id), "join behind a waiter: replay in order");
+      if (ok) begin
+        cam(line, 1'b1, w.mshr, cr);
+        o = '0;
+        o.mshr = w.mshr;
+        o.kind = OUT_DONE;
+        o.line = line;
+        outcome(o, 1'b0, '0, gack);
+      end
+    end
+    wait_idle("join behind a waiter");
+  endtask
+
   // a second writeback of a line waits for the first one's B
   task automatic test_write_order();
     mshr_id_t id;
@@ -1335,6 +1524,15 @@ module tb_mshr;
     end_test();
     start_test("early_e");
     test_early_e();
+    end_test();
+    start_test("join");
+    test_join();
+    end_test();
+    start_test("adopt");
+    test_adopt();
+    end_test();
+    start_test("join_behind_waiter");
+    test_join_behind_waiter();
     end_test();
     start_test("stream");
     test_stream(3 * MSHRS);

@@ -1,6 +1,6 @@
 // Unit test of the bank pipeline with the real tag and data arrays and a scripted
-// MSHR side: hit, miss, fill, probe, replay, release, victim, error, DMA read and
-// prefetch-training cases, checked against expectations worked out from the bank contract.
+// MSHR side: hit, miss, fill, probe, replay, release, victim, error, DMA read,
+// prefetch-training and secondary-miss (join, adopt) cases, checked against expectations worked out from the bank contract.
 
 module pyl2_pipe_tb;
   import pyl2_pkg::*;
@@ -155,6 +155,10 @@ module pyl2_pipe_tb;
   holder_t probers[8];
   holder_t fills[8];  // mshr field holds the fill id
   client_mask_t fill_holders[8];  // each fill entry's directory image
+  holder_t leads[8];  // misses that take secondaries (mshr: the lead MSHR)
+  logic line_waiters;  // the cam reports another waiter on every line
+  logic merge_join_open;  // the lead found by the cam still takes a join / an adopt
+  logic merge_adopt_open;
   way_mask_t set_ways_locked[int];
 
   function automatic cam_result_t cam_answer(input line_t line, input logic is_replay,
@@ -169,6 +173,10 @@ module pyl2_pipe_tb;
         res.probe_mshr  = probers[i].mshr;
         res.probe_op    = probers[i].op;
       end
+      if (leads[i].valid && leads[i].line == line) begin
+        res.lead_match = 1'b1;
+        res.lead_mshr  = leads[i].mshr;
+      end
       if (fills[i].valid && fills[i].line == line) begin
         res.fill_match = 1'b1;
         res.fill_id = fill_id_t'(fills[i].mshr);
@@ -180,6 +188,7 @@ module pyl2_pipe_tb;
       if (gacks[i].line == line) res.line_locked = 1'b1;
       if (set_of(gacks[i].line) == set_of(line)) res.set_locked_ways[gacks[i].way] = 1'b1;
     end
+    res.line_waiters = line_waiters;
     if (set_ways_locked.exists(int'(set_of(line)))) begin
       res.set_locked_ways = res.set_locked_ways | set_ways_locked[int'(set_of(line))];
     end
@@ -193,6 +202,9 @@ module pyl2_pipe_tb;
       mshr.cam_result <= '0;
     end
   end
+
+  assign mshr.merge_join_ok  = mshr.cam_result.lead_match && merge_join_open;
+  assign mshr.merge_adopt_ok = mshr.cam_result.lead_match && merge_adopt_open;
 
   // Records of what the pipe reported
   outcome_t outcomes[$];
@@ -209,6 +221,7 @@ module pyl2_pipe_tb;
   int unsigned release_fill_ack_cycle;  // last ReleaseFill merge report
   int unsigned evt_hits;
   int unsigned evt_misses;
+  int unsigned evt_pf_useful;
   int unsigned evt_probes;
   int unsigned evt_writebacks;
 
@@ -264,6 +277,7 @@ module pyl2_pipe_tb;
       for (int i = 0; i < PIPE_ERR_SRCS; i++) if (err[i].valid) errs.push_back(err[i]);
       if (evt.hit) evt_hits++;
       if (evt.miss) evt_misses++;
+      if (evt.pf_useful) evt_pf_useful++;
       if (evt.probe) evt_probes++;
       if (evt.writeback) evt_writebacks++;
     end
@@ -295,6 +309,9 @@ module pyl2_pipe_tb;
     mshr.work_valid = 1'b0;
     mshr.work = '0;
     gack_avail = 1'b1;
+    line_waiters = 1'b0;
+    merge_join_open = 1'b0;
+    merge_adopt_open = 1'b0;
     cfg = '0;
   end
 
@@ -1535,6 +1552,80 @@ module pyl2_pipe_tb;
     end_test("pf_train");
   endtask
 
+  // Secondary misses (the bank contract's rules): an AcquireS meeting an AcquireS lead
+  // joins it, any acquire meeting a prefetch lead adopts it (PF_USEFUL and HITS); an
+  // AcquireM of an AcquireS lead, a waiter on the line or a lead past its first beat parks.
+  // Neither takes a grant-ack entry, opens a D message or writes the row.
+  task automatic test_merge();
+    outcome_t out;
+    line_t line = make_line(52, 21);
+    mshr_id_t lead_id = mshr_id_t'(MSHRS - 1);
+    int unsigned d_before;
+    int unsigned hits_before;
+    int unsigned useful_before;
+    int unsigned trains_before;
+    start_test();
+    locks[2] = '{valid: 1'b1, line: line, mshr: lead_id, op: B_PROBE_I};
+    leads[0] = '{valid: 1'b1, line: line, mshr: lead_id, op: B_PROBE_I};
+    d_before = d_msgs.size();
+    hits_before = evt_hits;
+    useful_before = evt_pf_useful;
+    gacks.delete();
+    // AcquireS lead, window open
+    merge_join_open = 1'b1;
+    send_a(0, acquire(REQ_ACQUIRE_S, 1, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_JOIN && out.lead == lead_id, $sformatf(
+                "AcquireS of an AcquireS lead: %s lead %0d", out.kind.name(), out.lead));
+    mshr_busy = '0;
+    send_a(0, acquire(REQ_ACQUIRE_M, 1, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK, $sformatf("AcquireM of an AcquireS lead: %s",
+                                                out.kind.name()));
+    mshr_busy = '0;
+    line_waiters = 1'b1;
+    send_a(0, acquire(REQ_ACQUIRE_S, 1, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK, $sformatf("AcquireS behind a waiter: %s", out.kind.name()));
+    line_waiters = 1'b0;
+    mshr_busy = '0;
+    merge_join_open = 1'b0;
+    send_a(0, acquire(REQ_ACQUIRE_S, 1, line));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK, $sformatf("AcquireS after the lead's first beat: %s",
+                                                out.kind.name()));
+    mshr_busy = '0;
+    // prefetch lead: every acquire kind adopts it; an atomic parks
+    merge_adopt_open = 1'b1;
+    trains_before = train_lines.size();
+    send_a(0, acquire(REQ_ACQUIRE_M, 0, line, 1'b1));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_ADOPT && out.lead == lead_id, $sformatf(
+                "AcquireM fromS of a prefetch lead: %s", out.kind.name()));
+    mshr_busy = '0;
+    begin
+      req_t amo = acquire(REQ_ATOMIC, 0, line);
+      amo.amo_double = 1'b1;
+      send_a(0, amo);
+      wait_outcome(out);
+      expect_true(out.kind == OUT_PARK, $sformatf("Atomic on a prefetch lead: %s", out.kind.name()));
+      mshr_busy = '0;
+    end
+    merge_adopt_open = 1'b0;
+    wait_quiet();
+    expect_true(d_msgs.size() == d_before, "no D message from the pipe for a join or adopt");
+    expect_true(gacks.size() == 0, "no grant-ack entry taken at S2");
+    expect_true(evt_pf_useful == useful_before + 1 && evt_hits == hits_before + 1,
+                $sformatf("adopt counts PF_USEFUL and HITS once: %0d, %0d",
+                          evt_pf_useful - useful_before, evt_hits - hits_before));
+    expect_true(train_lines.size() == trains_before + 1, "adopt trains the prefetcher");
+    locks[2].valid = 1'b0;
+    leads[0].valid = 1'b0;
+    train_lines.delete();
+    train_clients.delete();
+    end_test("merge");
+  endtask
+
   // A dataless Release of a line held in a live fill entry, offered with that entry's
   // FILL: the pipe takes the FILL only after the merge is reported (the entry rewrites a
   // line whose merge lands after its FILL was loaded, so the final row is not checked here)
@@ -1661,6 +1752,7 @@ module pyl2_pipe_tb;
     test_pf_train();
     test_release_before_fill();
     test_parity_other_way();
+    test_merge();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
