@@ -350,6 +350,15 @@ module bank_tb;
     end
   endtask
 
+  // S when merged (interface specification, secondary misses): another client's AcquireS of
+  // the line is open, so it may have joined this fill
+  function automatic bit merge_peer(input int c, input int i);
+    for (int o = 0; o < CLIENTS; o++) begin
+      if (o != c && acq_busy[o][i] && acq_kind[o][i] == ACQ_S) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Client actions
   // ---------------------------------------------------------------------------
@@ -694,7 +703,7 @@ module bank_tb;
       if (h.opcode != D_GRANT_DATA || !(h.param == MESI_S || h.param == MESI_E))
         fail($sformatf("AcquireS of %s by client %0d answered %s cap %s", lname(i), c,
                        h.opcode.name(), h.param.name()));
-      else if (h.param == MESI_S && acq_others_seen[c][i] == '0)
+      else if (h.param == MESI_S && acq_others_seen[c][i] == '0 && !merge_peer(c, i))
         fail($sformatf("AcquireS of %s by client %0d granted S though no other client held it: expected E",
                        lname(i), c));
     end else begin

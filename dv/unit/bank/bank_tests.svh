@@ -369,6 +369,40 @@ task automatic t_park_behind_fill();
   end
 endtask
 
+// Loads of one line from several clients within the memory latency: the later ones join the
+// first one's fill (one read, every client S, no ProbeS); a store among them parks, and a load
+// behind the parked store parks too (its grant then follows a ProbeS, not the fill)
+task automatic t_merge_join();
+  int line, line2, probes, readers;
+  make_pool(WAYS + 3);
+  if (CLIENTS < 2) return;
+  u_mem.lat_min = 100;
+  u_mem.lat_max = 100;
+  readers = (CLIENTS < 4) ? CLIENTS : 4;
+  line = line_at(0, 2);
+  probes = n_probes;
+  for (int c = 0; c < readers; c++) begin
+    push_wait(c, 4 * c);
+    push_op(c, OP_LOAD, line);
+  end
+  wait_quiet();
+  expect_true(reads_of(line) == 1, "joined loads: one memory read");
+  for (int c = 0; c < readers; c++)
+    expect_true(l1_state[c][line] == MESI_S, $sformatf("joined load of client %0d granted S", c));
+  expect_true(n_probes == probes, "joined loads: no probe");
+  if (CLIENTS < 3) return;
+  line2 = line_at(1, 2);
+  push_op(0, OP_LOAD, line2);
+  push_wait(1, 4);
+  push_op(1, OP_STORE, line2);
+  push_wait(2, 8);
+  push_op(2, OP_LOAD, line2);
+  wait_quiet();
+  expect_true(reads_of(line2) == 1, "load behind a parked store: one memory read");
+  expect_true(l1_state[2][line2] != MESI_I && l1_state[1][line2] != MESI_M,
+              "load behind a parked store served after it (ProbeS to the writer)");
+endtask
+
 // A reader arriving while a writer's probes are in progress parks behind the writer; sweep its
 // arrival over the probe window
 task automatic t_park_race();
@@ -528,6 +562,7 @@ task automatic run_test(input string name);
     "bad": t_bad();
     "park_behind_fill": t_park_behind_fill();
     "park_race": t_park_race();
+    "merge_join": t_merge_join();
     "release_after_fill": t_release_after_fill();
     "miss_burst": t_miss_burst();
     "wb_forward": t_wb_forward();
