@@ -548,7 +548,8 @@ S2 finds (line locked by a lead,       then
 no waiter on the line, window open)
 =====================================  ==============================================================
 lead AcquireS, op AcquireS             OUT_JOIN: the op's MSHR waits (M_FILLWAIT, joined) in the
-                                       lead's join list; the lead's cap becomes S; no AR
+                                       lead's join list; the lead's cap becomes S; HITS counts
+                                       it; no AR
 lead prefetch, op AcquireS or          OUT_ADOPT: the op's request replaces the lead's (cap E for
 AcquireM (fromI or fromS)              AcquireS, M for AcquireM) and its MSHR frees; the line is not
                                        marked prefetched; HITS and PF_USEFUL count it; no AR

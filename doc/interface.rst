@@ -622,8 +622,8 @@ i   name        counts
 7   DMA_WRITES  DMA line write operations
 ==  ==========  ==========================================================
 
-A request merged into another's fill (section 3.6) counts in neither HITS nor
-MISSES; one adopting a prefetch's fill counts in HITS and PF_USEFUL.
+A request merged into another's fill (section 3.6) reads no memory and counts
+in HITS; one adopting a prefetch's fill counts in HITS and PF_USEFUL.
 
 Error injection. A write with ARM = 1 arms (or re-arms with new fields) the
 bank; ARM = 0 disarms. Any write into the data array counts: a fill, release

@@ -382,3 +382,22 @@ the mutants table. Status as run on the builds named.
      - ``tagdir_no_parity_flag_without_read``,
        ``regfile_1r1w_read_data_holds`` (dv/unit/arrays)
      - pass on min, odd, default and macros
+   * - Pipe bench: an AcquireS meeting an AcquireS lead joins it (HITS), any
+       acquire meeting a prefetch lead adopts it (PF_USEFUL, HITS, training
+       once); an AcquireM or Atomic, a waiter on the line or a shut window
+       parks; no grant-ack entry, D message or row write at S2
+     - ``merge`` (dv/unit/pipe)
+     - pass on min
+   * - MSHR bench: joins until the first R beat (one read; GrantData S to the
+       primary, then each secondary in arrival order, a sink each; the
+       primary's Release merged before the FILL clears only its bit; no join
+       offered after the first beat); a demand adopting a prefetch's miss
+       (GrantData M, owned, not prefetched); a waiter on the line shuts the
+       window
+     - ``join``, ``adopt``, ``join_behind_waiter`` (dv/unit/mshr)
+     - pass on min
+   * - Bank bench: loads of one line from up to four clients within the
+       memory latency: one read, all S, no probe; a load behind a parked
+       store is served after it (ProbeS to the writer)
+     - ``merge_join`` (dv/unit/bank)
+     - pass on min

@@ -341,10 +341,11 @@ module pyl2_pipe_decide
             evt_o.hit = 1'b1;
             evt_o.pf_useful = 1'b1;
           end else if (locked && merge_join) begin
-            // Granted S from the lead's fill after the lead; no memory read
+            // Granted S from the lead's fill after the lead; no memory read, so a hit
             outcome_o.kind = OUT_JOIN;
             outcome_o.lead = cam_i.lead_mshr;
             lock_o.line_valid = 1'b1;
+            evt_o.hit = 1'b1;
           end else if (locked) begin
             outcome_o.kind = OUT_PARK;
             lock_o.line_valid = 1'b1;

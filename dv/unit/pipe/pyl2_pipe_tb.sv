@@ -1553,7 +1553,7 @@ module pyl2_pipe_tb;
   endtask
 
   // Secondary misses (the bank contract's rules): an AcquireS meeting an AcquireS lead
-  // joins it, any acquire meeting a prefetch lead adopts it (PF_USEFUL and HITS); an
+  // joins it (HITS), any acquire meeting a prefetch lead adopts it (PF_USEFUL and HITS); an
   // AcquireM of an AcquireS lead, a waiter on the line or a lead past its first beat parks.
   // Neither takes a grant-ack entry, opens a D message or writes the row.
   task automatic test_merge();
@@ -1615,8 +1615,8 @@ module pyl2_pipe_tb;
     wait_quiet();
     expect_true(d_msgs.size() == d_before, "no D message from the pipe for a join or adopt");
     expect_true(gacks.size() == 0, "no grant-ack entry taken at S2");
-    expect_true(evt_pf_useful == useful_before + 1 && evt_hits == hits_before + 1,
-                $sformatf("adopt counts PF_USEFUL and HITS once: %0d, %0d",
+    expect_true(evt_pf_useful == useful_before + 1 && evt_hits == hits_before + 2,
+                $sformatf("join counts HITS, adopt PF_USEFUL and HITS: %0d, %0d",
                           evt_pf_useful - useful_before, evt_hits - hits_before));
     expect_true(train_lines.size() == trains_before + 1, "adopt trains the prefetcher");
     locks[2].valid = 1'b0;
