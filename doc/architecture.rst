@@ -884,5 +884,5 @@ AR at once, the victim evicted as for a demand miss, the MSHR frees at hand-off
 and the fill entry writes ``{tag, Clean, no sharers, prefetched}`` with no grant.
 A demand acquire that meets the line before its first R beat adopts the
 fill (section 7, secondary misses); later, or an Atomic, parks behind the lock
-and replays after the fill. A demand clean hit or in-pipe AMO clears ``prefetched`` in its row
-write and counts PF_USEFUL.
+and replays after the fill. A demand clean hit or in-pipe AMO clears
+``prefetched`` in its row write and counts PF_USEFUL.
