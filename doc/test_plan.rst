@@ -496,3 +496,22 @@ window, unless a row says otherwise. Status: see the known-issues list
      - ``cmo_flush_granted_fill_pending``
      - design review R25; spec maintenance commands ("a line granted before
        the command counts as present")
+   * - Pipe bench: an AcquireS meeting an AcquireS lead joins it (HITS), any
+       acquire meeting a prefetch lead adopts it (PF_USEFUL, HITS, training
+       once); an AcquireM or Atomic, a waiter on the line or a shut window
+       parks; no grant-ack entry, D message or row write at S2
+     - ``merge`` (dv/unit/pipe)
+     - pass on min
+   * - MSHR bench: joins until the first R beat (one read; GrantData S to the
+       primary, then each secondary in arrival order, a sink each; the
+       primary's Release merged before the FILL clears only its bit; no join
+       offered after the first beat); a demand adopting a prefetch's miss
+       (GrantData M, owned, not prefetched); a waiter on the line shuts the
+       window
+     - ``join``, ``adopt``, ``join_behind_waiter`` (dv/unit/mshr)
+     - pass on min
+   * - Bank bench: loads of one line from up to four clients within the
+       memory latency: one read, all S, no probe; a load behind a parked
+       store is served after it (ProbeS to the writer)
+     - ``merge_join`` (dv/unit/bank)
+     - pass on min
