@@ -46,7 +46,7 @@ RTL_F := $(ROOT)/rtl/pyl2.f
 SVA_F := $(ROOT)/rtl/pyl2_sva.f
 VLT := $(ROOT)/rtl/lint/verilator.vlt
 
-.PHONY: all lint elab test coverage mutants protocol formal synth pnr clean
+.PHONY: all lint elab test coverage mutants protocol formal formal-deep synth pnr clean
 all: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
@@ -90,6 +90,10 @@ protocol:
 
 formal:
 	$(MAKE) -C dv/formal BUILD=$(BUILD)/formal
+
+# long proofs and deep bounded checks, not in CI (dv/formal/README.rst)
+formal-deep:
+	$(MAKE) -C dv/formal deep BUILD=$(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

@@ -4,30 +4,36 @@
 
 ROOT := $(abspath ../..)
 BUILD ?= $(ROOT)/build/formal
-PROVE ?= lock.lock2 lock.lock4 lock.cover dir.prove dir.cover  # file.task of the k-induction proofs
-# bank.sby tasks; owner (depth 26) is progress's harness at a smaller depth, so not run here
-TASKS ?= progress safety mshr4 cover
+# make formal (CI): the proofs that close within minutes
+PROVE ?= lock.lock2 dir.prove dir.cover  # file.task of the k-induction proofs and their covers
+TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
+# make formal-deep (not in CI): the long proofs, attempts and deep covers (README.rst)
+DEEP_PROVE ?= lock.lock4 lock.cover
+DEEP_TASKS ?= progress_ind cover_evict
 SIM_TESTS ?= smoke release_cross evict_dirty upgrade park_race random:1 random_hot:1 random_stress:1
-SVA := $(addprefix $(ROOT)/dv/formal/,pyl2_dir_sva.sv pyl2_mshr_line_sva.sv pyl2_bank_progress_sva.sv \
-  pyl2_mshr_file_sva.sv pyl2_decide_sva.sv)
+# the checkers are bound through the units' sva lists, which the bank testbench reads
+SVA := $(addprefix $(ROOT)/rtl/,arrays/pyl2_dir_sva.sv mshr/pyl2_mshr_line_sva.sv \
+  bank/pyl2_bank_progress_sva.sv mshr/pyl2_mshr_file_sva.sv pipe/pyl2_decide_sva.sv)
 MAKEFLAGS += -j2  # two solvers or builds at a time
 
-.PHONY: all proofs sva sva-selftest clean
+.PHONY: all deep proofs sva sva-selftest clean
 all: sva-selftest proofs  # the longest jobs first: the testbench build, then progress
 
 proofs: $(addprefix proof-,$(TASKS)) $(addprefix prove-,$(PROVE))
 
+deep: $(addprefix prove-,$(DEEP_PROVE)) $(addprefix proof-,$(DEEP_TASKS))
+
 # sby exits non-zero on FAIL, UNKNOWN, TIMEOUT or ERROR; the summary names each property
 prove-%:
 	@mkdir -p $(BUILD)
-	sby -f --prefix $(BUILD)/$(word 1,$(subst ., ,$*)) $(word 1,$(subst ., ,$*)).sby \
+	sby -f --prefix $(BUILD)/$* $(word 1,$(subst ., ,$*)).sby \
 	  $(word 2,$(subst ., ,$*)) > $(BUILD)/$*.log 2>&1 || \
 	  { grep -E 'summary|DONE' $(BUILD)/$*.log; exit 1; }
 	@grep -E 'summary: (successful|Elapsed clock)|DONE' $(BUILD)/$*.log
 
 proof-%:
 	@mkdir -p $(BUILD)
-	sby -f --prefix $(BUILD)/bank bank.sby $* > $(BUILD)/bank_$*.log 2>&1 || \
+	sby -f --prefix $(BUILD)/bank_$* bank.sby $* > $(BUILD)/bank_$*.log 2>&1 || \
 	  { grep -E 'summary|Assert failed|Unreached|DONE' $(BUILD)/bank_$*.log; exit 1; }
 	@grep -E 'summary: (engine|Elapsed clock)|DONE' $(BUILD)/bank_$*.log
 
@@ -35,15 +41,18 @@ proof-%:
 sva:
 	@bin=$(BUILD)/bank_tb/rtl-min/Vbank_tb; \
 	  if [ -e $$bin ] && [ -n "$$(find $(SVA) -newer $$bin)" ]; then rm -f $$bin; fi
-	$(MAKE) -C $(ROOT)/dv/unit/bank BUILD=$(BUILD)/bank_tb CONFIGS=min TESTS="$(SIM_TESTS)" \
-	  TB_SOURCES="bank_tb_pkg.sv bank_mem_model.sv bank_tb.sv $(SVA)"
+	$(MAKE) -C $(ROOT)/dv/unit/bank BUILD=$(BUILD)/bank_tb CONFIGS=min TESTS="$(SIM_TESTS)"
 
 # The bound checkers must be able to fail: with a 30-cycle bound the random test trips
-# acquire_done_in_bound (same build as sva)
+# acquire_done_in_bound, and inclusion without the fill entries' images trips
+# directory_includes_holders (same build as sva)
 sva-selftest: sva
 	! $(BUILD)/bank_tb/rtl-min/Vbank_tb +test=random +seed=1 +sva_done_bound=30 \
 	  > $(BUILD)/sva_selftest.log 2>&1
 	grep -q 'acquire_done_in_bound' $(BUILD)/sva_selftest.log
+	! $(BUILD)/bank_tb/rtl-min/Vbank_tb +test=random +seed=1 +sva_incl_no_fill \
+	  > $(BUILD)/sva_selftest_incl.log 2>&1
+	grep -q 'directory_includes_holders' $(BUILD)/sva_selftest_incl.log
 
 clean:
 	rm -rf $(BUILD)

@@ -12,5 +12,5 @@
 ../../rtl/mshr/pyl2_mshr_lock.sv
 ../../rtl/mshr/pyl2_mshr_work.sv
 ../../rtl/mshr/pyl2_mshr_file.sv
-pyl2_mshr_file_sva.sv
+../../rtl/mshr/pyl2_mshr_file_sva.sv
 pyl2_formal_lock.sv

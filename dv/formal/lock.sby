@@ -6,13 +6,13 @@ cover
 
 [options]
 ~cover: mode prove
-~cover: depth 8
+~cover: depth 4
 cover: mode cover
-cover: depth 12
+cover: depth 18
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 lock2: read_slang -DPYL2_MSHRS=2 -F dv/formal/lock.f --top pyl2_formal_lock

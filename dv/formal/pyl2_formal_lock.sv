@@ -1,6 +1,6 @@
-// Formal harness for one MSHR per line: the MSHR file, line-lock cam and work issue of one bank,
-// with the pipe reduced to its S0..S2 timing and its lock rule (a locked op never becomes a
-// holder). Every other input is free.
+// Formal harness for one MSHR per line (request and victim lines): the MSHR file, line-lock cam
+// and work issue of one bank, with the pipe reduced to its S0..S2 timing, its lock rule and its
+// victim choice over an abstract tag array, and an abstract fill queue. Every other input is free.
 
 module pyl2_formal_lock
   import pyl2_pkg::*;
@@ -22,6 +22,7 @@ module pyl2_formal_lock
     input line_t        out_victim_line,
     input mesi_e        out_cap,
     input logic         out_wb_hit,
+    input logic         out_drop,          // OUT_DONE: the op invalidated its line (CMO)
     input wb_id_t       out_wb_id,
     input logic         gack_take,
     input gack_entry_t  gack_entry_take,
@@ -40,18 +41,15 @@ module pyl2_formal_lock
     input logic                 rd_ready,
     input logic     [      5:0] pf_threshold,
 
-    // fill sources of the work register
-    input logic       [FILLQ-1:0] fill_ready,
-    input line_t      [FILLQ-1:0] fill_line,
-    input way_t       [FILLQ-1:0] fill_way,
+    // fill queue moves: an entry offers its FILL pass, a filled (or DMA) entry frees
+    input logic       [FILLQ-1:0] fill_offer,
+    input logic       [FILLQ-1:0] fill_free,
     input dir_entry_t [FILLQ-1:0] fill_dir,
     input logic                   wb_free_any,
     input wb_id_t                 wb_free_id,
 
-    // other lock holders (fill entries, grant-ack entries, writeback buffer)
-    input logic         [       FILLQ-1:0] fill_live,
+    // other lock holders (grant-ack entries, writeback buffer) and fill-entry fields
     input logic         [       FILLQ-1:0] fill_merge_ok,
-    input logic         [       FILLQ-1:0] fill_keeps_way,
     input client_mask_t [       FILLQ-1:0] fill_sharers,
     input logic         [GACK_ENTRIES-1:0] gack_live,
     input gack_entry_t  [GACK_ENTRIES-1:0] gack_entry,
@@ -102,6 +100,14 @@ module pyl2_formal_lock
   mshr_id_t                           cam_mshr;
   cam_result_t                        cam_result;
 
+  logic        [MSHRS-1:0]            handoff;
+  logic        [FILLQ-1:0]            fill_load;
+  logic        [FILLQ-1:0]            fill_ready;
+  logic        [FILLQ-1:0]            fill_live;
+  logic        [FILLQ-1:0]            fill_keeps_way;
+  line_t       [FILLQ-1:0]            fill_line;
+  way_t        [FILLQ-1:0]            fill_way;
+
   always_comb begin
     for (int i = 0; i < MSHRS; i++) mshr_line[i] = mshr_req[i].line;
   end
@@ -130,7 +136,7 @@ module pyl2_formal_lock
       .retry_o(),
       .last_beat_i(last_beat),
       .written_i(written),
-      .handoff_o(),
+      .handoff_o(handoff),
       .grant_o(),
       .fill_replay_o(),
       .cap_o(),
@@ -187,7 +193,7 @@ module pyl2_formal_lock
       .work_ready_i(work_ready),
       .replay_load_o(replay_load),
       .victim_load_o(victim_load),
-      .fill_load_o(),
+      .fill_load_o(fill_load),
       .wb_rsv_valid_o(),
       .wb_rsv_line_o()
   );
@@ -235,6 +241,9 @@ module pyl2_formal_lock
     logic     valid;
     logic     has_mshr;  // an allocation or a replay: gives an outcome in S2
     logic     replay;
+    logic     fill;      // a FILL pass: writes its line into its way at S2
+    fill_id_t fill_id;
+    way_t     way;
     mshr_id_t mshr;
     line_t    line;
   } stage_t;
@@ -244,6 +253,13 @@ module pyl2_formal_lock
   stage_t s2_q;
   logic [1:0] ahead_holds_q;  // the ops now in S3 and S4 became holders of their lines
   line_t [1:0] ahead_line_q;
+  logic [1:0] ahead_way_valid_q;  // ... or keep a way of their set
+  set_t [1:0] ahead_set_q;
+  way_t [1:0] ahead_way_q;
+  set_t s2_set;
+  logic out_keeps_way;
+  logic s2_dma;
+  req_kind_e s2_kind;
 
   logic holding_kind;
   assign holding_kind = (out_kind == OUT_MISS) || (out_kind == OUT_PROBE) ||
@@ -263,6 +279,9 @@ module pyl2_formal_lock
       s0_op.valid = 1'b1;
       s0_op.has_mshr = (work.kind == WORK_REPLAY);
       s0_op.replay = (work.kind == WORK_REPLAY);
+      s0_op.fill = (work.kind == WORK_FILL);
+      s0_op.fill_id = work.fill_id;
+      s0_op.way = work.way;
       s0_op.mshr = work.mshr;
       s0_op.line = work.line;
     end else if (s0_pick == PICK_OTHER) begin
@@ -276,11 +295,15 @@ module pyl2_formal_lock
       s1_q <= '0;
       s2_q <= '0;
       ahead_holds_q <= '0;
+      ahead_way_valid_q <= '0;
     end else begin
       s1_q <= s0_op;
       s2_q <= s1_q;
       ahead_holds_q <= {ahead_holds_q[0], out_valid && holding_kind};
       ahead_line_q <= {ahead_line_q[0], outcome.line};
+      ahead_way_valid_q <= {ahead_way_valid_q[0], out_keeps_way};
+      ahead_set_q <= {ahead_set_q[0], s2_set};
+      ahead_way_q <= {ahead_way_q[0], out_way};
     end
   end
 
@@ -326,6 +349,162 @@ module pyl2_formal_lock
   end
 
   // ---------------------------------------------------------------------------
+  // Abstract tag array: only which line is in which way. Lines enter at a FILL pass and leave
+  // at a VICTIM pass (a CMO clean keeps its line), at a miss that drops a clean unshared
+  // victim, or at an unlocked CMO that invalidates; no other op changes a tag
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic  valid;
+    line_t line;
+  } tag_slot_t;
+
+  tag_slot_t [SETS-1:0][WAYS-1:0] tag_q;
+  logic s2_hit;
+  way_t s2_hit_way;
+  logic ahead_way_taken;
+  logic [MSHRS-1:0] v_pass;  // VICTIM pass issued, done not yet in
+
+  function automatic logic in_tags(input tag_slot_t [SETS-1:0][WAYS-1:0] tags, input line_t line);
+    logic found = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (tags[set_of(line)][w].valid && tags[set_of(line)][w].line == line) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic logic is_dma_kind(input req_kind_e kind);
+    return (kind == REQ_DMA_READ) || (kind == REQ_DMA_WRITE);
+  endfunction
+
+  assign s2_set = set_of(s2_q.line);
+  assign s2_kind = mshr_req[s2_q.mshr].kind;
+  assign s2_dma = is_dma_kind(s2_kind);
+  // the outcomes after which the pipe's S3 and S4 cover the op's way (lock way_valid)
+  assign out_keeps_way = gack_take || (out_valid && ((out_kind == OUT_PROBE) ||
+      (out_kind == OUT_RETRY) || (out_kind == OUT_CMO_WB) || ((out_kind == OUT_MISS) && !s2_dma)));
+
+  always_comb begin
+    s2_hit = 1'b0;
+    s2_hit_way = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (tag_q[s2_set][w].valid && tag_q[s2_set][w].line == s2_q.line) begin
+        s2_hit = 1'b1;
+        s2_hit_way = way_t'(w);
+      end
+    end
+    ahead_way_taken = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (ahead_way_valid_q[k] && ahead_set_q[k] == s2_set && ahead_way_q[k] == out_way)
+        ahead_way_taken = 1'b1;
+    end
+    // the file takes a VICTIM pass's done in V_PASS only (encoding of pyl2_mshr_file)
+    for (int i = 0; i < MSHRS; i++) v_pass[i] = mshr_vheld[i] && (u_file.vstate_q[i] == 2'd3);
+  end
+
+  // the pipe's tag compare and victim choice (invalid or PLRU way among the unlocked ones)
+  always_comb begin
+    if (rst_ni && out_valid) begin
+      if ((out_kind == OUT_PROBE) || (out_kind == OUT_RETRY) || (out_kind == OUT_CMO_WB))
+        assume (s2_hit && out_way == s2_hit_way);
+      // outcomes by request kind: only a CMO writes back by itself, only a DMA write misses
+      // without a fill, and a CMO never misses
+      if (out_kind == OUT_CMO_WB) assume (is_cmo(s2_kind) && s2_kind != REQ_CMO_INVAL);
+      if (out_kind == OUT_DMA_WRITE) assume (s2_kind == REQ_DMA_WRITE);
+      if (out_kind == OUT_MISS) assume (!is_cmo(s2_kind) && s2_kind != REQ_DMA_WRITE);
+      if (out_kind == OUT_DMA_WRITE) assume (!s2_hit);
+      if (out_kind == OUT_MISS) begin
+        assume (!s2_hit);
+        if (s2_dma) begin
+          assume (!out_victim_valid);
+        end else begin
+          assume (!cam_result.set_locked_ways[out_way] && !ahead_way_taken);
+          if (out_victim_valid)
+            assume (tag_q[s2_set][out_way].valid && out_victim_line == tag_q[s2_set][out_way].line);
+        end
+      end
+      if (out_drop)
+        assume ((out_kind == OUT_DONE) && s2_hit && !cam_result.line_locked && !ahead_locked);
+    end
+    if (rst_ni && !out_valid) assume (!out_drop);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Abstract fill queue: an entry takes the MSHR's line and way at its handoff (the RTL's entry
+  // is live from the first beat, which only adds locks on what the MSHR holds already), offers
+  // one FILL pass unless it is a DMA read's, and frees only after that pass
+  // ---------------------------------------------------------------------------
+  logic [FILLQ-1:0] fq_live_q;
+  logic [FILLQ-1:0] fq_keeps_q;
+  logic [FILLQ-1:0] fq_issued_q;
+  logic [FILLQ-1:0] fq_filled_q;
+  line_t [FILLQ-1:0] fq_line_q;
+  way_t [FILLQ-1:0] fq_way_q;
+  logic [MSHRS-1:0] fq_got;
+  fill_id_t [MSHRS-1:0] fq_slot;
+
+  always_comb begin
+    automatic logic [FILLQ-1:0] taken = fq_live_q;
+    for (int i = 0; i < MSHRS; i++) begin
+      fq_got[i] = 1'b0;
+      fq_slot[i] = '0;
+      if (handoff[i]) begin
+        for (int f = FILLQ - 1; f >= 0; f--) begin
+          if (!taken[f]) begin
+            fq_got[i]  = 1'b1;
+            fq_slot[i] = fill_id_t'(f);
+          end
+        end
+        taken[fq_slot[i]] = 1'b1;
+      end
+    end
+  end
+
+  // the read credit reserves an entry before the read starts
+  always_comb if (rst_ni) assume ((handoff & ~fq_got) == '0);
+
+  assign fill_live = fq_live_q;
+  assign fill_keeps_way = fq_live_q & fq_keeps_q;
+  assign fill_line = fq_line_q;
+  assign fill_way = fq_way_q;
+  assign fill_ready = fill_offer & fq_live_q & fq_keeps_q & ~fq_issued_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+      fq_live_q <= '0;
+      fq_keeps_q <= '0;
+      fq_issued_q <= '0;
+      fq_filled_q <= '0;
+    end else begin
+      // tags
+      if (out_valid && (out_kind == OUT_MISS) && !s2_dma && !out_victim_valid)
+        tag_q[s2_set][out_way].valid <= 1'b0;
+      if (out_drop) tag_q[s2_set][s2_hit_way].valid <= 1'b0;
+      if (vdone_valid && v_pass[vdone_mshr] && (mshr_req[vdone_mshr].kind != REQ_CMO_CLEAN))
+        tag_q[set_of(mshr_vline[vdone_mshr])][mshr_way[vdone_mshr]].valid <= 1'b0;
+      if (s2_q.valid && s2_q.fill) begin
+        tag_q[s2_set][s2_q.way] <= '{valid: 1'b1, line: s2_q.line};
+        fq_filled_q[s2_q.fill_id] <= 1'b1;
+      end
+      // fill entries
+      for (int f = 0; f < FILLQ; f++) begin
+        if (fill_load[f]) fq_issued_q[f] <= 1'b1;
+        if (fill_free[f] && fq_live_q[f] && (fq_filled_q[f] || !fq_keeps_q[f])) fq_live_q[f] <= 1'b0;
+      end
+      for (int i = 0; i < MSHRS; i++) begin
+        if (handoff[i]) begin
+          fq_live_q[fq_slot[i]] <= 1'b1;
+          fq_keeps_q[fq_slot[i]] <= !is_dma_kind(mshr_req[i].kind);
+          fq_issued_q[fq_slot[i]] <= 1'b0;
+          fq_filled_q[fq_slot[i]] <= 1'b0;
+          fq_line_q[fq_slot[i]] <= mshr_line[i];
+          fq_way_q[fq_slot[i]] <= mshr_way[i];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   logic two_holders;
@@ -334,6 +513,20 @@ module pyl2_formal_lock
     for (int i = 0; i < MSHRS; i++) begin
       for (int j = i + 1; j < MSHRS; j++) begin
         if (mshr_holds[i] && mshr_holds[j] && (mshr_line[i] == mshr_line[j])) two_holders = 1'b1;
+      end
+    end
+  end
+
+  // victim lines too: no MSHR's victim line is another's request or victim line
+  logic victim_held_twice;
+  always_comb begin
+    victim_held_twice = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      for (int j = 0; j < MSHRS; j++) begin
+        if (i != j && mshr_vheld[i]) begin
+          if (mshr_holds[j] && (mshr_vline[i] == mshr_line[j])) victim_held_twice = 1'b1;
+          if (mshr_vheld[j] && (mshr_vline[i] == mshr_vline[j])) victim_held_twice = 1'b1;
+        end
       end
     end
   end
@@ -374,10 +567,153 @@ module pyl2_formal_lock
     if (in_work != '0 && work.req.line != work.line) flight_bad = 1'b1;
   end
 
+  // strengthening on the tag and fill models: where each holder's line and way stand
+  localparam logic [3:0] M_READY = 4'd5;
+  localparam logic [3:0] M_MISS = 4'd7;
+  localparam logic [3:0] M_FILLWAIT = 4'd8;
+  localparam logic [3:0] M_CMO_WB = 4'd9;
+  localparam logic [3:0] M_DMA = 4'd10;
+  logic tag_bad;  // a tag in the wrong set, or one line in two ways
+  logic holder_way_bad;  // a holder's line in the array sits in the way it keeps
+  logic victim_way_bad;  // a held victim is still in the way its MSHR keeps
+  logic miss_way_bad;  // a miss's line is not in the array and its way is empty or its victim
+  logic [6:0] miss_why;
+  assign miss_way_bad = (miss_why != '0);
+  logic fill_bad;  // an entry's way is empty until its FILL pass, then holds its line
+  logic way_twice;  // misses, writebacks and fill entries keep different ways
+  logic fill_flight_bad;  // a FILL pass in flight belongs to a live, loaded, unwritten entry
+  always_comb begin
+    tag_bad = 1'b0;
+    holder_way_bad = 1'b0;
+    victim_way_bad = 1'b0;
+    miss_why = '0;
+    fill_bad = 1'b0;
+    way_twice = 1'b0;
+    fill_flight_bad = 1'b0;
+    for (int t = 0; t < SETS; t++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (tag_q[t][w].valid && set_of(tag_q[t][w].line) != set_t'(t)) tag_bad = 1'b1;
+        for (int x = w + 1; x < WAYS; x++) begin
+          if (tag_q[t][w].valid && tag_q[t][x].valid && tag_q[t][w].line == tag_q[t][x].line)
+            tag_bad = 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < MSHRS; i++) begin
+      automatic set_t t = set_of(mshr_line[i]);
+      automatic logic [3:0] st = u_file.state_q[i];
+      automatic logic dma = is_dma_kind(mshr_req[i].kind);
+      automatic logic misses = (st == M_MISS) && !dma;
+      for (int w = 0; w < WAYS; w++) begin
+        if (mshr_holds[i] && tag_q[t][w].valid && tag_q[t][w].line == mshr_line[i] &&
+            !(mshr_waylock[i] && mshr_way[i] == way_t'(w)))
+          holder_way_bad = 1'b1;
+      end
+      if (mshr_vheld[i] && !(mshr_waylock[i] && set_of(mshr_vline[i]) == t &&
+          tag_q[t][mshr_way[i]].valid && tag_q[t][mshr_way[i]].line == mshr_vline[i]))
+        victim_way_bad = 1'b1;
+      if ((st == M_MISS || (st == M_DMA && mshr_holds[i])) && in_tags(tag_q, mshr_line[i]))
+        miss_why[0] = 1'b1;
+      if (misses && !mshr_vheld[i] && tag_q[t][mshr_way[i]].valid) miss_why[1] = 1'b1;
+      if (misses && !mshr_waylock[i]) miss_why[2] = 1'b1;
+      // a miss, writeback or fill waiter holds its line; a writeback keeps its way and victim
+      if ((st == M_MISS || st == M_CMO_WB || st == M_FILLWAIT) && !mshr_holds[i])
+        miss_why[3] = 1'b1;
+      if ((st == M_CMO_WB || st == M_FILLWAIT) && !mshr_waylock[i]) miss_why[4] = 1'b1;
+      if (st == M_CMO_WB && !(mshr_vheld[i] && mshr_vline[i] == mshr_line[i]))
+        miss_why[5] = 1'b1;
+      // the request kinds of these states, as the outcomes set them
+      if (st == M_MISS && (is_cmo(mshr_req[i].kind) || mshr_req[i].kind == REQ_DMA_WRITE))
+        miss_why[6] = 1'b1;
+      if (st == M_CMO_WB && !(is_cmo(mshr_req[i].kind) && mshr_req[i].kind != REQ_CMO_INVAL))
+        miss_why[6] = 1'b1;
+      if (st == M_DMA && mshr_holds[i] && mshr_req[i].kind != REQ_DMA_WRITE) miss_why[6] = 1'b1;
+      if (dma && st == M_MISS && (mshr_vheld[i] || mshr_waylock[i])) miss_why[6] = 1'b1;  // no way kept
+      for (int f = 0; f < FILLQ; f++) begin
+        // a miss or DMA write has no fill entry of its line; a fill waiter's is in its way
+        if (mshr_holds[i] && (st == M_MISS || st == M_DMA) && fq_live_q[f] &&
+            fq_line_q[f] == mshr_line[i])
+          fill_bad = 1'b1;
+        // only the fill's own MSHR holds a live entry's line: waiting for it, or replaying
+        if (mshr_holds[i] && fq_live_q[f] && fq_line_q[f] == mshr_line[i] &&
+            !((st == M_FILLWAIT || st == M_READY || st == M_PIPE) &&
+              (!fq_keeps_q[f] || (mshr_waylock[i] && fq_way_q[f] == mshr_way[i]))))
+          fill_bad = 1'b1;
+        if ((misses || st == M_CMO_WB) && fq_live_q[f] && fq_keeps_q[f] &&
+            set_of(fq_line_q[f]) == t && fq_way_q[f] == mshr_way[i])
+          way_twice = 1'b1;
+      end
+      for (int j = i + 1; j < MSHRS; j++) begin
+        automatic logic [3:0] st_j = u_file.state_q[j];
+        automatic logic keeps_j = ((st_j == M_MISS) && !is_dma_kind(mshr_req[j].kind)) ||
+            (st_j == M_CMO_WB);
+        if ((misses || st == M_CMO_WB) && keeps_j && set_of(mshr_line[j]) == t &&
+            mshr_way[j] == mshr_way[i])
+          way_twice = 1'b1;
+      end
+    end
+    for (int f = 0; f < FILLQ; f++) begin
+      automatic set_t t = set_of(fq_line_q[f]);
+      if (fq_live_q[f] && fq_keeps_q[f]) begin
+        if (!fq_filled_q[f] && (tag_q[t][fq_way_q[f]].valid || in_tags(tag_q, fq_line_q[f])))
+          fill_bad = 1'b1;
+        if (fq_filled_q[f] && !(tag_q[t][fq_way_q[f]].valid &&
+            tag_q[t][fq_way_q[f]].line == fq_line_q[f]))
+          fill_bad = 1'b1;
+      end
+      if (fq_filled_q[f] && !fq_issued_q[f]) fill_bad = 1'b1;
+      for (int g = f + 1; g < FILLQ; g++) begin
+        // a line has one live entry (its next miss waits for the entry to free)
+        if (fq_live_q[f] && fq_live_q[g] && fq_line_q[g] == fq_line_q[f]) fill_bad = 1'b1;
+        if (fq_live_q[f] && fq_keeps_q[f] && fq_live_q[g] && fq_keeps_q[g] &&
+            set_of(fq_line_q[g]) == t && fq_way_q[g] == fq_way_q[f])
+          way_twice = 1'b1;
+      end
+    end
+    // FILL passes in the work register, S1 and S2: one per loaded entry until it is written
+    begin
+      automatic logic [FILLQ-1:0] fl_work = '0;
+      automatic logic [FILLQ-1:0] fl_s1 = '0;
+      automatic logic [FILLQ-1:0] fl_s2 = '0;
+      if (work_valid && work.kind == WORK_FILL) begin
+        fl_work[work.fill_id] = 1'b1;
+        if (work.line != fq_line_q[work.fill_id] || work.way != fq_way_q[work.fill_id])
+          fill_flight_bad = 1'b1;
+      end
+      if (s1_q.valid && s1_q.fill) begin
+        fl_s1[s1_q.fill_id] = 1'b1;
+        if (s1_q.line != fq_line_q[s1_q.fill_id] || s1_q.way != fq_way_q[s1_q.fill_id])
+          fill_flight_bad = 1'b1;
+      end
+      if (s2_q.valid && s2_q.fill) begin
+        fl_s2[s2_q.fill_id] = 1'b1;
+        if (s2_q.line != fq_line_q[s2_q.fill_id] || s2_q.way != fq_way_q[s2_q.fill_id])
+          fill_flight_bad = 1'b1;
+      end
+      if (((fl_work & fl_s1) | (fl_work & fl_s2) | (fl_s1 & fl_s2)) != '0) fill_flight_bad = 1'b1;
+      if ((s1_q.fill || s2_q.fill) && (s1_q.has_mshr || s2_q.has_mshr) &&
+          ((s1_q.fill && s1_q.has_mshr) || (s2_q.fill && s2_q.has_mshr)))
+        fill_flight_bad = 1'b1;
+      for (int f = 0; f < FILLQ; f++) begin
+        automatic logic flying = fl_work[f] || fl_s1[f] || fl_s2[f];
+        if (flying != (fq_live_q[f] && fq_keeps_q[f] && fq_issued_q[f] && !fq_filled_q[f]))
+          fill_flight_bad = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       ops_in_flight_match_file : assert (!flight_bad);
       one_mshr_per_request_line : assert (!two_holders);
+      one_mshr_per_victim_line : assert (!victim_held_twice);
+      tags_consistent : assert (!tag_bad);
+      holder_in_its_way : assert (!holder_way_bad);
+      victim_in_its_way : assert (!victim_way_bad);
+      miss_line_absent : assert (!miss_way_bad);
+      fill_entry_consistent : assert (!fill_bad);
+      kept_ways_distinct : assert (!way_twice);
+      fill_in_flight_consistent : assert (!fill_flight_bad);
       s2_unlocked_meets_no_holder :
       assert (!(out_valid && !cam_result.line_locked && !ahead_locked && s2_meets_holder));
     end
@@ -400,6 +736,11 @@ module pyl2_formal_lock
     if (rst_ni) begin
       cover_waiter_behind_holder : cover (waiter_behind_holder);
       cover_all_entries_hold : cover (mshr_holds == '1);
+      // victims: one evicting while another entry holds a line of the same set; a refill
+      cover_victim_held : cover (mshr_vheld != '0);
+      cover_victim_beside_holder :
+      cover (mshr_vheld[0] && mshr_holds[1] && set_of(mshr_vline[0]) == set_of(mshr_line[1]));
+      cover_fill_written : cover (s2_q.valid && s2_q.fill);
     end
   end
 

@@ -1,3 +1,5 @@
 // mshr unit bound checkers
 pyl2_mshr_sva.sv
 pyl2_fillq_sva.sv
+pyl2_mshr_line_sva.sv
+pyl2_mshr_file_sva.sv

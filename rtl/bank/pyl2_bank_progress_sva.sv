@@ -1,6 +1,7 @@
 // Bound checker for pyl2_bank, simulation side of the formal port properties: every accepted A
-// gets one D within a bound (2,000 cycles), Releases are acknowledged within it, and a grant of
-// E or M finds no other holder (holders tracked from grants, probe answers and releases).
+// gets one D within a bound (2,000 cycles), Releases are acknowledged within it, a grant of E or
+// M finds no other holder, and the directory (rows as written) or a live fill entry's image
+// names every holder (holders tracked from grants, probe answers and releases).
 
 module pyl2_bank_progress_sva
   import pyl2_pkg::*;
@@ -21,7 +22,15 @@ module pyl2_bank_progress_sva
     input b_msg_t b_msg,
 
     input logic   [DSLOTS-1:0] d_done,
-    input d_hdr_t [DSLOTS-1:0] d_hdr
+    input d_hdr_t [DSLOTS-1:0] d_hdr,
+
+    input bank_t                  bank_id,
+    input logic                   dir_wr_valid,
+    input set_t                   dir_wr_set,
+    input tag_row_t               dir_wr_row,
+    input logic       [FILLQ-1:0] fill_live,
+    input line_t      [FILLQ-1:0] fill_line,
+    input dir_entry_t [FILLQ-1:0] fill_dir
 );
   localparam int unsigned SOURCES = 1 << SOURCE_BITS;
   localparam int unsigned AGE_W = 16;
@@ -29,6 +38,9 @@ module pyl2_bank_progress_sva
   // the worst-wait target of the architecture; +sva_done_bound=N sets another (selftest)
   int unsigned done_bound;
   initial if (!$value$plusargs("sva_done_bound=%d", done_bound)) done_bound = 2000;
+  // +sva_incl_no_fill: leave the fill entries out of inclusion (selftest: the check must fire)
+  bit incl_no_fill;
+  initial incl_no_fill = $test$plusargs("sva_incl_no_fill");
 
   logic [CLIENTS-1:0][SOURCES-1:0] pending_q;
   logic [CLIENTS-1:0][SOURCES-1:0][AGE_W-1:0] age_q;
@@ -42,6 +54,26 @@ module pyl2_bank_progress_sva
   logic late_q;
   logic unexpected_q;
   logic second_writer_q;
+  logic not_included_q;
+
+  // directory rows as written (reset clears the array); fill entries a cycle ago
+  tag_row_t dir_rows[SETS];
+  logic [FILLQ-1:0] fill_live_q;
+  line_t [FILLQ-1:0] fill_line_q;
+
+  // clients of `mask` not named for `line` by the directory row or a live fill entry's image
+  function automatic client_mask_t uncovered(input line_t line, input client_mask_t mask,
+                                             input tag_row_t row);
+    client_mask_t named = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (row.ways[w].state != L2_INVALID && row.ways[w].tag == tag_of(line))
+        named = named | row.ways[w].sharers;
+    end
+    for (int f = 0; f < FILLQ; f++) begin
+      if (fill_live[f] && fill_line[f] == line && !incl_no_fill) named = named | fill_dir[f].sharers;
+    end
+    return mask & ~named;
+  endfunction
 
   function automatic client_mask_t bit_of(input int unsigned client);
     return client_mask_t'(1) << client;
@@ -57,6 +89,9 @@ module pyl2_bank_progress_sva
       late_q <= 1'b0;
       unexpected_q <= 1'b0;
       second_writer_q <= 1'b0;
+      not_included_q <= 1'b0;
+      for (int t = 0; t < SETS; t++) dir_rows[t] = '0;
+      fill_live_q <= '0;
       holders.delete();
       for (int c = 0; c < CLIENTS; c++) last_probe[c].delete();
     end else begin
@@ -126,6 +161,41 @@ module pyl2_bank_progress_sva
       for (int c = 0; c < CLIENTS; c++) begin
         releases_q[c] <= releases_q[c] + AGE_W'(release_added[c]) - AGE_W'(release_acked[c]);
       end
+      // inclusion, checked where it can first break: a row write that drops sharers (against
+      // the row after it), a grant done, and a fill entry freeing
+      begin
+        automatic logic not_included = 1'b0;
+        if (dir_wr_valid) begin
+          automatic tag_row_t old_row = dir_rows[dir_wr_set];
+          dir_rows[dir_wr_set] = dir_wr_row;
+          for (int w = 0; w < WAYS; w++) begin
+            if (old_row.ways[w].state != L2_INVALID) begin
+              automatic line_t l = line_of_tag(bank_id, old_row.ways[w].tag, dir_wr_set);
+              if (holders.exists(l) && uncovered(l, holders[l], dir_wr_row) != '0)
+                not_included = 1'b1;
+            end
+          end
+        end
+        for (int s = 0; s < DSLOTS; s++) begin
+          if (d_done[s] && (d_hdr[s].opcode == D_GRANT_DATA || d_hdr[s].opcode == D_GRANT) &&
+              !d_hdr[s].denied) begin
+            automatic line_t l = line_q[int'(d_hdr[s].client)][d_hdr[s].source];
+            if (uncovered(l, bit_of(int'(d_hdr[s].client)), dir_rows[set_of(l)]) != '0)
+              not_included = 1'b1;
+          end
+        end
+        for (int f = 0; f < FILLQ; f++) begin
+          if (fill_live_q[f] && !fill_live[f]) begin
+            automatic line_t l = fill_line_q[f];
+            if (holders.exists(l) && uncovered(l, holders[l], dir_rows[set_of(l)]) != '0)
+              not_included = 1'b1;
+          end
+        end
+        not_included_q <= not_included;
+      end
+      fill_live_q <= fill_live;
+      fill_line_q <= fill_line;
+
       late_q <= late;
       unexpected_q <= unexpected;
       second_writer_q <= second_writer;
@@ -138,6 +208,8 @@ module pyl2_bank_progress_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) !unexpected_q);
   single_writer_at_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !second_writer_q);
+  directory_includes_holders :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !not_included_q);
 
 endmodule
 
@@ -154,5 +226,12 @@ bind pyl2_bank pyl2_bank_progress_sva u_bank_progress_sva (
     .b_ready(b_out.ready),
     .b_msg  (b_out.msg),
     .d_done (d_out.done),
-    .d_hdr  (d_out.hdr)
+    .d_hdr  (d_out.hdr),
+    .bank_id(bank_id_i),
+    .dir_wr_valid(tagdir_bus.wr_valid),
+    .dir_wr_set(tagdir_bus.wr_set),
+    .dir_wr_row(tagdir_bus.wr_row),
+    .fill_live(u_mshr.fill_live),
+    .fill_line(u_mshr.fill_line),
+    .fill_dir(u_mshr.fill_dir)
 );
