@@ -10,6 +10,8 @@ cover
 cover: mode cover
 cover: depth 18
 timeout 600
+lock4: timeout 3000
+cover: timeout 1800
 
 [engines]
 smtbmc bitwuzla

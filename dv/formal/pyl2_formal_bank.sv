@@ -13,6 +13,7 @@ module pyl2_formal_bank
     parameter int unsigned LINES_USED = 4,  // lines the clients may request, from line 0
     parameter bit ATOMICS = 1'b1,  // clients may send Atomic
     parameter bit COVER_DEEP = 1'b0,  // also the covers of flows past about 20 cycles
+    parameter bit INCLUSION = 1'b1,  // check directory_includes_holders
     // four lines: three in set 0, so two ways must evict, and one in set 1
     localparam int unsigned LINES = 4,
     localparam int unsigned LINE_ID_W = 2,
@@ -755,6 +756,37 @@ module pyl2_formal_bank
     end
   end
 
+  // Inclusion: every client holding a line is a sharer in the directory, or in the image of a
+  // live fill entry of the line (its grant may go before its FILL pass). The directory is taken
+  // as the rows written (the array returns what was written; reset clears every row)
+  tag_row_t [SETS-1:0] dir_rows_q;
+  logic inclusion_bad;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) dir_rows_q <= '0;
+    else if (u_bank.tagdir_bus.wr_valid) dir_rows_q[u_bank.tagdir_bus.wr_set] <= u_bank.tagdir_bus.wr_row;
+  end
+  always_comb begin
+    inclusion_bad = 1'b0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      for (int l = 0; l < LINES; l++) begin
+        automatic line_t line = line_addr(line_id_t'(l));
+        automatic tag_row_t row = dir_rows_q[set_of(line)];
+        automatic logic covered = 1'b0;
+        for (int w = 0; w < WAYS; w++) begin
+          if (row.ways[w].state != L2_INVALID && row.ways[w].tag == tag_of(line) &&
+              row.ways[w].sharers[c])
+            covered = 1'b1;
+        end
+        for (int f = 0; f < FILLQ; f++) begin
+          if (u_bank.u_mshr.fill_live[f] && u_bank.u_mshr.fill_line[f] == line &&
+              u_bank.u_mshr.fill_dir[f].sharers[c])
+            covered = 1'b1;
+        end
+        if (state_q[c][l] != MESI_I && !covered) inclusion_bad = 1'b1;
+      end
+    end
+  end
+
   // memory side: unique tags, at most one burst per line (interface section 5), W framing
   logic rd_bad_line;
   logic wr_bad_line;
@@ -766,6 +798,7 @@ module pyl2_formal_bank
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       single_writer : assert (!two_writers);
+      if (INCLUSION) directory_includes_holders : assert (!inclusion_bad);
       acquire_done_in_bound : assert (!acquire_late);
       release_acked_in_bound : assert (!release_late);
       d_not_denied : assert (!d_denied);
@@ -835,7 +868,40 @@ module pyl2_formal_bank
       always_ff @(posedge clk_i) if (rst_ni) cover_atomic_ack : cover (atomic_seen);
     end
     if (LINES_USED >= 3) begin : g_evict
-      always_ff @(posedge clk_i) if (rst_ni) cover_writeback : cover (wr_take);
+      // Miss, eviction, writeback and refill sequences: writebacks answered on B, and GrantData of
+      // a line read from memory a second time (it was evicted in between)
+      logic [LINES-1:0][1:0] line_reads_q;
+      logic [2:0] writebacks_q;
+      logic [2:0] refills_q;
+      logic [CLIENTS-1:0] refill_done;
+      always_comb begin
+        for (int c = 0; c < CLIENTS; c++) begin
+          refill_done[c] = d_last_go[c] && (d_hdr_q[c].opcode == D_GRANT_DATA) &&
+              (line_reads_q[line_id_t'(d_hdr_q[c].source)] >= 2'd2);
+        end
+      end
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          line_reads_q <= '0;
+          writebacks_q <= '0;
+          refills_q <= '0;
+        end else begin
+          if (rd_take && line_reads_q[line_id(mem.rd_line)] != 2'd3)
+            line_reads_q[line_id(mem.rd_line)] <= line_reads_q[line_id(mem.rd_line)] + 1'b1;
+          if ((b_send != '0) && writebacks_q != 3'd7)
+            writebacks_q <= writebacks_q + 3'(b_send[0]) + 3'(b_send[1]);
+          if ((refill_done != '0) && refills_q != 3'd7)
+            refills_q <= refills_q + 3'(refill_done[0]) + 3'(refill_done[1]);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (rst_ni) begin
+          cover_writeback : cover (wr_take);
+          cover_one_evict_refill : cover (writebacks_q >= 3'd1 && refills_q >= 3'd1);
+          cover_two_evict_refills : cover (writebacks_q >= 3'd2 && refills_q >= 3'd2);
+        end
+      end
     end
   end
 
