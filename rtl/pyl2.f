@@ -5,6 +5,7 @@ if/pyl2_c_if.sv
 if/pyl2_e_if.sv
 if/pyl2_b_if.sv
 if/pyl2_dslot_if.sv
+if/pyl2_dlane_if.sv
 if/pyl2_mem_if.sv
 if/pyl2_tagdir_if.sv
 if/pyl2_data_if.sv
@@ -25,4 +26,6 @@ common/pyl2_sram_1r1w.sv
 -F mem/mem.f
 -F csr/csr.f
 -F cmo/cmo.f
+// D lane select of each bank, beside it in pyl2_top
+bank/pyl2_d_lanes.sv
 top/pyl2_top.sv

@@ -11,4 +11,5 @@ sva/pyl2_fifo_sva.sv
 -F mem/mem_sva.f
 -F csr/csr_sva.f
 -F cmo/cmo_sva.f
+bank/pyl2_d_lanes_sva.sv
 -F top/top_sva.f

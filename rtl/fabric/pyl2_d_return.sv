@@ -1,24 +1,23 @@
-// Per-client D return: round-robin over banks, oldest slot first within a bank,
-// all beats of a message before the next, into the D return register that
-// drives the client port.
+// Per-client D return: asks one bank a cycle for one beat (the next beat of the
+// message in progress, else beat 0 from the next bank round-robin that has one
+// ready) while its two-entry D return buffer has room; a served beat arrives on
+// one of the banks' lanes a cycle later. The head entry drives the client port.
 
 module pyl2_d_return
   import pyl2_pkg::*;
 #(
-    parameter int unsigned SLOTS = DSLOTS
+    parameter int unsigned CLIENT = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Slots of every bank; oldest_i marks this client's oldest ready slot per bank
-    input logic       [BANKS-1:0][SLOTS-1:0]            oldest_i,
-    input d_hdr_t     [BANKS-1:0][SLOTS-1:0]            slot_hdr_i,
-    input logic       [BANKS-1:0][SLOTS-1:0][BEATS-1:0] slot_beat_valid_i,
-    input beat_data_t [BANKS-1:0][SLOTS-1:0][BEATS-1:0] slot_data_i,
-    input logic       [BANKS-1:0][SLOTS-1:0][BEATS-1:0] slot_corrupt_i,
-
-    output logic [BANKS-1:0][SLOTS-1:0] slot_done_o,  // last beat taken by the client
-    output logic [BANKS-1:0][SLOTS-1:0] slot_busy_o,  // slot held by this client
+    input  logic       [BANKS-1:0]             ready_i,  // this client has a message ready in bank b
+    output logic       [BANKS-1:0]             ask_o,
+    input  logic       [BANKS-1:0][DLANES-1:0] lane_valid_i,
+    input  d_hdr_t     [BANKS-1:0][DLANES-1:0] lane_hdr_i,
+    input  beat_data_t [BANKS-1:0][DLANES-1:0] lane_data_i,
+    input  logic       [BANKS-1:0][DLANES-1:0] lane_corrupt_i,
+    input  logic       [BANKS-1:0][DLANES-1:0] lane_last_i,
 
     output logic                   d_valid_o,
     input  logic                   d_ready_i,
@@ -30,141 +29,126 @@ module pyl2_d_return
     output logic                   d_corrupt_o,
     output logic [  DATA_BITS-1:0] d_data_o
 );
-  typedef logic [BANKS-1:0][SLOTS-1:0] slot_sel_t;  // one-hot over all slots of all banks
+  typedef struct packed {
+    d_hdr_t     hdr;
+    beat_data_t data;
+    logic       corrupt;
+  } d_beat_t;
 
-  // Message in progress: its slot and the next beat to load
-  logic active_q;
-  slot_sel_t active_sel_q;
-  beat_t next_beat_q;
-  beat_t last_beat_q;
+  logic [BANKS-1:0][DLANES-1:0] match;
+  logic arrive;
+  logic arrive_last;
+  bank_t arrive_bank;
+  d_beat_t arrive_beat;
 
-  // D return register
-  logic out_valid_q;
-  slot_sel_t out_sel_q;
-  logic out_last_q;  // holds the last beat of its message
-  d_hdr_t out_hdr_q;
-  beat_data_t out_data_q;
-  logic out_corrupt_q;
+  logic active_q;  // a message in progress: its later beats come from active_bank_q
+  bank_t active_bank_q;
+  logic active;
+  bank_t active_bank;
+  logic [BANKS-1:0] prio_mask_q;  // ones above the bank of the last message started
+  logic [BANKS-1:0] prio_mask;
+  logic [BANKS-1:0] masked_ready;
+  logic [BANKS-1:0] rr_pick;
+  logic room;
 
-  logic out_free;
-  logic [BANKS-1:0] bank_request;
-  logic [BANKS-1:0] bank_grant;
-  logic [BANK_W-1:0] unused_grant_index;
-  slot_sel_t start_sel;
-  logic start;
-  slot_sel_t sel;
-  beat_t beat;
-  logic beat_ready;
-  logic load;
-  d_hdr_t sel_hdr;
-  beat_data_t sel_data;
-  logic sel_corrupt;
-  beat_t sel_last_beat;
+  // D return buffer: head drives the port, second entry takes a beat the head cannot
+  logic head_valid_q;
+  logic second_valid_q;
+  d_beat_t head_q;
+  d_beat_t second_q;
+  logic pop;
 
-  assign out_free = !out_valid_q || d_ready_i;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_request
-    assign bank_request[b] = oldest_i[b] != '0;
-  end
-
-  pyl2_rr_arb #(
-      .N(BANKS)
-  ) u_bank_rr (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(bank_request),
-      .advance_i(start),
-      .grant_o(bank_grant),
-      .grant_index_o(unused_grant_index)
-  );
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_start_sel
-    assign start_sel[b] = bank_grant[b] ? oldest_i[b] : '0;
-  end
-
-  assign start = !active_q && out_free && (bank_request != '0);
-
-  // One select for both cases: a new message's beat 0, or the next beat of the
-  // message in progress once the bank has written it
-  assign sel   = active_q ? active_sel_q : start_sel;
-  assign beat  = active_q ? next_beat_q : '0;
-
+  // At most one lane carries a beat for this client: it asked one bank last cycle
   always_comb begin
-    sel_hdr = '0;
-    sel_data = '0;
-    sel_corrupt = 1'b0;
-    beat_ready = 1'b0;
+    arrive = 1'b0;
+    arrive_last = 1'b0;
+    arrive_bank = '0;
+    arrive_beat = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (sel[b][s]) begin
-          sel_hdr = sel_hdr | slot_hdr_i[b][s];
-          sel_data = sel_data | slot_data_i[b][s][beat];
-          sel_corrupt = sel_corrupt | slot_corrupt_i[b][s][beat];
-          beat_ready = beat_ready | slot_beat_valid_i[b][s][beat];
+      for (int unsigned l = 0; l < DLANES; l++) begin
+        match[b][l] = lane_valid_i[b][l] && (lane_hdr_i[b][l].client == client_t'(CLIENT));
+        if (match[b][l]) begin
+          arrive = 1'b1;
+          arrive_last = arrive_last | lane_last_i[b][l];
+          arrive_bank = arrive_bank | bank_t'(b);
+          arrive_beat.hdr = arrive_beat.hdr | lane_hdr_i[b][l];
+          arrive_beat.data = arrive_beat.data | lane_data_i[b][l];
+          arrive_beat.corrupt = arrive_beat.corrupt | lane_corrupt_i[b][l];
         end
       end
     end
   end
 
-  assign sel_last_beat = beat_t'(d_beats(sel_hdr.opcode) - 1);
-  assign load = out_free && (active_q ? beat_ready : start);
+  assign active = arrive ? !arrive_last : active_q;
+  assign active_bank = arrive ? arrive_bank : active_bank_q;
+
+  assign pop = head_valid_q && d_ready_i;
+  // a beat asked now arrives next cycle: room if the buffer keeps a free entry then
+  assign room = (2'(head_valid_q) + 2'(second_valid_q) + 2'(arrive) - 2'(pop)) <= 2'd1;
+
+  // a message that starts arriving now moves the priority past its bank at once
+  assign prio_mask = (arrive && !active_q) ?
+      (~((BANKS'(1) << arrive_bank) - 1'b1) & ~(BANKS'(1) << arrive_bank)) : prio_mask_q;
+  assign masked_ready = ready_i & prio_mask;
+  assign rr_pick = (masked_ready != '0) ? (masked_ready & (~masked_ready + 1'b1)) :
+      (ready_i & (~ready_i + 1'b1));
+
+  always_comb begin
+    ask_o = '0;
+    if (room) ask_o = active ? (BANKS'(1) << active_bank) : rr_pick;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-      active_sel_q <= '0;
-      next_beat_q <= '0;
-      last_beat_q <= '0;
-    end else if (load) begin
-      if (active_q) begin
-        if (next_beat_q == last_beat_q) active_q <= 1'b0;
-        next_beat_q <= next_beat_q + 1'b1;
-      end else if (sel_last_beat != '0) begin
-        active_q <= 1'b1;
-        active_sel_q <= start_sel;
-        next_beat_q <= beat_t'(1);
-        last_beat_q <= sel_last_beat;
-      end
+      active_bank_q <= '0;
+      prio_mask_q <= '1;
+    end else begin
+      active_q <= active;
+      active_bank_q <= active_bank;
+      prio_mask_q <= prio_mask;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_sel_q   <= '0;
-      out_last_q  <= 1'b0;
-    end else if (load) begin
-      out_valid_q <= 1'b1;
-      out_sel_q   <= sel;
-      out_last_q  <= active_q ? (next_beat_q == last_beat_q) : (sel_last_beat == '0);
-    end else if (d_ready_i) begin
-      out_valid_q <= 1'b0;
+      head_valid_q   <= 1'b0;
+      second_valid_q <= 1'b0;
+    end else begin
+      if (!head_valid_q || pop) begin
+        head_valid_q   <= second_valid_q || arrive;
+        second_valid_q <= second_valid_q && arrive;
+      end else if (arrive) begin
+        second_valid_q <= 1'b1;
+      end
     end
   end
 
-  // Payload registers need no reset: read only while out_valid_q is set
+  // Payload needs no reset: read only under its valid
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      out_hdr_q <= sel_hdr;
-      out_data_q <= sel_data;
-      out_corrupt_q <= sel_corrupt;
+    if (!head_valid_q || pop) begin
+      if (second_valid_q) begin
+        head_q <= second_q;
+        if (arrive) second_q <= arrive_beat;
+      end else if (arrive) begin
+        head_q <= arrive_beat;
+      end
+    end else if (arrive) begin
+      second_q <= arrive_beat;
     end
   end
 
-  assign slot_done_o = (out_valid_q && d_ready_i && out_last_q) ? out_sel_q : '0;
-  assign slot_busy_o = (active_q ? active_sel_q : '0) | (out_valid_q ? out_sel_q : '0);
-
-  // The client field chose this arbiter; it is not sent
+  // The client field chose this return; it is not sent
   client_t unused_client;
-  assign unused_client = out_hdr_q.client;
+  assign unused_client = head_q.hdr.client;
 
-  assign d_valid_o = out_valid_q;
-  assign d_opcode_o = out_hdr_q.opcode;
-  assign d_param_o = out_hdr_q.param;
-  assign d_source_o = out_hdr_q.source;
-  assign d_sink_o = out_hdr_q.sink;
-  assign d_denied_o = out_hdr_q.denied;
-  assign d_corrupt_o = out_corrupt_q;
-  assign d_data_o = out_data_q;
+  assign d_valid_o = head_valid_q;
+  assign d_opcode_o = head_q.hdr.opcode;
+  assign d_param_o = head_q.hdr.param;
+  assign d_source_o = head_q.hdr.source;
+  assign d_sink_o = head_q.hdr.sink;
+  assign d_denied_o = head_q.hdr.denied;
+  assign d_corrupt_o = head_q.corrupt;
+  assign d_data_o = head_q.data;
 
 endmodule

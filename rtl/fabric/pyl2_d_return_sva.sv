@@ -1,11 +1,10 @@
-// Bound checker for pyl2_d_return: client D valid/ready rules, the beats of one
-// message contiguous and in order from one slot, done once with the last beat.
+// Bound checker for pyl2_d_return: client D valid/ready rules, one bank asked a
+// cycle, a message's beats from one bank and together at the port, never a beat
+// into a full buffer, last by the opcode.
 
 module pyl2_d_return_sva
   import pyl2_pkg::*;
-#(
-    parameter int unsigned SLOTS = DSLOTS
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -19,13 +18,14 @@ module pyl2_d_return_sva
     input logic                   d_corrupt_o,
     input logic [  DATA_BITS-1:0] d_data_o,
 
-    input logic [BANKS-1:0][SLOTS-1:0] out_sel_q,
-    input logic                        out_last_q,
-    input logic [BANKS-1:0][SLOTS-1:0] start_sel,
-    input logic                        start,
-    input logic                        load,
-    input logic [BANKS-1:0][SLOTS-1:0] slot_busy_o,
-    input logic [BANKS-1:0][SLOTS-1:0] slot_done_o
+    input logic [BANKS-1:0] ask_o,
+    input logic             arrive,
+    input logic             arrive_last,
+    input bank_t            arrive_bank,
+    input d_hdr_t           arrive_hdr,
+    input logic             head_valid_q,
+    input logic             second_valid_q,
+    input logic             pop
 );
   localparam int unsigned D_PAYLOAD_W = D_OPCODE_W + D_PARAM_W + SOURCE_BITS + SINK_W + 2 +
       DATA_BITS;
@@ -40,54 +40,63 @@ module pyl2_d_return_sva
       .payload({d_opcode_o, d_param_o, d_source_o, d_sink_o, d_denied_o, d_corrupt_o, d_data_o})
   );
 
-  // Count beats at the client port, independently of the arbiter's own counter
-  logic [BEAT_W:0] beat_count_q;
-  logic [BANKS-1:0][SLOTS-1:0] msg_sel_q;
-  logic [D_OPCODE_W+SOURCE_BITS+SINK_W-1:0] msg_hdr_q;
-  logic [BEAT_W:0] last_index;
-  logic accept;
+  // Beats counted independently at the lanes and at the port
+  logic [BEAT_W:0] in_count_q;
+  bank_t in_bank_q;
+  d_hdr_t in_hdr_q;
+  logic [BEAT_W:0] out_count_q;
+  logic [D_OPCODE_W+SOURCE_BITS+SINK_W-1:0] out_hdr_q;
+  logic [BANKS-1:0] ask_q;
+  logic [BEAT_W:0] in_last_index;
+  logic [BEAT_W:0] out_last_index;
 
-  assign accept = d_valid_o && d_ready_i;
-  assign last_index = (d_opcode_o == D_GRANT_DATA) ? (BEAT_W + 1)'(BEATS - 1) : '0;
+  assign in_last_index = (BEAT_W + 1)'(d_beats(arrive_hdr.opcode) - 1);
+  assign out_last_index = (d_opcode_o == D_GRANT_DATA) ? (BEAT_W + 1)'(BEATS - 1) : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      beat_count_q <= '0;
-    end else if (accept) begin
-      beat_count_q <= (beat_count_q == last_index) ? '0 : beat_count_q + 1'b1;
-      if (beat_count_q == '0) begin
-        msg_sel_q <= out_sel_q;
-        msg_hdr_q <= {d_opcode_o, d_source_o, d_sink_o};
+      in_count_q <= '0;
+      out_count_q <= '0;
+      ask_q <= '0;
+    end else begin
+      ask_q <= ask_o;
+      if (arrive) begin
+        in_count_q <= arrive_last ? '0 : in_count_q + 1'b1;
+        if (in_count_q == '0) begin
+          in_bank_q <= arrive_bank;
+          in_hdr_q  <= arrive_hdr;
+        end
+      end
+      if (d_valid_o && d_ready_i) begin
+        out_count_q <= (out_count_q == out_last_index) ? '0 : out_count_q + 1'b1;
+        if (out_count_q == '0) out_hdr_q <= {d_opcode_o, d_source_o, d_sink_o};
       end
     end
   end
 
-  d_sel_one_hot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d_valid_o |-> $onehot(out_sel_q));
+  ask_one_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ask_o));
+  beat_from_asked_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arrive |-> ask_q[arrive_bank]);
+  beat_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arrive |-> !(head_valid_q && !pop && second_valid_q));
+  lane_beats_of_one_message :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arrive && (in_count_q != '0) |->
+                       (arrive_bank == in_bank_q) && (arrive_hdr == in_hdr_q));
+  lane_last_by_opcode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   arrive |-> (arrive_last == (in_count_q == in_last_index)));
   d_beats_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   d_valid_o && (beat_count_q != '0) |->
-                       (out_sel_q == msg_sel_q) && ({d_opcode_o, d_source_o, d_sink_o} == msg_hdr_q));
-  d_last_by_opcode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   d_valid_o |-> (out_last_q == (beat_count_q == last_index)));
-  d_done_with_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (slot_done_o != '0) == (accept && out_last_q));
-  d_done_one_hot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_done_o));
-  // No slot sent twice: a new message never comes from a slot still held
-  d_start_fresh_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   start && load |-> ((start_sel & slot_busy_o) == '0) && $onehot(
-      start_sel
-  ));
+                   d_valid_o && (out_count_q != '0) |->
+                       ({d_opcode_o, d_source_o, d_sink_o} == out_hdr_q));
 
 endmodule
 
-bind pyl2_d_return pyl2_d_return_sva #(
-    .SLOTS(SLOTS)
-) u_d_return_sva (
+bind pyl2_d_return pyl2_d_return_sva u_d_return_sva (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .d_valid_o(d_valid_o),
@@ -99,11 +108,12 @@ bind pyl2_d_return pyl2_d_return_sva #(
     .d_denied_o(d_denied_o),
     .d_corrupt_o(d_corrupt_o),
     .d_data_o(d_data_o),
-    .out_sel_q(out_sel_q),
-    .out_last_q(out_last_q),
-    .start_sel(start_sel),
-    .start(start),
-    .load(load),
-    .slot_busy_o(slot_busy_o),
-    .slot_done_o(slot_done_o)
+    .ask_o(ask_o),
+    .arrive(arrive),
+    .arrive_last(arrive_last),
+    .arrive_bank(arrive_bank),
+    .arrive_hdr(arrive_beat.hdr),
+    .head_valid_q(head_valid_q),
+    .second_valid_q(second_valid_q),
+    .pop(pop)
 );

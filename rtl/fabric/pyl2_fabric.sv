@@ -1,5 +1,5 @@
 // Client-side fabric: per-client A, B, C, D and E adapters between the flat client
-// ports and the per-bank channel interfaces (A candidates, C, E, B, D slots).
+// ports and the per-bank channel interfaces (A candidates, C, E, B, D lanes).
 
 module pyl2_fabric
   import pyl2_pkg::*;
@@ -53,7 +53,7 @@ module pyl2_fabric
     pyl2_c_if.fabric     c_out[BANKS],
     pyl2_e_if.fabric     e_out[BANKS],
     pyl2_b_if.fabric     b_in [BANKS],
-    pyl2_dslot_if.fabric d_in [BANKS],
+    pyl2_dlane_if.fabric d_in [BANKS],
 
     input  logic     [  BANKS-1:0] bank_ready_i,  // tag initialisation done
     output err_rpt_t [CLIENTS-1:0] err_o          // client protocol errors, one source per client
@@ -75,13 +75,11 @@ module pyl2_fabric
   logic [BANKS-1:0] e_valid;
   client_t [BANKS-1:0] e_client;
   gack_id_t [BANKS-1:0] e_entry;
-  logic [BANKS-1:0][DSLOTS-1:0] slot_valid;
-  d_hdr_t [BANKS-1:0][DSLOTS-1:0] slot_hdr;
-  logic [BANKS-1:0][DSLOTS-1:0][BEATS-1:0] slot_beat_valid;
-  beat_data_t [BANKS-1:0][DSLOTS-1:0][BEATS-1:0] slot_data;
-  logic [BANKS-1:0][DSLOTS-1:0][BEATS-1:0] slot_corrupt;
-  logic [BANKS-1:0][DSLOTS-1:0] slot_done;
-  logic [BANKS-1:0][DSLOTS-1:0] slot_busy;
+  logic [BANKS-1:0][DLANES-1:0] lane_valid;
+  d_hdr_t [BANKS-1:0][DLANES-1:0] lane_hdr;
+  beat_data_t [BANKS-1:0][DLANES-1:0] lane_data;
+  logic [BANKS-1:0][DLANES-1:0] lane_corrupt;
+  logic [BANKS-1:0][DLANES-1:0] lane_last;
 
   // Per-client signals
   logic [CLIENTS-1:0][BANKS-1:0] cand_valid;
@@ -97,10 +95,8 @@ module pyl2_fabric
   beat_data_t [CLIENTS-1:0] c_head_data;
   logic [CLIENTS-1:0] c_head_corrupt;
   logic [CLIENTS-1:0] c_head_last;
-  logic [BANKS-1:0][CLIENTS-1:0][DSLOTS-1:0] oldest;  // per bank, per client
-  logic [CLIENTS-1:0][BANKS-1:0][DSLOTS-1:0] client_oldest;
-  logic [CLIENTS-1:0][BANKS-1:0][DSLOTS-1:0] client_done;
-  logic [CLIENTS-1:0][BANKS-1:0][DSLOTS-1:0] client_busy;
+  logic [CLIENTS-1:0][BANKS-1:0] d_ready_in_bank;
+  logic [CLIENTS-1:0][BANKS-1:0] d_ask;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_if
     // The I/O port's candidate (index CLIENTS) is idle until the DMA adapter lands
@@ -128,12 +124,15 @@ module pyl2_fabric
     assign b_msg[b] = b_in[b].msg;
     assign b_in[b].ready = b_ready[b];
 
-    assign slot_valid[b] = d_in[b].valid;
-    assign slot_hdr[b] = d_in[b].hdr;
-    assign slot_beat_valid[b] = d_in[b].beat_valid;
-    assign slot_data[b] = d_in[b].data;
-    assign slot_corrupt[b] = d_in[b].corrupt;
-    assign d_in[b].done = slot_done[b];
+    assign lane_valid[b] = d_in[b].valid;
+    assign lane_hdr[b] = d_in[b].hdr;
+    assign lane_data[b] = d_in[b].data;
+    assign lane_corrupt[b] = d_in[b].corrupt;
+    assign lane_last[b] = d_in[b].last;
+    for (genvar c = 0; c < CLIENTS; c++) begin : g_d_client
+      assign d_ready_in_bank[c][b] = d_in[b].ready[c];
+      assign d_in[b].ask[c] = d_ask[c][b];
+    end
   end
 
   // Only the client candidates' take bits are used
@@ -274,54 +273,20 @@ module pyl2_fabric
   // ---------------------------------------------------------------------------
   // D
   // ---------------------------------------------------------------------------
-  for (genvar b = 0; b < BANKS; b++) begin : g_d_order
-    logic [DSLOTS-1:0] beat0_valid;
-
-    for (genvar s = 0; s < DSLOTS; s++) begin : g_beat0
-      assign beat0_valid[s] = slot_beat_valid[b][s][0];
-    end
-
-    // A slot belongs to one client (its hdr.client), so OR-ing is a plain merge
-    always_comb begin
-      slot_done[b] = '0;
-      slot_busy[b] = '0;
-      for (int unsigned c = 0; c < CLIENTS; c++) begin
-        slot_done[b] = slot_done[b] | client_done[c][b];
-        slot_busy[b] = slot_busy[b] | client_busy[c][b];
-      end
-    end
-
-    pyl2_d_order #(
-        .SLOTS(DSLOTS)
-    ) u_d_order (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .slot_valid_i(slot_valid[b]),
-        .slot_hdr_i(slot_hdr[b]),
-        .slot_beat0_valid_i(beat0_valid),
-        .slot_done_i(slot_done[b]),
-        .slot_busy_i(slot_busy[b]),
-        .oldest_o(oldest[b])
-    );
-  end
-
+  // Each client's return sees only the banks' lanes (DLANES x BANKS beats)
   for (genvar c = 0; c < CLIENTS; c++) begin : g_d_return
-    for (genvar b = 0; b < BANKS; b++) begin : g_oldest
-      assign client_oldest[c][b] = oldest[b][c];
-    end
-
     pyl2_d_return #(
-        .SLOTS(DSLOTS)
+        .CLIENT(c)
     ) u_d_return (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .oldest_i(client_oldest[c]),
-        .slot_hdr_i(slot_hdr),
-        .slot_beat_valid_i(slot_beat_valid),
-        .slot_data_i(slot_data),
-        .slot_corrupt_i(slot_corrupt),
-        .slot_done_o(client_done[c]),
-        .slot_busy_o(client_busy[c]),
+        .ready_i(d_ready_in_bank[c]),
+        .ask_o(d_ask[c]),
+        .lane_valid_i(lane_valid),
+        .lane_hdr_i(lane_hdr),
+        .lane_data_i(lane_data),
+        .lane_corrupt_i(lane_corrupt),
+        .lane_last_i(lane_last),
         .d_valid_o(client_d_valid_o[c]),
         .d_ready_i(client_d_ready_i[c]),
         .d_opcode_o(client_d_opcode_o[c]),

@@ -1,5 +1,5 @@
 // Bound checker for pyl2_fabric: valid/ready rules on the client outputs, the A
-// candidates and C into the banks; C messages whole per bank; D slot ownership.
+// candidates and C into the banks; C messages whole per bank; D lane beats only for a client that asked.
 
 module pyl2_fabric_sva
   import pyl2_pkg::*;
@@ -26,11 +26,9 @@ module pyl2_fabric_sva
     input logic       [BANKS-1:0] c_corrupt,
     input logic       [BANKS-1:0] c_last,
 
-    input logic   [  BANKS-1:0][DSLOTS-1:0]             slot_valid,
-    input d_hdr_t [  BANKS-1:0][DSLOTS-1:0]             slot_hdr,
-    input logic   [  BANKS-1:0][DSLOTS-1:0]             slot_done,
-    input logic   [CLIENTS-1:0][ BANKS-1:0][DSLOTS-1:0] client_busy,
-    input logic   [CLIENTS-1:0][ BANKS-1:0][DSLOTS-1:0] client_done
+    input logic   [  BANKS-1:0][DLANES-1:0] lane_valid,
+    input d_hdr_t [  BANKS-1:0][DLANES-1:0] lane_hdr,
+    input logic   [CLIENTS-1:0][ BANKS-1:0] d_ask
 );
   localparam int unsigned B_PAYLOAD_W = B_OPCODE_W + ADDR_BITS;
   localparam int unsigned C_PAYLOAD_W = $bits(c_hdr_t) + DATA_BITS + 2;
@@ -114,28 +112,40 @@ module pyl2_fabric_sva
         c_hdr[b].line
     ) == bank_t'(b)));
 
-    // D slots: held by its own client only, never by two, and only while valid;
-    // done only for a held slot, which is then let go
-    for (genvar s = 0; s < DSLOTS; s++) begin : g_slot
-      logic [CLIENTS-1:0] holders;
-
-      for (genvar c = 0; c < CLIENTS; c++) begin : g_holder
-        assign holders[c] = client_busy[c][b][s];
-
-        slot_held_by_owner :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-                         client_busy[c][b][s] |-> slot_valid[b][s] &&
-                                                  (slot_hdr[b][s].client == client_t'(c)));
-        done_only_when_held :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-                         client_done[c][b][s] |-> client_busy[c][b][s]);
-      end
-
-      slot_one_holder :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders));
-      done_lets_go :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) slot_done[b][s] |=> (holders == '0));
+    // D lanes: a beat goes only to a client that asked this bank in the cycle
+    // before, and no two lanes of a bank carry the same client
+    logic [CLIENTS-1:0] asked_q;
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) asked_q <= '0;
+      else for (int c = 0; c < CLIENTS; c++) asked_q[c] <= d_ask[c][b];
     end
+
+    for (genvar l = 0; l < DLANES; l++) begin : g_lane
+      lane_only_when_asked :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       lane_valid[b][l] |-> asked_q[lane_hdr[b][l].client]);
+      for (genvar m = l + 1; m < DLANES; m++) begin : g_other
+        lanes_distinct_clients :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         lane_valid[b][l] && lane_valid[b][m] |->
+                             (lane_hdr[b][l].client != lane_hdr[b][m].client));
+      end
+    end
+  end
+
+  // A client asks at most one bank a cycle, so at most one lane of all banks is its
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_d_client
+    logic [BANKS*DLANES-1:0] mine;
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      for (genvar l = 0; l < DLANES; l++) begin : g_lane
+        assign mine[b*DLANES+l] = lane_valid[b][l] && (lane_hdr[b][l].client == client_t'(c));
+      end
+    end
+
+    ask_one_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(d_ask[c]));
+    one_beat_per_client :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mine));
   end
 
 endmodule
@@ -159,9 +169,7 @@ bind pyl2_fabric pyl2_fabric_sva u_fabric_sva (
     .c_data(c_data),
     .c_corrupt(c_corrupt),
     .c_last(c_last),
-    .slot_valid(slot_valid),
-    .slot_hdr(slot_hdr),
-    .slot_done(slot_done),
-    .client_busy(client_busy),
-    .client_done(client_done)
+    .lane_valid(lane_valid),
+    .lane_hdr(lane_hdr),
+    .d_ask(d_ask)
 );

@@ -183,7 +183,8 @@ module pyl2_top
   pyl2_c_if c_bus[BANKS] ();
   pyl2_e_if e_bus[BANKS] ();
   pyl2_b_if b_bus[BANKS] ();
-  pyl2_dslot_if #(.SLOTS(DSLOTS)) d_bus[BANKS] ();
+  pyl2_dslot_if #(.SLOTS(DSLOTS)) d_bus[BANKS] ();  // bank D slots to its lane select
+  pyl2_dlane_if d_lane_bus[BANKS] ();  // lanes to the fabric
   pyl2_mem_if mem_bus[BANKS] ();
   pyl2_cmo_if cmo_bus[BANKS] ();
   pyl2_dma_if dma_bus[BANKS] ();
@@ -241,7 +242,7 @@ module pyl2_top
       .c_out(c_bus),
       .e_out(e_bus),
       .b_in(b_bus),
-      .d_in(d_bus),
+      .d_in(d_lane_bus),
       .bank_ready_i(bank_ready),
       .err_o(fabric_err)
   );
@@ -270,6 +271,14 @@ module pyl2_top
         .cmo_err_o(cmo_bus[b].error),
         .wb_await_b_o(cmo_bus[b].wb_await_b),
         .wb_b_done_o(cmo_bus[b].wb_b_done)
+    );
+
+    // The bank's D slots leave on DLANES beat lanes; the fabric sees only these
+    pyl2_d_lanes u_d_lanes (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .slots(d_bus[b]),
+        .lanes(d_lane_bus[b])
     );
   end
 

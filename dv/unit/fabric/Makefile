@@ -18,11 +18,11 @@ defines = $(shell set -- $(CONFIG_$(1)); echo +define+PYL2_CLIENTS=$$1 +define+P
   +define+PYL2_WAYS=$$3 +define+PYL2_KIB=$$4 +define+PYL2_MSHRS=$$5 +define+PYL2_DATA_BITS=$$6)
 
 RTL_SOURCES := $(ROOT)/rtl/pkg/pyl2_pkg.sv \
-  $(addprefix $(ROOT)/rtl/if/,pyl2_acand_if.sv pyl2_c_if.sv pyl2_e_if.sv pyl2_b_if.sv pyl2_dslot_if.sv) \
+  $(addprefix $(ROOT)/rtl/if/,pyl2_acand_if.sv pyl2_c_if.sv pyl2_e_if.sv pyl2_b_if.sv pyl2_dslot_if.sv pyl2_dlane_if.sv) \
   $(ROOT)/rtl/common/pyl2_fifo.sv $(ROOT)/rtl/common/pyl2_rr_arb.sv \
-  -F $(ROOT)/rtl/fabric/fabric.f
+  -F $(ROOT)/rtl/fabric/fabric.f $(ROOT)/rtl/bank/pyl2_d_lanes.sv
 SVA_SOURCES := $(ROOT)/rtl/sva/pyl2_handshake_sva.sv $(ROOT)/rtl/sva/pyl2_fifo_sva.sv \
-  -F $(ROOT)/rtl/fabric/fabric_sva.f
+  -F $(ROOT)/rtl/fabric/fabric_sva.f $(ROOT)/rtl/bank/pyl2_d_lanes_sva.sv
 SOURCES := $(RTL_SOURCES) $(SVA_SOURCES) fabric_harness.sv tb_fabric.sv
 
 .PHONY: all lint clean

@@ -1,5 +1,5 @@
 // pyl2_fabric with the bank sides of its interfaces as flat ports, for standalone
-// lint and the unit testbench.
+// lint and the unit testbench; each bank's D slots reach it through its lane select.
 
 module fabric_harness
   import pyl2_pkg::*;
@@ -68,6 +68,7 @@ module fabric_harness
   pyl2_e_if e_out[BANKS] ();
   pyl2_b_if b_in[BANKS] ();
   pyl2_dslot_if #(.SLOTS(DSLOTS)) d_in[BANKS] ();
+  pyl2_dlane_if d_lane[BANKS] ();
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign acand_valid_o[b] = acand[b].valid;
@@ -91,6 +92,13 @@ module fabric_harness
     assign d_in[b].data = d_data_i[b];
     assign d_in[b].corrupt = d_corrupt_i[b];
     assign d_done_o[b] = d_in[b].done;
+
+    pyl2_d_lanes u_d_lanes (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .slots(d_in[b]),
+        .lanes(d_lane[b])
+    );
   end
 
   pyl2_fabric u_fabric (
@@ -131,7 +139,7 @@ module fabric_harness
       .c_out(c_out),
       .e_out(e_out),
       .b_in(b_in),
-      .d_in(d_in),
+      .d_in(d_lane),
       .bank_ready_i(bank_ready_i),
       .err_o(err_o)
   );

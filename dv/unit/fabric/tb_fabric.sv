@@ -692,7 +692,7 @@ module tb_fabric;
   d_msg_t d_expect[BANKS][CLIENTS][$];  // in the order the slots became valid
   int d_beat_delay[BANKS][DSLOTS][BEATS];  // cycles until each later beat is written
   longint unsigned d_valid_cycle[BANKS][DSLOTS];
-  logic [BANKS-1:0][DSLOTS-1:0] d_done_expected;
+  int unsigned d_done_count[BANKS][DSLOTS];  // dones not yet matched by a last beat at a client
   d_msg_t d_rx_msg[CLIENTS];
   int unsigned d_rx_beat[CLIENTS];
   int d_rx_bank[CLIENTS];
@@ -815,12 +815,18 @@ module tb_fabric;
   end
 
   // Client receivers: beats of one message in a row, each message once, per
-  // bank in slot order; done in the cycle the last beat is taken
+  // bank in slot order; the slot's done comes once per message, with its last
+  // beat leaving the bank's lane select, so before the client takes that beat
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < CLIENTS; c++) d_rx_beat[c] = 0;
+      for (int b = 0; b < BANKS; b++) for (int s = 0; s < DSLOTS; s++) d_done_count[b][s] = 0;
     end else begin
-      d_done_expected = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int s = 0; s < DSLOTS; s++) begin
+          if (bank_d_done[b][s]) d_done_count[b][s]++;
+        end
+      end
       for (int c = 0; c < CLIENTS; c++) begin
         if (client_d_valid[c] && client_d_ready[c]) begin
           int unsigned beat;
@@ -858,7 +864,10 @@ module tb_fabric;
           beat++;
           if (beat == data_beats_d(int'(client_d_opcode[c]))) begin
             if (d_rx_bank[c] >= 0) begin
-              d_done_expected[d_rx_bank[c]][d_rx_msg[c].slot] = 1'b1;
+              if (d_done_count[d_rx_bank[c]][d_rx_msg[c].slot] == 0)
+                fail("d_return", $sformatf("client %0d: last beat of slot %0d.%0d before its done",
+                                           c, d_rx_bank[c], d_rx_msg[c].slot));
+              else d_done_count[d_rx_bank[c]][d_rx_msg[c].slot]--;
               checked("d_return");
               d_received++;
             end
@@ -867,8 +876,6 @@ module tb_fabric;
           d_rx_beat[c] = beat;
         end
       end
-      if (bank_d_done != d_done_expected)
-        fail("d_return", $sformatf("done %h, expected %h", bank_d_done, d_done_expected));
     end
   end
 
@@ -888,8 +895,11 @@ module tb_fabric;
     for (int b = 0; b < BANKS; b++) begin
       if ((b_todo[b].size() != 0) || bank_b_valid[b] || (bank_d_valid[b] != '0) || (d_directed[b].size() != 0))
         return 1'b0;
+      // a done not yet matched by its last beat at the client: that beat is still on its way
+      for (int s = 0; s < DSLOTS; s++) if (d_done_count[b][s] != 0) return 1'b0;
     end
-    return (client_a_valid == '0) && (client_e_valid == '0) && (client_c_valid == '0);
+    for (int c = 0; c < CLIENTS; c++) if (d_rx_beat[c] != 0) return 1'b0;
+    return (client_d_valid == '0) && (client_a_valid == '0) && (client_e_valid == '0) && (client_c_valid == '0);
   endfunction
 
   task automatic wait_drained(input string name, input int unsigned limit);
@@ -1053,7 +1063,8 @@ module tb_fabric;
     wait_drained("a_bank_block", DRAIN_CYCLES);
   endtask
 
-  // Idle D return: a slot valid in cycle t is at the client port in t+1
+  // Idle D return: a slot valid in cycle t is asked for and taken onto a lane in
+  // t, in the lane register in t+1 and at the client port in t+2
   task automatic test_d_latency();
     d_ready_percent = 100;
     repeat (3) @(posedge clk);
@@ -1073,7 +1084,7 @@ module tb_fabric;
       end
       if (d_first_cycle.size() != first_count + 1)
         fail("d_latency", $sformatf("bank %0d: message not returned", b));
-      else if (d_first_cycle[first_count] != d_valid_cycle[b][b%DSLOTS] + 1)
+      else if (d_first_cycle[first_count] != d_valid_cycle[b][b%DSLOTS] + 2)
         fail("d_latency", $sformatf(
              "bank %0d: first beat after %0d cycles",
              b,
