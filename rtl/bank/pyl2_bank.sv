@@ -28,6 +28,8 @@ module pyl2_bank
     input  req_t                  cmo_req_i = '0,
     output logic                  cmo_take_o,
     output logic [           1:0] cmo_done_o,
+    output logic                  cmo_row_valid_o,
+    output cmo_row_t              cmo_row_o,
     output logic                  cmo_err_o,
     output logic [WB_ENTRIES-1:0] wb_await_b_o,
     output logic [WB_ENTRIES-1:0] wb_b_done_o
@@ -116,6 +118,8 @@ module pyl2_bank
       .cmo_req_i(cmo_req_i),
       .cmo_take_o(cmo_take_o),
       .cmo_err_o(cmo_pipe_err),
+      .cmo_row_valid_o(cmo_row_valid_o),
+      .cmo_row_o(cmo_row_o),
       .pf_valid_i(pf_valid),
       .pf_req_i(pf_req),
       .pf_take_o(pf_take),

@@ -1,5 +1,6 @@
 // Bound checker for pyl2_cmo: the per-bank request handshake, the in-flight count
-// (bounded, never ending more operations than were taken), and commands starting
+// (bounded, never ending more operations than were taken), a queue place for every
+// walk row answer, and commands starting
 // only when idle and finishing with nothing in flight.
 
 module pyl2_cmo_sva
@@ -17,6 +18,9 @@ module pyl2_cmo_sva
     input req_t [BANKS-1:0]              req_q,
     input logic [BANKS-1:0]              take,
     input logic [BANKS-1:0][        1:0] done_q,
+    input logic [BANKS-1:0]              row_valid_q,
+    input cmo_row_t [BANKS-1:0]          row_q,
+    input logic [BANKS-1:0]              push_ready,
     input logic [BANKS-1:0][COUNT_W-1:0] inflight_q
 );
   localparam logic [1:0] PH_IDLE = 2'd0;
@@ -40,7 +44,15 @@ module pyl2_cmo_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(inflight_q[b]) <= LIMIT);
     no_end_without_op :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     32'(done_q[b][0]) + 32'(done_q[b][1]) <= 32'(inflight_q[b]));
+                     32'(done_q[b][0]) + 32'(done_q[b][1]) + 32'(row_valid_q[b]) <=
+                     32'(inflight_q[b]));
+    // The row credit keeps a place in the queue for every row op in flight
+    row_answer_has_a_place :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     row_valid_q[b] && (row_q[b].ways != '0) |-> push_ready[b]);
+    row_ops_only_in_walks :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     req_valid[b] && req_q[b].cmo_row |-> req_q[b].cmo_by_way);
     finish_with_nothing_in_flight :
     assert property (@(posedge clk_i) disable iff (!rst_ni) finish_o |-> inflight_q[b] == '0);
   end
@@ -64,5 +76,8 @@ bind pyl2_cmo pyl2_cmo_sva #(
     .req_q(req_q),
     .take(take),
     .done_q(done_q),
+    .row_valid_q(row_valid_q),
+    .row_q(row_q),
+    .push_ready(row_push_ready),
     .inflight_q(inflight_q)
 );

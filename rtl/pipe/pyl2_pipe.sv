@@ -23,6 +23,8 @@ module pyl2_pipe
     input req_t cmo_req_i = '0,
     output logic cmo_take_o,
     output logic cmo_err_o,  // registered: a CMO op met a tag parity error
+    output logic cmo_row_valid_o,  // registered: a walk row op ended at S2 (OUT_ROW)
+    output cmo_row_t cmo_row_o,
     // prefetcher: requests into S0, training from S2
     input  logic    pf_valid_i,
     input  req_t    pf_req_i,
@@ -322,6 +324,7 @@ module pyl2_pipe
   err_rpt_t err_s2;
   evt_t evt_s2;
   logic cmo_err_s2;
+  way_mask_t cmo_row_ways_s2;
 
   pyl2_pipe_decide u_decide (
       .bank_id_i(bank_id_i),
@@ -355,6 +358,7 @@ module pyl2_pipe
       .scrub_retry_o(scrub_retry),
       .scrub_issue_o(scrub_issue),
       .cmo_err_o(cmo_err_s2),
+      .cmo_row_ways_o(cmo_row_ways_s2),
       .lock_o(lock_s2),
       .err_o(err_s2),
       .evt_o(evt_s2)
@@ -522,13 +526,20 @@ module pyl2_pipe
       evt_o <= '0;
       err_o <= '0;
       cmo_err_o <= 1'b0;
+      cmo_row_valid_o <= 1'b0;
     end else begin
+      cmo_row_valid_o <= op_s2.valid && mshr.out_valid && (mshr.outcome.kind == OUT_ROW);
       evt_o <= op_s2.valid ? evt_s2 : '0;
       cmo_err_o <= op_s2.valid && cmo_err_s2;
       err_o[0] <= op_s2.valid ? err_s2 : '0;
       err_o[1] <= err_s5;
       err_o[2] <= err_poison;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cmo_row_o.set  <= set_of(op_s2.line);
+    cmo_row_o.ways <= cmo_row_ways_s2;
   end
 
   logic unused_pipe;

@@ -47,6 +47,7 @@ module pyl2_pipe_decide
     output logic scrub_retry_o,  // SCRUB: the way is valid but locked now; a queued beat waits
     output logic scrub_issue_o,  // SCRUB: DATA_SCRUB issued (checker)
     output logic cmo_err_o,  // a CMO line operation or its VICTIM pass met a tag parity error
+    output way_mask_t cmo_row_ways_o,  // OUT_ROW: ways the walk visits by set/way
     output ahead_lock_t lock_o,
     output err_rpt_t err_o,
     output evt_t evt_o
@@ -216,6 +217,20 @@ module pyl2_pipe_decide
   assign cmo_keeps_line = (op_i.req.kind == REQ_CMO_CLEAN);
   assign cmo_probe_mask = cmo_keeps_line ? (hit_entry.owned ? hit_entry.sharers : '0) :
       hit_entry.sharers;
+
+  // Walk row op: the ways with work (valid for invalidate and flush, Dirty or owned for
+  // clean), plus every way a lock holder or an op ahead holds, which may still receive a
+  // line granted before the command (R25), and every way with a parity error, which its
+  // set/way operation reports
+  way_mask_t row_work_ways;
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      row_work_ways[w] = cmo_keeps_line ? ((row_i.ways[w].state == L2_DIRTY) ||
+                                           (valid_ways[w] && row_i.ways[w].owned)) :
+          valid_ways[w];
+    end
+  end
+  assign cmo_row_ways_o = row_work_ways | cam_i.set_locked_ways | ahead_ways | parity_err_i;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -420,7 +435,10 @@ module pyl2_pipe_decide
 
         // -------------------------------------------------------------------
         OPK_CMO: begin
-          if (op_i.req.cmo_by_way) begin
+          if (op_i.req.cmo_row) begin
+            // Reads the row only: no lock, no row write; the MSHR frees
+            outcome_o.kind = OUT_ROW;
+          end else if (op_i.req.cmo_by_way) begin
             // The cam saw only the set: a valid way goes on by address on its line
             err_o.way = op_i.req.way;
             if (parity_err_i[op_i.req.way]) begin

@@ -302,8 +302,15 @@ package pyl2_pkg;
     logic [AMO_BITS-1:0] operand;
     logic [DMA_TAG_W-1:0] dma_tag;  // I/O adapter handle (data, strobes, response)
     logic cmo_by_way;  // CMO by set/way: line carries the set, way below
+    logic cmo_row;  // with cmo_by_way: walk row op, answered OUT_ROW with the ways to visit
     way_t way;
   } req_t;
+
+  // Walk row answer to the CMO engine: the ways of the set that get a set/way operation
+  typedef struct packed {
+    set_t set;
+    way_mask_t ways;
+  } cmo_row_t;
 
   // ---------------------------------------------------------------------------
   // Fabric <-> bank channel payloads

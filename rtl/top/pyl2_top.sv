@@ -267,6 +267,8 @@ module pyl2_top
         .cmo_req_i(cmo_bus[b].req),
         .cmo_take_o(cmo_bus[b].take),
         .cmo_done_o(cmo_bus[b].done),
+        .cmo_row_valid_o(cmo_bus[b].row_valid),
+        .cmo_row_o(cmo_bus[b].row),
         .cmo_err_o(cmo_bus[b].error),
         .wb_await_b_o(cmo_bus[b].wb_await_b),
         .wb_b_done_o(cmo_bus[b].wb_b_done)

@@ -9,7 +9,8 @@ CONFIG_odd     := 3 2 12 768 6 128
 CONFIG_default := 8 4 16 2048 16 256
 CONFIGS := min odd default
 
-SRCS := $(ROOT)/rtl/pkg/pyl2_pkg.sv $(ROOT)/rtl/if/pyl2_cmo_if.sv $(ROOT)/rtl/sva/pyl2_handshake_sva.sv \
+SRCS := $(ROOT)/rtl/pkg/pyl2_pkg.sv $(ROOT)/rtl/if/pyl2_cmo_if.sv $(ROOT)/rtl/common/pyl2_fifo.sv \
+  $(ROOT)/rtl/sva/pyl2_handshake_sva.sv $(ROOT)/rtl/sva/pyl2_fifo_sva.sv \
   -F $(ROOT)/rtl/cmo/cmo.f -F $(ROOT)/rtl/cmo/cmo_sva.f tb_cmo.sv
 
 defines = $(shell set -- $(CONFIG_$(1)); \

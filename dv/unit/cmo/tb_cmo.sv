@@ -1,7 +1,8 @@
 // pyl2_cmo unit test: per-bank stand-ins take line operations at random, end them after a
-// random latency and hold writebacks until a random memory B; checks the operations each
-// command issues and that it finishes only after its last end and the B of every writeback
-// live then (interface specification, maintenance commands).
+// random latency (a walk row op with a random set of ways to visit) and hold writebacks
+// until a random memory B; checks the operations each command issues and that it finishes
+// only after its last end and the B of every writeback live then (interface
+// specification, maintenance commands).
 
 module tb_cmo;
   import pyl2_pkg::*;
@@ -44,6 +45,10 @@ module tb_cmo;
   int victim_per_mille = 20;  // background writebacks of demand misses
   int wb_pct = 50;  // operations that leave a writeback
   int bank_err_at = -1;  // cycle offset of one bank error pulse, or -1
+  int row_way_pct = 50;  // ways a row answer names
+
+  // Row answers given per bank: set -> ways
+  way_mask_t answered[BANKS][int];
 
   req_t taken[BANKS][$];
   pending_t pending[BANKS][$];
@@ -51,6 +56,8 @@ module tb_cmo;
   logic [BANKS-1:0][WB_ENTRIES-1:0] await_b;
   logic [BANKS-1:0][WB_ENTRIES-1:0] b_done;
   logic [BANKS-1:0][1:0] done;
+  logic [BANKS-1:0] row_valid;
+  cmo_row_t [BANKS-1:0] row;
   logic [BANKS-1:0] take;
   logic [BANKS-1:0] bank_err;
   int open_ops;  // taken and not ended, all banks
@@ -66,6 +73,8 @@ module tb_cmo;
     assign req[b] = bank_bus[b].req;
     assign bank_bus[b].take = take[b];
     assign bank_bus[b].done = done[b];
+    assign bank_bus[b].row_valid = row_valid[b];
+    assign bank_bus[b].row = row[b];
     assign bank_bus[b].error = bank_err[b];
     assign bank_bus[b].wb_await_b = await_b[b];
     assign bank_bus[b].wb_b_done = b_done[b];
@@ -90,6 +99,8 @@ module tb_cmo;
     #1;
     for (int b = 0; b < BANKS; b++) begin
       done[b] = '0;
+      row_valid[b] = 1'b0;
+      row[b] = '0;
       b_done[b] = '0;
       bank_err[b] = 1'b0;
       for (int e = 0; e < WB_ENTRIES; e++) begin
@@ -100,11 +111,34 @@ module tb_cmo;
         end
       end
       if (rst_ni && ($urandom_range(999) < victim_per_mille)) hold_writeback(b, $urandom_range(20, 300));
-      // up to two ends a cycle, one per lane
+      // one row answer a cycle, each with its own random ways
+      begin
+        int pick;
+        pick = -1;
+        foreach (pending[b][k]) begin
+          if (pick < 0 && pending[b][k].req.cmo_row && pending[b][k].due <= cycle) pick = k;
+        end
+        if (pick >= 0) begin
+          row_valid[b] = 1'b1;
+          row[b].set = set_of(pending[b][pick].req.line);
+          for (int w = 0; w < WAYS; w++) row[b].ways[w] = ($urandom_range(99) < row_way_pct);
+          if (answered[b].exists(int'(row[b].set))) fail($sformatf("bank %0d: second row op for set %0d", b, row[b].set));
+          answered[b][int'(row[b].set)] = row[b].ways;
+          pending[b].delete(pick);
+          open_ops--;
+          if (open_ops == 0) begin
+            last_end_cycle = cycle;
+            await_at_end   = await_b;
+          end
+        end
+      end
+      // up to two line ends a cycle, one per lane
       for (int lane = 0; lane < 2; lane++) begin
         int pick;
         pick = -1;
-        foreach (pending[b][k]) if (pick < 0 && pending[b][k].due <= cycle) pick = k;
+        foreach (pending[b][k]) begin
+          if (pick < 0 && !pending[b][k].req.cmo_row && pending[b][k].due <= cycle) pick = k;
+        end
         if (pick >= 0) begin
           pending[b].delete(pick);
           done[b][lane] = 1'b1;
@@ -132,7 +166,9 @@ module tb_cmo;
         taken[b].push_back(p.req);
         pending[b].push_back(p);
         open_ops++;
-        if ($urandom_range(99) < wb_pct) hold_writeback(b, latency + $urandom_range(1, 150));
+        if (!p.req.cmo_row && ($urandom_range(99) < wb_pct)) begin
+          hold_writeback(b, latency + $urandom_range(1, 150));
+        end
       end
     end
   end
@@ -160,7 +196,10 @@ module tb_cmo;
   // Start a command and wait for its finish; returns the error flag
   task automatic run_command(input cmo_cmd_t command, output logic ended_with_error);
     longint unsigned started;
-    for (int b = 0; b < BANKS; b++) taken[b] = {};
+    for (int b = 0; b < BANKS; b++) begin
+      taken[b] = {};
+      answered[b].delete();
+    end
     last_end_cycle = 0;
     await_at_end = '0;
     @(negedge clk_i);
@@ -268,10 +307,14 @@ module tb_cmo;
     end_test("by_setway");
   endtask
 
+  // One row op per set, then exactly one set/way operation per way its answer named,
+  // each after that answer
   task automatic test_whole(input string name);
     logic err;
     cmo_cmd_t command;
-    bit seen[int];
+    bit rows_seen[int];
+    bit lines_seen[int];
+    int expected_lines;
     begin_test(name);
     command = '0;
     command.op = 2'($urandom_range(2));
@@ -279,19 +322,37 @@ module tb_cmo;
     run_command(command, err);
     if (err) fail("whole cache ended with ERROR");
     for (int b = 0; b < BANKS; b++) begin
-      seen.delete();
-      if (taken[b].size() != SETS * WAYS) begin
-        fail($sformatf("bank %0d: %0d operations, expected %0d", b, taken[b].size(), SETS * WAYS));
-      end
+      rows_seen.delete();
+      lines_seen.delete();
+      expected_lines = 0;
+      foreach (answered[b][set]) expected_lines += $countones(answered[b][set]);
       foreach (taken[b][k]) begin
         req_t r = taken[b][k];
-        int key = int'(set_of(r.line)) * WAYS + int'(r.way);
-        if (r.kind != kind_of(command.op) || !r.cmo_by_way || 32'(r.way) >= WAYS ||
-            32'(bank_of(r.line)) != b || seen.exists(key)) begin
-          fail($sformatf("bank %0d: bad or repeated operation way %0d line %h", b, r.way, r.line));
+        int set = int'(set_of(r.line));
+        if (r.kind != kind_of(command.op) || !r.cmo_by_way || 32'(bank_of(r.line)) != b) begin
+          fail($sformatf("bank %0d: bad operation kind %0d line %h", b, r.kind, r.line));
           break;
         end
-        seen[key] = 1;
+        if (r.cmo_row) begin
+          if (rows_seen.exists(set)) fail($sformatf("bank %0d: row op for set %0d again", b, set));
+          rows_seen[set] = 1;
+        end else begin
+          int key = set * WAYS + int'(r.way);
+          if (32'(r.way) >= WAYS || !answered[b].exists(set) || !answered[b][set][r.way] ||
+              lines_seen.exists(key)) begin
+            fail($sformatf("bank %0d: set/way operation set %0d way %0d not named or repeated",
+                           b, set, r.way));
+            break;
+          end
+          lines_seen[key] = 1;
+        end
+      end
+      if (rows_seen.size() != SETS) begin
+        fail($sformatf("bank %0d: %0d row ops, expected %0d", b, rows_seen.size(), SETS));
+      end
+      if (lines_seen.size() != expected_lines) begin
+        fail($sformatf("bank %0d: %0d set/way operations, expected %0d", b, lines_seen.size(),
+                       expected_lines));
       end
     end
     end_test(name);
@@ -345,6 +406,8 @@ module tb_cmo;
     cmd = '0;
     take = '0;
     done = '0;
+    row_valid = '0;
+    row = '0;
     b_done = '0;
     bank_err = '0;
     await_b = '0;
@@ -356,6 +419,11 @@ module tb_cmo;
     test_by_address(40);
     test_by_setway(40);
     test_whole("whole_cache");
+    row_way_pct = 0;
+    test_whole("whole_cache_empty_rows");
+    row_way_pct = 100;
+    test_whole("whole_cache_full_rows");
+    row_way_pct = 50;
     take_pct = 95;
     wb_pct = 90;
     victim_per_mille = 100;  // writebacks outlive the walk

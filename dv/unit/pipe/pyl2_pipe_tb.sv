@@ -61,6 +61,9 @@ module pyl2_pipe_tb;
   logic cmo_valid = 1'b0;
   req_t cmo_req = '0;
   logic cmo_take;
+  logic cmo_row_valid;
+  cmo_row_t cmo_row;
+  cmo_row_t rows[$];
   logic dma_valid = 1'b0;
   req_t dma_req = '0;
   logic dma_ready;
@@ -89,6 +92,8 @@ module pyl2_pipe_tb;
       .cmo_req_i(cmo_req),
       .cmo_take_o(cmo_take),
       .cmo_err_o(),
+      .cmo_row_valid_o(cmo_row_valid),
+      .cmo_row_o(cmo_row),
       .pf_valid_i(1'b0),  // no prefetcher here
       .pf_req_i('0),
       .pf_take_o(),
@@ -236,13 +241,16 @@ module pyl2_pipe_tb;
       if (mshr.out_valid) begin
         outcomes.push_back(mshr.outcome);
         outcome_cycle.push_back(cycle);
-        if (mshr.outcome.kind == OUT_DONE) mshr_busy[mshr.outcome.mshr] <= 1'b0;
+        if (mshr.outcome.kind == OUT_DONE || mshr.outcome.kind == OUT_ROW) begin
+          mshr_busy[mshr.outcome.mshr] <= 1'b0;
+        end
       end
       if (mshr.gack_take) begin
         gacks.push_back(mshr.gack_entry);
         gack_next <= gack_next + 1'b1;
       end
       if (mshr.ack_valid) acks.push_back(mshr.ack);
+      if (cmo_row_valid) rows.push_back(cmo_row);
       if (mshr.ack_valid && mshr.ack.kind == ACK_RELEASE_FILL) begin
         release_fill_ack_cycle <= cycle;
       end
@@ -1026,6 +1034,89 @@ module pyl2_pipe_tb;
     end_test("cmo_held_way");
   endtask
 
+  // Walk row op: one S2 pass that answers OUT_ROW with the ways the walk visits (valid
+  // ways for invalidate and flush, Dirty or owned for clean), every way a lock holder
+  // holds and every way with a parity error, and changes nothing in the row
+  task automatic test_cmo_row();
+    outcome_t out;
+    way_t way_clean;
+    way_t way_dirty;
+    way_t way_owned;
+    way_mask_t valid;
+    way_mask_t work_clean;
+    way_mask_t held;
+    int held_way;
+    int set = SETS - 5;  // unused by the other tests
+    line_t line_clean = make_line(70, set);
+    line_t line_dirty = make_line(71, set);
+    line_t line_owned = make_line(72, set);
+    req_t row_op;
+    start_test();
+    install(0, line_clean, dir_of(line_clean, L2_CLEAN, 1'b0, '0), 4, way_clean);
+    install(0, line_dirty, dir_of(line_dirty, L2_DIRTY, 1'b0, '0), 5, way_dirty);
+    install(0, line_owned, dir_of(line_owned, L2_CLEAN, 1'b1, bit_of(0)), 6, way_owned);
+    mshr_busy = '0;
+    valid = (way_mask_t'(1) << way_clean) | (way_mask_t'(1) << way_dirty) |
+        (way_mask_t'(1) << way_owned);
+    work_clean = (way_mask_t'(1) << way_dirty) | (way_mask_t'(1) << way_owned);
+    held_way = 0;
+    while (valid[held_way]) held_way++;
+    held = way_mask_t'(1) << held_way;
+    rows.delete();
+    for (int pass = 0; pass < 6; pass++) begin
+      req_kind_e kind = (pass % 3 == 0) ? REQ_CMO_CLEAN :
+          ((pass % 3 == 1) ? REQ_CMO_INVAL : REQ_CMO_FLUSH);
+      way_mask_t expected = (kind == REQ_CMO_CLEAN) ? work_clean : valid;
+      if (pass >= 3) begin
+        set_ways_locked[set] = held;  // a miss or fill holds an invalid way
+        expected = expected | held;
+      end
+      row_op = cmo_way_op(kind, set, 0);
+      row_op.cmo_row = 1'b1;
+      send_cmo(row_op);
+      wait_outcome(out);
+      step(2);
+      expect_true(out.kind == OUT_ROW, $sformatf("row op %s: outcome %s", kind.name(),
+                                                 out.kind.name()));
+      expect_true(rows.size() == 1, $sformatf("row op %s: %0d row answers", kind.name(),
+                                              rows.size()));
+      if (rows.size() > 0) begin
+        cmo_row_t answer = rows.pop_front();
+        expect_true(int'(answer.set) == set && answer.ways == expected, $sformatf(
+                    "row op %s held %0d: set %0d ways %b, expected %b", kind.name(), pass >= 3,
+                    answer.set, answer.ways, expected));
+      end
+      rows.delete();
+      mshr_busy = '0;
+    end
+    set_ways_locked.delete();
+    // The row is unchanged: a clean hit on the Dirty line still finds it
+    row_op = cmo_way_op(REQ_CMO_FLUSH, set, int'(way_dirty));
+    send_cmo(row_op);
+    wait_outcome(out);
+    expect_true(out.kind == OUT_RELINE && out.line == line_dirty, $sformatf(
+                "set/way op after the row ops: %s", out.kind.name()));
+    mshr_busy = '0;
+    // A parity error in a way not otherwise named puts it in the answer
+    flip_parity_bit(set, int'(way_clean));
+    row_op = cmo_way_op(REQ_CMO_CLEAN, set, 0);
+    row_op.cmo_row = 1'b1;
+    send_cmo(row_op);
+    wait_outcome(out);
+    step(2);
+    expect_true(out.kind == OUT_ROW && rows.size() == 1, "row op with a parity error");
+    if (rows.size() > 0) begin
+      cmo_row_t answer = rows.pop_front();
+      expect_true(answer.ways == (work_clean | (way_mask_t'(1) << way_clean)), $sformatf(
+                  "row op with a parity error: ways %b", answer.ways));
+    end
+    rows.delete();
+    mshr_busy = '0;
+    wait_quiet();
+    errs.delete();
+    end_test("cmo_row");
+  endtask
+
   task automatic test_victim_behind_grant();
     outcome_t out;
     d_msg_t msg;
@@ -1661,6 +1752,7 @@ module pyl2_pipe_tb;
     test_pf_train();
     test_release_before_fill();
     test_parity_other_way();
+    test_cmo_row();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
