@@ -755,11 +755,11 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
 12. Prefetcher
 ---------------
 
-``pyl2_pf``, one per bank (``PF_STREAMS`` = 4, ``PF_DEGREE`` = 4,
+``pyl2_pf``, one per bank (``PF_STREAMS`` = CLIENTS, ``PF_DEGREE`` = 4,
 ``PF_STRIDE_W`` = 7 in ``pyl2_pkg``)::
 
    S2 demand miss, or first demand hit      +---------------------+   pf_valid, pf_req
-   of a prefetched line (client, idx) ----->| 4 streams by client |-----------------> S0, below A,
+   of a prefetched line (client, idx) ----->| stream c = client c |-----------------> S0, below A,
                        (registered)         | last, stride, next, |<----------------- above scrub
                                             | budget, confirmed   |   pf_take
                                             +---------------------+
@@ -769,8 +769,9 @@ Training, per event (registered, so the update is one cycle after S2):
 =====================================  ===================================================
 event                                  stream update
 =====================================  ===================================================
-client has no stream                   take the next stream round-robin: last = idx,
-                                       stride 0, not confirmed, budget 0
+client's stream not live yet           live: last = idx, stride 0, not confirmed,
+                                       budget 0 (stream c is client c's: a decode, no
+                                       search and no replacement)
 delta = idx - last is 0                nothing
 delta = stride, stream not confirmed   confirmed; next = idx + stride; budget = PF_DEGREE
   or next not ahead of idx
@@ -789,9 +790,16 @@ odd build: 3, 2, 1, 3, 1, ...), which never confirm.
 
 Issue: a stream with budget left whose ``next`` is in the 4 KiB page of its
 last event (``idx >> (6 - log2 BANKS)`` equal) is a candidate; a round-robin
-pick loads one registered request, which waits for S0; each take advances
+pick over the CLIENTS streams loads one registered request, which waits for S0; each take advances
 ``next`` by the stride and spends one budget. PF_EN low drops the waiting
 request and all budgets; training stops.
+
+Per stream the update is its own logic (the client decodes to its stream);
+the only select over all streams is the round-robin pick into the request
+register. ``pyl2_pf`` alone, synthesized and timed by hand with the ORFS flow
+of ``syn/config.mk`` and the SDC (netlist only, no make target): pnr build,
+7,076 cells, worst setup slack +913 ps at the slow corner (+1,643 ps register
+to register); crowd build (16 clients), 26,133 cells, +720 ps (+1,491 ps).
 
 Pipe: S0 takes a prefetch only when no C, MSHR work, due scrub or A candidate
 goes, no A candidate is urgent, its tag sub-bank is free and ``can_alloc_pf``

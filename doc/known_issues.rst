@@ -288,10 +288,13 @@ Implementation
   default, where some deltas repeat by chance; stride 1: 244 and 232 of 256).
   Training on the whole stream would need every bank's misses in every
   bank's prefetcher.
-- ``prefetch-streams``: four streams per bank, one per client, reused
-  round-robin: when more than four clients miss in one bank in turn (the
-  default build's eight clients), streams are replaced before they confirm
-  and those clients get few prefetches. Not measured.
+- ``prefetch-streams``: one stream per client and bank (``PF_STREAMS`` =
+  CLIENTS, indexed by the client): a client that interleaves two strided
+  streams in one bank keeps retraining its one stream and gets few
+  prefetches. What the larger table gains with eight clients is not measured
+  (``prefetch-gain``). The 16-client prefetcher (crowd build, unit alone,
+  synthesis and netlist timing run by hand through ORFS, no make target)
+  has 26,133 cells against 7,076 in the pnr build.
 - ``prefetch-gain``: no benchmark measures what prefetching gains.
   ``bench_miss_bw`` (PF_EN off) gave 80.62 % on the default build after the
   prefetcher went in (twice), as before; a run of it with PF_EN and PF_THRESHOLD 0

@@ -1,6 +1,7 @@
-// Per-bank stride prefetcher: PF_STREAMS streams keyed by client over bank-local line
-// indices, trained on demand misses and first hits of prefetched lines; a confirmed
-// stride keeps up to PF_DEGREE prefetches ahead, inside the 4 KiB page of the last miss.
+// Per-bank stride prefetcher: one stream per client (PF_STREAMS = CLIENTS, indexed by the
+// client, so no search or replacement) over bank-local line indices, trained on demand
+// misses and first hits of prefetched lines; a confirmed stride keeps up to PF_DEGREE
+// prefetches ahead, inside the 4 KiB page of the last miss.
 
 module pyl2_pf
   import pyl2_pkg::*;
@@ -63,14 +64,12 @@ module pyl2_pf
   // ---------------------------------------------------------------------------
   // Streams
   // ---------------------------------------------------------------------------
-  logic [PF_STREAMS-1:0] valid_q;
-  client_t [PF_STREAMS-1:0] client_q;
+  logic [PF_STREAMS-1:0] valid_q;  // the client has trained since reset
   idx_t [PF_STREAMS-1:0] last_q;  // index of the last training event
   stride_t [PF_STREAMS-1:0] stride_q;
   logic [PF_STREAMS-1:0] confirmed_q;  // the last two deltas were equal
   idx_t [PF_STREAMS-1:0] next_q;  // next line to prefetch
   budget_t [PF_STREAMS-1:0] budget_q;  // prefetches still to issue
-  stream_id_t alloc_ptr_q;  // round-robin replacement
 
   // output candidate
   logic out_valid_q;
@@ -81,14 +80,17 @@ module pyl2_pf
   logic take;
   assign take = pf_take_i && out_valid_q;
 
-  logic [PF_STREAMS-1:0] match;
-  logic any_match;
+  // Stream s is client s's: a decode of the client, no compare over streams
+  logic [PF_STREAMS-1:0] train_here;  // this stream's client trains now
+  logic [PF_STREAMS-1:0] match;  // ... and the stream is live
+  logic [PF_STREAMS-1:0] start;  // ... for the first time
   always_comb begin
     for (int s = 0; s < PF_STREAMS; s++) begin
-      match[s] = train_valid_q && valid_q[s] && (client_q[s] == train_client_q);
+      train_here[s] = train_valid_q && (train_client_q == client_t'(s));
     end
   end
-  assign any_match = |match;
+  assign match = train_here & valid_q;
+  assign start = train_here & ~valid_q;
 
   // next state per stream: the take's advance first, then training on top
   idx_t [PF_STREAMS-1:0] next_d;
@@ -145,18 +147,14 @@ module pyl2_pf
       valid_q <= '0;
       confirmed_q <= '0;
       budget_q <= '0;
-      alloc_ptr_q <= '0;
     end else if (!enable_i) begin
       budget_q <= '0;
     end else begin
-      confirmed_q <= confirmed_d;
+      valid_q <= valid_q | start;
+      confirmed_q <= confirmed_d & ~start;
       budget_q <= budget_d;
-      if (train_valid_q && !any_match) begin
-        // new client: take the next stream round-robin
-        valid_q[alloc_ptr_q] <= 1'b1;
-        confirmed_q[alloc_ptr_q] <= 1'b0;
-        budget_q[alloc_ptr_q] <= '0;
-        alloc_ptr_q <= (alloc_ptr_q == stream_id_t'(PF_STREAMS - 1)) ? '0 : alloc_ptr_q + 1'b1;
+      for (int s = 0; s < PF_STREAMS; s++) begin
+        if (start[s]) budget_q[s] <= '0;
       end
     end
   end
@@ -166,10 +164,11 @@ module pyl2_pf
     next_q   <= next_d;
     stride_q <= stride_d;
     last_q   <= last_d;
-    if (train_valid_q && !any_match) begin
-      client_q[alloc_ptr_q] <= train_client_q;
-      last_q[alloc_ptr_q]   <= train_idx_q;
-      stride_q[alloc_ptr_q] <= '0;
+    for (int s = 0; s < PF_STREAMS; s++) begin
+      if (start[s]) begin
+        last_q[s]   <= train_idx_q;
+        stride_q[s] <= '0;
+      end
     end
   end
 
@@ -214,7 +213,7 @@ module pyl2_pf
     if (load) begin
       out_stream_q <= grant_index;
       out_idx_q <= next_q[grant_index];
-      out_client_q <= client_q[grant_index];
+      out_client_q <= client_t'(grant_index);
     end
   end
 

@@ -14,8 +14,9 @@ module pyl2_pf_sva
     input logic                                              load,
     input logic                                              load_same_page,
     input logic    [PF_STREAMS-1:0]                          match,
-    input logic    [PF_STREAMS-1:0]                          valid_q,
-    input client_t [PF_STREAMS-1:0]                          client_q,
+    input logic    [PF_STREAMS-1:0]                          train_here,
+    input logic                                              train_valid_q,
+    input client_t                                           train_client_q,
     input logic    [PF_STREAMS-1:0][$clog2(PF_DEGREE+1)-1:0] budget_q
 );
   // S0 may drop a waiting request only when PF_EN goes low
@@ -45,21 +46,18 @@ module pyl2_pf_sva
   one_stream_per_client :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(match));
 
-  logic clients_distinct;
   logic budget_ok;
   always_comb begin
-    clients_distinct = 1'b1;
     budget_ok = 1'b1;
     for (int i = 0; i < PF_STREAMS; i++) begin
       if (32'(budget_q[i]) > PF_DEGREE) budget_ok = 1'b0;
-      for (int j = i + 1; j < PF_STREAMS; j++) begin
-        if (valid_q[i] && valid_q[j] && (client_q[i] == client_q[j])) clients_distinct = 1'b0;
-      end
     end
   end
 
+  // Stream s is client s's and only its
   streams_keyed_by_client :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clients_distinct);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   train_here == (train_valid_q ? (PF_STREAMS'(1) << train_client_q) : '0));
   budget_within_degree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) budget_ok);
 
@@ -76,7 +74,8 @@ bind pyl2_pf pyl2_pf_sva u_pf_sva (
     .load(load),
     .load_same_page(same_page(next_q[grant_index], last_q[grant_index])),
     .match(match),
-    .valid_q(valid_q),
-    .client_q(client_q),
+    .train_here(train_here),
+    .train_valid_q(train_valid_q),
+    .train_client_q(train_client_q),
     .budget_q(budget_q)
 );

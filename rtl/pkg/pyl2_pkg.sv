@@ -62,7 +62,7 @@ package pyl2_pkg;
   parameter int unsigned DMA_ID_BITS = 4;
   parameter int unsigned APB_ADDR_BITS = 12;
   parameter int unsigned AMO_BITS = 64;
-  parameter int unsigned PF_STREAMS = 4;  // prefetch streams per bank, keyed by client
+  parameter int unsigned PF_STREAMS = CLIENTS;  // prefetch streams per bank: one per client
   parameter int unsigned PF_DEGREE = 4;  // prefetches kept ahead of a confirmed stream
   parameter int unsigned PF_STRIDE_W = 7;  // signed stride in bank-local lines (one page)
 

@@ -44,7 +44,8 @@ module tb_pf;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Reference model: one stream per client, PF_STREAMS of them, round-robin reuse
+  // Reference model: one stream per client (interface specification, prefetcher), taken
+  // in order of first training
   // ---------------------------------------------------------------------------
   typedef struct {
     bit valid;
@@ -56,7 +57,7 @@ module tb_pf;
     int budget;
   } stream_t;
 
-  stream_t model[PF_STREAMS];
+  stream_t model[CLIENTS];
   int model_ptr;
   longint expected[$];  // bank-local indices, in issue order
   longint idx_mask = (longint'(1) << IDX_W) - 1;
@@ -88,7 +89,7 @@ module tb_pf;
     foreach (model[i]) if (model[i].valid && model[i].client == client) s = i;
     if (s < 0) begin
       model[model_ptr] = '{valid: 1, client: client, last: idx, default: 0};
-      model_ptr = (model_ptr + 1) % PF_STREAMS;
+      model_ptr = (model_ptr + 1) % CLIENTS;
       return;
     end
     delta = diff_of(idx, model[s].last);
@@ -257,18 +258,13 @@ module tb_pf;
     finish("retrain");
   endtask
 
-  // more clients than streams: round-robin reuse, each client keeps its own stride
+  // every client misses in turn, each with its own stride: no stream is lost to another
   task automatic test_clients();
     start(1'b1);
     for (int k = 0; k < 5; k++) begin
-      for (int c = 0; c < CLIENTS && c < PF_STREAMS; c++) begin
-        event_and_drain(c, page_base(8 + 2 * c) + (c + 1) * k);
+      for (int c = 0; c < CLIENTS; c++) begin
+        event_and_drain(c, page_base(8 + 2 * c) + (c % 3 + 1) * k);
       end
-    end
-    if (CLIENTS > PF_STREAMS) begin
-      for (int k = 0; k < 3; k++) event_and_drain(PF_STREAMS, page_base(40) + k);
-      for (int k = 5; k < 8; k++) event_and_drain(1, page_base(10) + 2 * k);
-      for (int k = 5; k < 8; k++) event_and_drain(0, page_base(8) + k);
     end
     finish("clients");
   endtask
@@ -308,7 +304,7 @@ module tb_pf;
       longint idx;
       if (model[0].valid && $urandom_range(3) != 0) begin
         // continue some client's stream, mostly with its stride
-        int s = $urandom_range(PF_STREAMS - 1);
+        int s = $urandom_range(CLIENTS - 1);
         if (model[s].valid) begin
           client = model[s].client;
           idx = wrap(model[s].last + (($urandom_range(4) == 0) ? stride : model[s].stride));

@@ -58,8 +58,8 @@ register block (error logs fed by every error source, data-error injection,
 interrupt, partition masks, counters), the I/O-coherent DMA port (the AXI4
 slave adapter and the banks' DMA line operations), maintenance commands (clean,
 invalidate and flush by address, by set/way and for the whole cache, all banks
-walked in parallel under traffic) and a per-bank stride prefetcher (four
-streams keyed by client, into L2 only, throttled by free MSHRs).
+walked in parallel under traffic) and a per-bank stride prefetcher (one
+stream per client, into L2 only, throttled by free MSHRs).
 
 CI (`.ci/run`) runs lint, elab, the protocol model, the tests, `make formal`
 and `make mutants`. `make formal` proves one MSHR per request line and single
