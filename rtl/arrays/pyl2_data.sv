@@ -14,6 +14,7 @@ module pyl2_data
     // and 1) of word 0 flipped after encoding; injected_o pulses in that write cycle
     input  logic inject_arm_i,
     input  logic inject_double_i,
+    input  logic inject_tag_i = 1'b0,  // ERR_INJECT TAG: the tag array takes it, not this one
     output logic injected_o
 );
   localparam int unsigned SB_COUNT = (SETS < SUBBANKS) ? SETS : SUBBANKS;
@@ -161,8 +162,8 @@ module pyl2_data
   code_t w_code_stored;
 
   assign a_write = a_valid_q && (a_op_q == DATA_WRITE);
-  assign inject_w = inject_arm_i && w_valid_q;
-  assign inject_a = inject_arm_i && a_write && !w_valid_q;
+  assign inject_w = inject_arm_i && !inject_tag_i && w_valid_q;
+  assign inject_a = inject_arm_i && !inject_tag_i && a_write && !w_valid_q;
   assign injected_o = inject_a || inject_w;
   always_comb begin
     inject_mask = '0;

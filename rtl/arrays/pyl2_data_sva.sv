@@ -174,6 +174,6 @@ bind pyl2_data pyl2_data_sva #(
     .full_write_valid   (a_write),
     .rd_ce              (data.rd_ce),
     .rd_ue              (data.rd_ue),
-    .inject_arm         (inject_arm_i),
+    .inject_arm         (inject_arm_i && !inject_tag_i),  // TAG: the tag array takes it
     .injected           (injected_o)
 );

@@ -1,5 +1,6 @@
 // Tag/directory arrays of one bank: set-interleaved one-port sub-banks of whole
-// tag rows plus odd parity per way. Writes every row invalid after reset.
+// tag rows plus odd parity per way. Writes every row invalid after reset; ERR_INJECT
+// with TAG inverts one way's parity bit in the next row write.
 
 module pyl2_tagdir
   import pyl2_pkg::*;
@@ -7,7 +8,14 @@ module pyl2_tagdir
     input logic clk_i,
     input logic rst_ni,
 
-    pyl2_tagdir_if.arrays tagdir
+    pyl2_tagdir_if.arrays tagdir,
+
+    // Tag-parity injection (ERR_INJECT TAG in this bank): the next row write stores
+    // the parity of inject_way_i inverted (none for a way >= WAYS); injected_o pulses
+    // in that write cycle either way, so ARM clears
+    input  logic       inject_arm_i = 1'b0,
+    input  logic [3:0] inject_way_i = '0,
+    output logic       injected_o
 );
   localparam int unsigned SB_COUNT = (SETS < SUBBANKS) ? SETS : SUBBANKS;
   localparam int unsigned SB_BITS = $clog2(SB_COUNT);
@@ -67,8 +75,18 @@ module pyl2_tagdir
 
   assign rd_sb = sb_t'(tagdir.rd_set);
   assign wr_sb = sb_t'(tagdir.wr_set);
+  logic inject_now;
+  way_mask_t inject_mask;
+
+  assign inject_now = inject_arm_i && init_done_q && tagdir.wr_valid;
+  always_comb begin
+    inject_mask = '0;
+    for (int unsigned w = 0; w < WAYS; w++) inject_mask[w] = (32'(inject_way_i) == w);
+  end
+  assign injected_o = inject_now;
+
   assign wr_word.row = tagdir.wr_row;
-  assign wr_word.parity = parity_of(tagdir.wr_row.ways);
+  assign wr_word.parity = parity_of(tagdir.wr_row.ways) ^ (inject_now ? inject_mask : '0);
 
   for (genvar s = 0; s < SB_COUNT; s++) begin : g_sb
     logic read_here;

@@ -43,6 +43,8 @@ module pyl2_bank
   err_rpt_t [PIPE_ERR_SRCS-1:0] pipe_err;
   err_rpt_t [MSHR_ERR_SRCS-1:0] mshr_err;
   logic cmo_pipe_err;
+  logic data_injected;
+  logic tag_injected;
 
   logic pf_valid;
   req_t pf_req;
@@ -158,7 +160,10 @@ module pyl2_bank
   pyl2_tagdir u_tagdir (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .tagdir(tagdir_bus)
+      .tagdir(tagdir_bus),
+      .inject_arm_i(cfg_i.inject_arm[bank_id_i] && cfg_i.inject_tag),
+      .inject_way_i(cfg_i.inject_way),
+      .injected_o(tag_injected)
   );
 
   pyl2_data u_data (
@@ -167,8 +172,10 @@ module pyl2_bank
       .data(data_bus),
       .inject_arm_i(cfg_i.inject_arm[bank_id_i]),
       .inject_double_i(cfg_i.inject_double),
-      .injected_o(injected_o)
+      .inject_tag_i(cfg_i.inject_tag),
+      .injected_o(data_injected)
   );
+  assign injected_o = data_injected || tag_injected;
 
   pyl2_mshr u_mshr (
       .clk_i(clk_i),

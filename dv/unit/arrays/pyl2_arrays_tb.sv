@@ -226,11 +226,21 @@ module pyl2_arrays_tb;
   // ===========================================================================
   pyl2_tagdir_if tagdir_bus ();
 
+  logic tag_inject_arm;
+  logic [3:0] tag_inject_way;
+  logic tag_injected;
+
   pyl2_tagdir u_tagdir (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .tagdir(tagdir_bus)
+      .tagdir(tagdir_bus),
+      .inject_arm_i(tag_inject_arm),
+      .inject_way_i(tag_inject_way),
+      .injected_o(tag_injected)
   );
+
+  // ERR_INJECT as the register block keeps it: ARM clears on the reported write
+  always @(posedge clk) if (tag_injected) tag_inject_arm <= 1'b0;
 
   tag_row_t tag_model[SETS];
 
@@ -449,12 +459,81 @@ module pyl2_arrays_tb;
     end_test("tagdir_no_parity_flag_without_read");
   endtask
 
+  // ERR_INJECT with TAG: the first row write after arming stores WAY's parity bit
+  // inverted (nothing for a way >= WAYS) and reports it in its cycle, so ARM clears; the
+  // next write, and reads, are untouched; rewriting the row clears the error
+  task automatic test_tagdir_inject();
+    start_test();
+    for (int n = 0; n < 120; n++) begin
+      int set = $urandom % SETS;
+      int next_set = (set + 1 + ($urandom % (SETS - 1))) % SETS;
+      int way = (n % 4 == 3) ? WAYS + ($urandom % (17 - WAYS)) : $urandom % WAYS;
+      int idle = $urandom % 4;
+      way_mask_t expected;
+      if (way > 15) way = 15;
+      expected = (way < WAYS) ? (way_mask_t'(1) << way) : '0;
+      tag_inject_arm = 1'b1;
+      tag_inject_way = 4'(way);
+      // armed with reads only: nothing is reported or flipped
+      repeat (idle) begin
+        tagdir_bus.rd_valid = 1'b1;
+        tagdir_bus.rd_set   = set_t'(next_set);
+        step();
+        expect_true(!tag_injected && tag_inject_arm, "injection reported without a row write");
+      end
+      tagdir_bus.rd_valid = 1'b0;
+      tagdir_bus.wr_valid = 1'b1;
+      tagdir_bus.wr_set   = set_t'(set);
+      tagdir_bus.wr_row   = random_row();
+      tag_model[set] = tagdir_bus.wr_row;
+      #1;
+      expect_true(tag_injected, $sformatf("no report in the armed write (way %0d)", way));
+      step();
+      expect_true(!tag_inject_arm, "ARM still set after the armed write");
+      // the next write, in the cycle right after, takes nothing
+      tagdir_bus.wr_set = set_t'(next_set);
+      tagdir_bus.wr_row = random_row();
+      tag_model[next_set] = tagdir_bus.wr_row;
+      #1;
+      expect_true(!tag_injected, "report on the write after the armed one");
+      step();
+      tagdir_bus.wr_valid = 1'b0;
+      tagdir_bus.rd_valid = 1'b1;
+      tagdir_bus.rd_set   = set_t'(set);
+      step();
+      expect_true(tagdir_bus.rd_row == tag_model[set] && tagdir_bus.rd_parity_err == expected,
+                  $sformatf("set %0d way %0d: read %h parity_err %b, expected %b", set, way,
+                            tagdir_bus.rd_row, tagdir_bus.rd_parity_err, expected));
+      tagdir_bus.rd_set = set_t'(next_set);
+      step();
+      expect_true(tagdir_bus.rd_row == tag_model[next_set] && tagdir_bus.rd_parity_err == '0,
+                  $sformatf("next set %0d: parity_err %b", next_set, tagdir_bus.rd_parity_err));
+      // rewrite clears it
+      tagdir_bus.rd_valid = 1'b0;
+      tagdir_bus.wr_valid = 1'b1;
+      tagdir_bus.wr_set   = set_t'(set);
+      tagdir_bus.wr_row   = random_row();
+      tag_model[set] = tagdir_bus.wr_row;
+      step();
+      tagdir_bus.wr_valid = 1'b0;
+      tagdir_bus.rd_valid = 1'b1;
+      step();
+      expect_true(tagdir_bus.rd_parity_err == '0, $sformatf("set %0d after rewrite: parity_err %b",
+                                                             set, tagdir_bus.rd_parity_err));
+      tag_idle();
+    end
+    tag_inject_arm = 1'b0;
+    tag_read_all();
+    end_test("tagdir_inject_parity");
+  endtask
+
   // ===========================================================================
   // Data arrays
   // ===========================================================================
   pyl2_data_if data_bus ();
   logic inject_arm;
   logic inject_double;
+  logic inject_tag;
   logic injected;
 
   pyl2_data u_data (
@@ -463,6 +542,7 @@ module pyl2_arrays_tb;
       .data(data_bus),
       .inject_arm_i(inject_arm),
       .inject_double_i(inject_double),
+      .inject_tag_i(inject_tag),
       .injected_o(injected)
   );
 
@@ -686,7 +766,7 @@ module pyl2_arrays_tb;
   task automatic model_injection(input macro_write_t writes[$]);
     int pick = 0;
     int key;
-    if (!inject_arm || writes.size() == 0) return;
+    if (!inject_arm || inject_tag || writes.size() == 0) return;
     foreach (writes[i]) if (writes[i].rmw_stage) pick = i;
     key = writes[pick].key;
     if (!data_model[key].poison[0]) begin
@@ -1074,6 +1154,32 @@ module pyl2_arrays_tb;
     end_test("data_inject_every_write_kind");
   endtask
 
+  // ARM with TAG: the tag array takes the flip, so no data write does, and ARM stays
+  task automatic test_inject_tag_skips_data();
+    start_test();
+    for (int n = 0; n < 20; n++) begin
+      word_pick_t pick = random_word();
+      arm_injection(n % 2 == 1);
+      inject_tag = 1'b1;
+      case (n % 3)
+        0: data_write(pick.set, pick.way, pick.beat, random_beat(), '0);
+        1: data_rmw(pick.set, pick.way, pick.beat, random_beat(), random_strobes());
+        default:
+        data_amo(pick.set, pick.way, pick.beat, amo_op_e'($urandom % 9), 1'b0,
+                 $urandom % (DATA_BITS / 32), random_operand());
+      endcase
+      data_drain();
+      expect_true(inject_arm, "ARM cleared by a data write while TAG is set");
+      data_read(pick.set, pick.way, pick.beat);  // checked against the model: no flip
+      data_drain();
+      expect_true(!data_model[pick.key].single[0] && !data_model[pick.key].poison[0],
+                  "model placed a flip");
+      inject_tag = 1'b0;
+      inject_arm = 1'b0;
+    end
+    end_test("data_inject_tag_leaves_data");
+  endtask
+
   // Scrub after an injected single-bit error: the read returns the corrected beat with
   // its flag, the word is rewritten once, and a reread is clean
   task automatic test_scrub_rewrite();
@@ -1303,6 +1409,9 @@ module pyl2_arrays_tb;
     data_idle();
     inject_arm = 1'b0;
     inject_double = 1'b0;
+    inject_tag = 1'b0;
+    tag_inject_arm = 1'b0;
+    tag_inject_way = '0;
     $display("arrays unit test: SETS=%0d WAYS=%0d DATA_BITS=%0d sub-banks=%0d, %s", SETS, WAYS,
              DATA_BITS, SB_COUNT, INJECT ? "behavioral RAMs" : "macro tiles, no bit-flip tests");
 
@@ -1317,12 +1426,14 @@ module pyl2_arrays_tb;
     test_tagdir_reset_under_traffic();
     if (INJECT) test_tagdir_parity();
     if (INJECT) test_tagdir_no_flag_without_read();
+    test_tagdir_inject();
 
     test_data_lines();
     test_data_random();
     test_data_poison_write();
     if (INJECT) test_data_errors();
     test_inject_write_kinds();
+    test_inject_tag_skips_data();
     test_scrub_rewrite();
     test_scrub_cancel();
     test_scrub_uncorrectable();
