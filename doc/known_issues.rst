@@ -105,7 +105,8 @@ Implementation
 
 - ``cmo-untested``: no test reaches a tag parity error on a CMO operation,
   and ERROR from a BRESP error is tested only at the engine's unit level
-  (stand-in banks).
+  (stand-in banks). ERR_INJECT TAG can now place one from the register port
+  (arrays unit: ``tagdir_inject_parity``); no top-level test uses it yet.
 - ``cmo-walk-time``: the whole-cache walk issues one operation per set and
   way, invalid ways included, and the engine is one A candidate in S0's
   round-robin, so a walk slows with the demand traffic of its bank:
@@ -132,7 +133,9 @@ Implementation
   MSHRs handing over in that cycle (about 2 cycles a miss, by reading);
   FILLQ above MSHRS costs D slots (``fill-slots``).
 - ``dma-errors``: the DMA SLVERR of a tag parity error (S2) is reached by no
-  top-level test: nothing at the ports injects a tag parity error. The other
+  top-level test: ERR_INJECT TAG is built in the banks (arrays unit test
+  ``tagdir_inject_parity``, ``data_inject_tag_leaves_data``) but no top-level
+  test arms it yet. The other
   DMA error paths and the poison rule of a partial DMA write are tested at the
   top level (``dma_slverr``, ``dma_read_miss_error``, ``dma_read_hit_error``,
   ``dma_write_miss_error``, ``dma_partial_poison``; test plan). A DMA partial
