@@ -607,9 +607,14 @@ Maintenance (``pyl2_cmo``, ``pyl2_cmo_if`` per bank):
 
    CMO_CMD write -> pyl2_csr: BUSY, start ---> pyl2_cmo
                                                  | per bank: req (valid/take), at most
-                                                 | MSHRS/2 in flight, walk set-fastest
+                                                 | MSHRS/2 in flight; a walk sends one
+                                                 | row op per set, queues its answers (4)
+                                                 | and sends set/way ops for their ways
                       S0: one more A candidate  <+  (round-robin, MSHR reserved)
-                      S2: by set/way: way held -> OUT_PARK_WAY (park on the set, repeat
+                      S2: row op -> OUT_ROW: the ways with work (valid; clean: Dirty or
+                          owned), held (set_locked_ways, ops in S3/S4) or with a parity
+                          error; MSHR frees, answer to the engine (R25)
+                          by set/way: way held -> OUT_PARK_WAY (park on the set, repeat
                           this pass when woken); valid -> OUT_RELINE (replay by address on
                           the way's line); invalid -> done
                           by address: locked -> park; absent -> done; holders -> OUT_PROBE
@@ -617,7 +622,7 @@ Maintenance (``pyl2_cmo``, ``pyl2_cmo_if`` per bank):
                           Dirty and not invalidate -> OUT_CMO_WB; else invalid (or Clean kept)
                       MSHR M_CMO_WB: VICTIM pass reads the line into a writeback entry and
                           sets it Clean (clean) or invalid (flush); done with the pass
-   ends (2 per bank per cycle) ---------------> count; all banks idle: snapshot of the
+   ends (2 per bank per cycle), row answers --> count; all banks idle: snapshot of the
                                                  writeback entries awaiting B; DONE/ERROR
                                                  when the snapshot has drained
 
@@ -726,13 +731,17 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
        read as invalid or as the evicting victim can still receive a line
        granted before the command (R20)
    * - whole-cache walk (section 8)
-     - one operation per (set, way) of each bank, valid or not; an invalid way
-       ends at its first S2 pass without taking the line lock
-     - issuing only valid lines needs a search of the tag row; S0 passes per
-       bank: 1 per invalid way, 2 per valid way, 1 VICTIM pass per Dirty line
-       under clean or flush, 1 per ProbeAck and 1 replay after a line's
-       probes, 1 per park (R21); at least
-       16,384 for a full clean default cache, 24,576 for a full dirty one
+     - one row op per set of each bank (OUT_ROW: no lock, no row write); its
+       answer names the ways with work (valid for invalidate and flush, Dirty
+       or owned for clean), every way held by a lock holder of the set or an
+       op in S3 or S4, and every way with a parity error; each gets a set/way
+       operation, so held ways go through the set/way park rule
+     - a line granted before the command may still sit in its fill entry
+       with its way invalid or holding the evicting victim (R25, as R20); S0
+       passes per bank: 1 per set, 2 per way operated on, 1 VICTIM pass per
+       Dirty line under clean or flush, 1 per ProbeAck and 1 replay after a
+       line's probes, 1 per park (R21); 512 for an empty default cache,
+       at least 16,896 for a full clean one, 25,088 for a full dirty one
    * - CMO in flight
      - at most MSHRS/2 line operations per bank
      - leaves MSHRs to demand traffic while a walk runs

@@ -245,3 +245,18 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - Cost stated per invalid way, valid way, dirty line, probe and park
        (interface specification, section 6; architecture, maintenance).
      - none (documentation)
+   * - R25
+     - Whole-cache flush by row: a line granted M before the command sits in
+       its fill entry, way 3 still invalid, when the walk's row op passes S2;
+       a row op returning only valid ways gives way 3 no operation; the FILL
+       pass writes the line afterwards and DONE is reported with memory
+       stale.
+     - critical
+     - The row op also returns every way held by a lock holder of the set or
+       by an op in S3 or S4 (and every way with a parity error); those get
+       set/way operations and so go through the set/way park rule (R20).
+     - pipe unit: ``cmo_row`` (answer with a scripted lock, per op kind);
+       cmo unit: ``whole_cache``, ``whole_cache_full_rows``,
+       ``whole_cache_empty_rows`` (one row op per set, one set/way operation
+       per named way); top: ``cmo_flush_granted_fill_pending`` (to be
+       written; not run)

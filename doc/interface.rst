@@ -658,23 +658,27 @@ granted to a client before the command starts counts as present and valid at
 its start, even while L2 is still writing it into its way.
 
 DONE and ERROR stay set until cleared (W1C); a tag parity error found by a
-line operation does not stop the command. A whole-cache walk keeps at most
-MSHRS/2 line operations per bank in flight, so demand traffic keeps running.
-Its pipe slots per bank:
+line operation does not stop the command. A whole-cache walk reads each set
+once, then operates on the ways that need it (valid for invalidate and flush,
+Dirty or held by an owner for clean), on ways held by a transaction in flight
+and on ways with a tag parity error. It keeps at most MSHRS/2 operations per
+bank in flight, so demand traffic keeps running. Its pipe slots per bank:
 
 =======================================  =====
 per                                      slots
 =======================================  =====
-invalid way                              1
-valid way                                2
+set                                      1
+way operated on                          2
 Dirty line (clean, flush)                +1
 ProbeAck from an L1 holder               +1
 replay after a line's probes             +1
 wait behind a holder of the line or way  +1
 =======================================  =====
 
-A full default cache with no L1 holders takes at least 16,384 slots per bank
-when clean and 24,576 when dirty under clean or flush.
+In the default build (512 sets per bank) an empty cache takes 512 slots per
+bank, as does a clean of a cache with nothing Dirty or owned; a full cache
+with no L1 holders takes at least 16,896 under invalidate or flush when
+clean, and 25,088 when dirty under clean or flush.
 
 
 7. Interrupt

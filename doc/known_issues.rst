@@ -15,8 +15,10 @@ Failing tests
   (see ``targets``).
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
   runner, not the testbench's cycle watchdog: the whole-cache walks of the
-  max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
-  than that in simulation. Passes on the other six builds (``cmo-walk-time``).
+  max build (8 banks of 1,024 sets and 16 ways) under traffic took longer
+  than that in simulation with one operation per set and way. Not rerun on
+  max since walks go by row (``cmo-walk-time``). Passes on the other six
+  builds (min, odd and pnr rerun with the row walk).
   The other five maintenance tests rerun on max after the set/way park
   (``cmo_setway``, ``cmo_all``, ``cmo_setway_mask``, ``cmo_done_after_b``,
   ``cmo_flush_pending_fill``) pass there.
@@ -107,19 +109,30 @@ Implementation
   and ERROR from a BRESP error is tested only at the engine's unit level
   (stand-in banks). ERR_INJECT TAG can now place one from the register port
   (arrays unit: ``tagdir_inject_parity``); no top-level test uses it yet.
-- ``cmo-walk-time``: the whole-cache walk issues one operation per set and
-  way, invalid ways included, and the engine is one A candidate in S0's
-  round-robin, so a walk slows with the demand traffic of its bank:
-  ``cmo_all_traffic``'s flush took 11,880 cycles on min (2,048 operations per
-  bank), 57,633 on pnr (4,096), 33,738 on odd (6,144), 303 on solo (256),
-  59,958 on default (8,192) and 137,433 on crowd (2,048, about 67 cycles
-  each); idle (``cmo_all``) it took
-  4,140 on min and 16,413 on max (16,384), about one cycle an operation.
+- ``cmo-walk-time``: a whole-cache walk reads each row once (one row op per
+  set) and operates only on the ways its answer names, but the engine is
+  still one A candidate in S0's round-robin with at most MSHRS/2 operations
+  per bank in flight (row ops included), so a walk slows with its bank's
+  demand traffic. Flush walk times, CMO_CMD to DONE in cycles, one seed each
+  (``dv/run_tests.py --only cmo_all,cmo_all_traffic``, the runner of
+  ``make test``), before the row walk and now:
+
+  =======  ==============================  ==============================
+  build    ``cmo_all`` (idle), before/now  ``cmo_all_traffic``, before/now
+  =======  ==============================  ==============================
+  min      4,140 / 1,335                   11,880 / 4,650
+  odd      not recorded / 909              33,738 / 4,083
+  pnr      not recorded / 807              57,633 / 8,637
+  solo     not recorded / not run          303 / not run
+  crowd    not recorded / not run          137,433 / not run
+  default  not recorded / not run          59,958 / not run
+  max      16,413 / not run                wall-clock time-out / not run
+  =======  ==============================  ==============================
+
+  The solo, crowd, default and max testbenches were not run with the row
+  walk (the shared machine ran out of memory while solo's testbench built).
   The pipe-slot count of the interface specification (section 6) is worked
-  out by reading, not counted by a test. Not built: one walk pass per set
-  that reads the row once and issues line operations only for the ways that
-  need one (the pipe's S2 would report the row's valid and held ways to the
-  engine).
+  out by reading, not counted by a test.
 - ``cmo-park-way``: the park of a set/way operation on a held way
   (OUT_PARK_WAY) is checked at S2 by the pipe bench (``cmo_held_way``, a
   scripted lock); no bank bench test drives a set/way flush against a pending
