@@ -681,9 +681,14 @@ Maintenance (``pyl2_cmo``, ``pyl2_cmo_if`` per bank):
 
    CMO_CMD write -> pyl2_csr: BUSY, start ---> pyl2_cmo
                                                  | per bank: req (valid/take), at most
-                                                 | MSHRS/2 in flight, walk set-fastest
+                                                 | MSHRS/2 in flight; a walk sends one
+                                                 | row op per set, queues its answers (4)
+                                                 | and sends set/way ops for their ways
                       S0: one more A candidate  <+  (round-robin, MSHR reserved)
-                      S2: by set/way: way held -> OUT_PARK_WAY (park on the set, repeat
+                      S2: row op -> OUT_ROW: the ways with work (valid; clean: Dirty or
+                          owned), held (set_locked_ways, ops in S3/S4) or with a parity
+                          error; MSHR frees, answer to the engine (R25)
+                          by set/way: way held -> OUT_PARK_WAY (park on the set, repeat
                           this pass when woken); valid -> OUT_RELINE (replay by address on
                           the way's line); invalid -> done
                           by address: locked -> park; absent -> done; holders -> OUT_PROBE
@@ -691,7 +696,7 @@ Maintenance (``pyl2_cmo``, ``pyl2_cmo_if`` per bank):
                           Dirty and not invalidate -> OUT_CMO_WB; else invalid (or Clean kept)
                       MSHR M_CMO_WB: VICTIM pass reads the line into a writeback entry and
                           sets it Clean (clean) or invalid (flush); done with the pass
-   ends (2 per bank per cycle) ---------------> count; all banks idle: snapshot of the
+   ends (2 per bank per cycle), row answers --> count; all banks idle: snapshot of the
                                                  writeback entries awaiting B; DONE/ERROR
                                                  when the snapshot has drained
 
@@ -800,13 +805,17 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
        read as invalid or as the evicting victim can still receive a line
        granted before the command (R20)
    * - whole-cache walk (section 8)
-     - one operation per (set, way) of each bank, valid or not; an invalid way
-       ends at its first S2 pass without taking the line lock
-     - issuing only valid lines needs a search of the tag row; S0 passes per
-       bank: 1 per invalid way, 2 per valid way, 1 VICTIM pass per Dirty line
-       under clean or flush, 1 per ProbeAck and 1 replay after a line's
-       probes, 1 per park (R21); at least
-       16,384 for a full clean default cache, 24,576 for a full dirty one
+     - one row op per set of each bank (OUT_ROW: no lock, no row write); its
+       answer names the ways with work (valid for invalidate and flush, Dirty
+       or owned for clean), every way held by a lock holder of the set or an
+       op in S3 or S4, and every way with a parity error; each gets a set/way
+       operation, so held ways go through the set/way park rule
+     - a line granted before the command may still sit in its fill entry
+       with its way invalid or holding the evicting victim (R25, as R20); S0
+       passes per bank: 1 per set, 2 per way operated on, 1 VICTIM pass per
+       Dirty line under clean or flush, 1 per ProbeAck and 1 replay after a
+       line's probes, 1 per park (R21); 512 for an empty default cache,
+       at least 16,896 for a full clean one, 25,088 for a full dirty one
    * - CMO in flight
      - at most MSHRS/2 line operations per bank
      - leaves MSHRs to demand traffic while a walk runs
@@ -836,11 +845,11 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
 12. Prefetcher
 ---------------
 
-``pyl2_pf``, one per bank (``PF_STREAMS`` = 4, ``PF_DEGREE`` = 4,
+``pyl2_pf``, one per bank (``PF_STREAMS`` = CLIENTS, ``PF_DEGREE`` = 4,
 ``PF_STRIDE_W`` = 7 in ``pyl2_pkg``)::
 
    S2 demand miss, or first demand hit      +---------------------+   pf_valid, pf_req
-   of a prefetched line (client, idx) ----->| 4 streams by client |-----------------> S0, below A,
+   of a prefetched line (client, idx) ----->| stream c = client c |-----------------> S0, below A,
                        (registered)         | last, stride, next, |<----------------- above scrub
                                             | budget, confirmed   |   pf_take
                                             +---------------------+
@@ -850,8 +859,9 @@ Training, per event (registered, so the update is one cycle after S2):
 =====================================  ===================================================
 event                                  stream update
 =====================================  ===================================================
-client has no stream                   take the next stream round-robin: last = idx,
-                                       stride 0, not confirmed, budget 0
+client's stream not live yet           live: last = idx, stride 0, not confirmed,
+                                       budget 0 (stream c is client c's: a decode, no
+                                       search and no replacement)
 delta = idx - last is 0                nothing
 delta = stride, stream not confirmed   confirmed; next = idx + stride; budget = PF_DEGREE
   or next not ahead of idx
@@ -870,9 +880,16 @@ odd build: 3, 2, 1, 3, 1, ...), which never confirm.
 
 Issue: a stream with budget left whose ``next`` is in the 4 KiB page of its
 last event (``idx >> (6 - log2 BANKS)`` equal) is a candidate; a round-robin
-pick loads one registered request, which waits for S0; each take advances
+pick over the CLIENTS streams loads one registered request, which waits for S0; each take advances
 ``next`` by the stride and spends one budget. PF_EN low drops the waiting
 request and all budgets; training stops.
+
+Per stream the update is its own logic (the client decodes to its stream);
+the only select over all streams is the round-robin pick into the request
+register. ``pyl2_pf`` alone, synthesized and timed by hand with the ORFS flow
+of ``syn/config.mk`` and the SDC (netlist only, no make target): pnr build,
+7,076 cells, worst setup slack +913 ps at the slow corner (+1,643 ps register
+to register); crowd build (16 clients), 26,133 cells, +720 ps (+1,491 ps).
 
 Pipe: S0 takes a prefetch only when no C, MSHR work, due scrub or A candidate
 goes, no A candidate is urgent, its tag sub-bank is free and ``can_alloc_pf``

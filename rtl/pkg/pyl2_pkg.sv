@@ -62,7 +62,7 @@ package pyl2_pkg;
   parameter int unsigned DMA_ID_BITS = 4;
   parameter int unsigned APB_ADDR_BITS = 12;
   parameter int unsigned AMO_BITS = 64;
-  parameter int unsigned PF_STREAMS = 4;  // prefetch streams per bank, keyed by client
+  parameter int unsigned PF_STREAMS = CLIENTS;  // prefetch streams per bank: one per client
   parameter int unsigned PF_DEGREE = 4;  // prefetches kept ahead of a confirmed stream
   parameter int unsigned PF_STRIDE_W = 7;  // signed stride in bank-local lines (one page)
 
@@ -302,8 +302,15 @@ package pyl2_pkg;
     logic [AMO_BITS-1:0] operand;
     logic [DMA_TAG_W-1:0] dma_tag;  // I/O adapter handle (data, strobes, response)
     logic cmo_by_way;  // CMO by set/way: line carries the set, way below
+    logic cmo_row;  // with cmo_by_way: walk row op, answered OUT_ROW with the ways to visit
     way_t way;
   } req_t;
+
+  // Walk row answer to the CMO engine: the ways of the set that get a set/way operation
+  typedef struct packed {
+    set_t set;
+    way_mask_t ways;
+  } cmo_row_t;
 
   // ---------------------------------------------------------------------------
   // Fabric <-> bank channel payloads
