@@ -88,6 +88,9 @@ mutants:
 protocol:
 	$(MAKE) -C dv/protocol
 
+protocol-full:
+	$(MAKE) -C dv/protocol full
+
 formal:
 	$(MAKE) -C dv/formal BUILD=$(BUILD)/formal
 

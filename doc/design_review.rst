@@ -156,10 +156,10 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - critical
      - A Release that meets a live fill entry merges into that entry (data and
        directory image); a Release merged after the FILL pass was loaded makes
-       the entry write the line again. (The protocol model uses the other
-       valid fix, holding the last grant beat until the fill is written.)
+       the entry write the line again. (The protocol model now uses this fix
+       too: merging needs grants before the FILL pass.)
      - bank: ``release_after_fill``; mshr unit: ``test_release_merge``;
-       protocol: ``grant_before_fill`` seeded bug caught; top:
+       protocol: ``fill_overwrites_release`` seeded bug caught; top:
        ``release_before_fill_slow_victim``, ``release_before_fill_fast_victim``
    * - R15
      - Scrub reads a beat of a line whose owner holds it Modified and corrects

@@ -1,7 +1,10 @@
-# Rumur model checks of the client coherence protocol: `make` runs the three configurations of
-# pyl2_coherence.m, `make mutants` runs the deliberately broken copies and expects each to fail.
+# Rumur model checks of the client coherence protocol: `make` runs the three reduced configurations
+# of pyl2_coherence.m, `make full` the long run at 3 clients and 2 lines, `make mutants` the
+# deliberately broken copies, each expected to fail.
 
-THREADS ?= 4
+THREADS ?= 2
+FULL_THREADS ?= 2
+FULL_MEMORY_MB ?= 6144
 BUILD ?= ../../build/protocol
 MODEL := pyl2_coherence.m
 CHECK := ./check.sh
@@ -16,12 +19,19 @@ CONFIGS := races io eviction
 MUTANTS := $(sort $(basename $(notdir $(wildcard mutants/*.sed))))
 mutant_model = $(shell sed -n 's/^# model: //p' mutants/$(1).sed)
 
-.PHONY: all protocol mutants clean $(CONFIGS) $(addprefix mutant-,$(MUTANTS))
+.PHONY: all protocol full mutants clean $(CONFIGS) $(addprefix mutant-,$(MUTANTS))
 
 all protocol: $(CONFIGS)
 
 $(CONFIGS):
 	@THREADS=$(THREADS) $(CHECK) pass $(MODEL) $(BUILD) $@ -- $($@_CONFIG)
+
+# the requirements' configuration, 3 clients, 2 lines, 2 data values, in one run (README.rst)
+full_CONFIG := NUM_CLIENTS=3 NUM_LINES=2 NUM_MSHRS=2 NUM_FILLQ=1 NUM_GRANTACK=2 NUM_WB=2 \
+  DMA_ON=false AMO_ON=false PF_ON=true MAX_REQUESTS=6
+full:
+	@THREADS=$(FULL_THREADS) MEMORY_MB=$(FULL_MEMORY_MB) OPT=-O2 $(CHECK) pass $(MODEL) $(BUILD) $@ -- \
+	  $($@_CONFIG)
 
 mutants: $(addprefix mutant-,$(MUTANTS))
 	@echo "mutants: all $(words $(MUTANTS)) deliberate bugs caught"

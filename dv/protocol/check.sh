@@ -8,7 +8,9 @@ shift 4
 mutant=
 if [ "$1" != "--" ]; then mutant=$1; shift; fi
 shift
-threads=${THREADS:-4}
+threads=${THREADS:-2}
+memory_mb=${MEMORY_MB:-}        # cap on the checker's address space (rumur has no memory option)
+rumur_opts=${RUMUR_OPTS:-}      # e.g. --symmetry-reduction exhaustive, --set-capacity BYTES
 
 die() { echo "$name: FAIL: $*"; exit 1; }
 
@@ -32,16 +34,25 @@ if [ -n "$mutant" ]; then
   cmp -s "$src" "$src.orig" && die "$mutant does not apply to the model"
 fi
 
-cflags="-std=c11 -O2"
+cflags="-std=c11 ${OPT:--O1}"  # -O1: the generated checker compiles in half the time of -O2
 [ "$(uname -m)" = x86_64 ] && cflags="$cflags -mcx16"  # 16-byte compare-and-swap for the seen set
-rumur --threads "$threads" --colour off -o "$build/$name.c" "$src" >"$build/$name.gen.log" 2>&1 ||
+# shellcheck disable=SC2086
+rumur --threads "$threads" --colour off $rumur_opts -o "$build/$name.c" "$src" >"$build/$name.gen.log" 2>&1 ||
   { cat "$build/$name.gen.log"; die "rumur could not generate the checker"; }
 ${CC:-cc} $cflags -o "$build/$name" "$build/$name.c" -lpthread >"$build/$name.cc.log" 2>&1 ||
   { cat "$build/$name.cc.log"; die "checker does not compile"; }
 
 log=$build/$name.log
+# GNU time, where present, gives the checker's CPU time and peak memory
+timer=
+[ -x /usr/bin/time ] && timer="/usr/bin/time -o $build/$name.time -f %U+%S|%M"
+rm -f "$build/$name.time"
 start=$(date +%s)
-"$build/$name" >"$log" 2>&1
+if [ -n "$memory_mb" ]; then
+  (ulimit -v $((memory_mb * 1024)) && exec $timer "$build/$name") >"$log" 2>&1
+else
+  $timer "$build/$name" >"$log" 2>&1
+fi
 rc=$?
 seconds=$(( $(date +%s) - start ))
 
@@ -81,7 +92,12 @@ EOF
 case "$expect:$verdict" in
   pass:pass)
     [ $rc = 0 ] || die "checker exit code $rc with a clean report"
-    echo "$name: PASS: $states states, $rules rules fired, ${seconds}s, $threads threads"
+    usage=
+    if [ -f "$build/$name.time" ]; then
+      IFS='|' read -r cpu peak_kb <"$build/$name.time"
+      usage=", $(echo "$cpu" | awk -F+ '{ printf "%d", $1 + $2 }')s CPU, $((peak_kb / 1024)) MB peak"
+    fi
+    echo "$name: PASS: $states states, $rules rules fired, ${seconds}s, $threads threads$usage"
     # a cover hit in every state belongs to a feature this configuration leaves out
     sed -n 's/^	cover \(".*"\) hit \([0-9]*\) times$/\2 \1/p' "$log" |
       while read -r hits text; do

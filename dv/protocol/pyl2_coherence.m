@@ -1,6 +1,6 @@
 -- Pyay-L2 client coherence protocol: MESI clients on the five channels and one inclusive L2 bank
--- (line lock, MSHRs, fill queue, grant-ack table, writeback buffer, memory, DMA and AMO),
--- checked with rumur for the four invariants of the specification and for progress.
+-- (line lock, MSHRs, fill queue with secondary-miss merging, grant-ack table, writeback buffer,
+-- memory, prefetch, DMA and AMO), checked with rumur for the four invariants and for progress.
 
 const  -- full size; the Makefile checks three reduced configurations (README.rst)
   NUM_CLIENTS: 3;
@@ -16,6 +16,7 @@ const  -- full size; the Makefile checks three reduced configurations (README.rs
   E_DEPTH: 1;
   DMA_ON: true;      -- I/O port requests (read, full write, partial write)
   AMO_ON: true;      -- client Atomic on channel A
+  PF_ON: true;       -- prefetches: fills with no requester, adopted by a later acquire
   MAX_REQUESTS: 6;   -- client requests (acquire, release, atomic) outstanding at once, all clients
 
 type
@@ -67,14 +68,15 @@ type
     owned: boolean;  -- one client holds E or M; L2 data may be stale
   end;
 
-  mshr_kind_t: enum { M_FREE, M_ACQ, M_ATOMIC, M_DMA_RD, M_DMA_WR };
+  mshr_kind_t: enum { M_FREE, M_ACQ, M_ATOMIC, M_DMA_RD, M_DMA_WR, M_PF };
   mshr_phase_t: enum {
     PH_WAIT,    -- parked behind the line's lock holder
     PH_LOOKUP,  -- owns the line; looks up (again while its set has no free way)
     PH_PROBE,   -- hit: probes of the request line out, acks pending
     PH_READY,   -- hit, acks in: grant, DMA data, DMA merge or AMO read-modify-write
     PH_MISS,    -- miss: victim back-invalidation and memory read in parallel
-    PH_MEM_WR   -- DMA write miss: memory write out, line held until B
+    PH_MEM_WR,  -- DMA write miss: memory write out, line held until B
+    PH_JOINED   -- secondary merged into a live fill: waits for its grant from the fill entry
   };
   victim_state_t: enum { V_NONE, V_PROBE };
   read_state_t: enum { R_NONE, R_MEM, R_FWD, R_DONE };
@@ -96,14 +98,24 @@ type
     dma_data: value_t;
   end;
 
+  -- fill entry F, taken by the primary's miss: the line's only copy in L2 until its FILL pass
+  fill_primary_t: enum { FP_PF, FP_S, FP_M };  -- prefetch not adopted, AcquireS, AcquireM
   fill_rec_t: record
     valid: boolean;
-    client: client_t;
     line: line_t;
-    cap: l1_state_t;
+    has_data: boolean;     -- R data (or the writeback buffer's line) is in
     data: value_t;
-    granted: boolean;
-    written: boolean;
+    dirty: boolean;        -- a ReleaseData merged into the entry
+    handed: boolean;       -- the miss's MSHR has freed (read and victim done): FILL pass due
+    written: boolean;      -- FILL pass done: the line is in its way, joins closed
+    primary: fill_primary_t;
+    primary_due: boolean;  -- the primary's grant is still to send
+    e_fixed: boolean;      -- the primary AcquireS's cap is fixed as E: joins closed
+    owned: boolean;        -- a sole E or M grant has gone (until the FILL pass)
+    sharer: array[client_t] of boolean;  -- live sharer vector (until the FILL pass)
+    count: 0..NUM_CLIENTS;
+    req: array[0..NUM_CLIENTS-1] of client_t;       -- grants still to send, primary first
+    overtook: array[0..NUM_CLIENTS-1] of boolean;   -- ghost: merged past a parked request
   end;
 
   grant_ack_rec_t: record valid: boolean; client: client_t; line: line_t; end;
@@ -268,11 +280,11 @@ begin
 end;
 
 -- lock holders of a line: an active MSHR (request line, or victim while evicting), a fill-queue
--- entry, a grant-ack entry; parked waiters hold nothing
+-- entry, a grant-ack entry; parked waiters and merged secondaries hold nothing
 function line_held(l: line_t): boolean;
 begin
   for m: mshr_t do
-    if mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT then
+    if mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT & mshr[m].phase != PH_JOINED then
       if mshr[m].line = l then return true; end;
       if mshr[m].victim_state = V_PROBE & mshr[m].victim = l then return true; end;
     end;
@@ -309,7 +321,7 @@ function way_claimable(m: mshr_t): boolean;
 begin
   for n: mshr_t do
     if n != m & mshr[n].kind != M_FREE & mshr[n].phase = PH_MISS &
-       (mshr[n].kind = M_ACQ | mshr[n].kind = M_ATOMIC) then
+       (mshr[n].kind = M_ACQ | mshr[n].kind = M_ATOMIC | mshr[n].kind = M_PF) then
       return false;
     end;
   end;
@@ -320,6 +332,11 @@ begin
     return !line_held(way.line);
   end;
   return true;
+end;
+
+function free_fill_exists(): boolean;
+begin
+  return exists f: fill_t do !fillq[f].valid end;
 end;
 
 function free_ga_exists(): boolean;
@@ -367,13 +384,48 @@ end;
 
 procedure clear_fill(f: fill_t);
 begin
-  fillq[f].valid := false;
-  undefine fillq[f].client;
-  undefine fillq[f].line;
-  undefine fillq[f].cap;
-  undefine fillq[f].data;
-  fillq[f].granted := false;
-  fillq[f].written := false;
+  alias e: fillq[f] do
+    e.valid := false;
+    undefine e.line;
+    e.has_data := false;
+    undefine e.data;
+    e.dirty := false;
+    e.handed := false;
+    e.written := false;
+    undefine e.primary;
+    e.primary_due := false;
+    e.e_fixed := false;
+    e.owned := false;
+    for t: client_t do e.sharer[t] := false; end;
+    e.count := 0;
+    undefine e.req;
+    for i: 0..NUM_CLIENTS-1 do e.overtook[i] := false; end;
+  end;
+end;
+
+procedure fill_push(f: fill_t; c: client_t; overtook: boolean);
+begin
+  alias e: fillq[f] do
+    assert e.count < NUM_CLIENTS "fill requester list overflow";
+    e.req[e.count] := c;
+    e.overtook[e.count] := overtook;
+    e.count := e.count + 1;
+  end;
+end;
+
+procedure fill_pop(f: fill_t);
+begin
+  alias e: fillq[f] do
+    for i: 0..NUM_CLIENTS-2 do
+      if i + 1 < e.count then
+        e.req[i] := e.req[i + 1];
+        e.overtook[i] := e.overtook[i + 1];
+      end;
+    end;
+    undefine e.req[e.count - 1];
+    e.overtook[e.count - 1] := false;
+    e.count := e.count - 1;
+  end;
 end;
 
 -- the grant of an acquire: ghost check of one grant per acquire, grant-ack entry before the first beat
@@ -438,7 +490,7 @@ begin
 end;
 
 procedure start_miss(m: mshr_t);
-var any: boolean;
+var f: fill_t;
 begin
   alias r: mshr[m] do
     r.phase := PH_MISS;
@@ -449,8 +501,27 @@ begin
     else
       r.read_state := R_MEM;
     end;
+    if r.kind = M_ACQ | r.kind = M_PF then
+      undefine f;
+      for x: fill_t do
+        if isundefined(f) & !fillq[x].valid then f := x; end;
+      end;
+      assert !isundefined(f) "no free fill entry at the miss";
+      r.fill := f;
+      alias e: fillq[f] do
+        e.valid := true;
+        e.line := r.line;
+        if r.kind = M_PF then
+          e.primary := FP_PF;
+        else
+          if r.op = A_ACQ_S then e.primary := FP_S; else e.primary := FP_M; end;
+          e.primary_due := true;
+          fill_push(f, r.client, false);
+        end;
+      end;
+    end;
     r.victim_state := V_NONE;
-    if (r.kind = M_ACQ | r.kind = M_ATOMIC) & way.valid then
+    if (r.kind = M_ACQ | r.kind = M_ATOMIC | r.kind = M_PF) & way.valid then
       -- inclusive eviction: back-invalidate every sharer of the victim
       r.victim_state := V_PROBE;
       r.victim := way.line;
@@ -482,7 +553,8 @@ function lookup_ready(m: mshr_t): boolean;
 begin
   alias r: mshr[m] do
     return way_holds(r.line) |
-           (r.kind = M_ACQ | r.kind = M_ATOMIC) & way_claimable(m) |
+           r.kind = M_ACQ & way_claimable(m) & free_fill_exists() |
+           r.kind = M_ATOMIC & way_claimable(m) |
            r.kind = M_DMA_RD |
            r.kind = M_DMA_WR & !wb_has(r.line);
   end;
@@ -558,38 +630,29 @@ begin
   end;
 end;
 
+-- the fill entry's next grant can go: data in, a grant-ack entry and the requester's D slot free
 function fill_can_grant(f: fill_t): boolean;
 begin
-  return fillq[f].written & free_ga_exists() & cl[fillq[f].client].d.count < D_DEPTH;
+  return fillq[f].valid & fillq[f].has_data & fillq[f].count > 0 & free_ga_exists() &
+         cl[fillq[f].req[0]].d.count < D_DEPTH;
 end;
 
-procedure fill_grant(f: fill_t);
-begin
-  send_grant(fillq[f].client, fillq[f].line, D_GRANT_DATA, fillq[f].cap, fillq[f].data);
-  clear_fill(f);
-end;
-
--- a miss is done when its victim is gone and its data is in: an acquire writes the fill and hands
--- the grant to its fill entry; an AMO fills the way itself and goes on to its read-modify-write
+-- a miss is done when its victim is gone and its data is in: an acquire or prefetch hands the
+-- rest to its fill entry (FILL pass, grants); an AMO fills the way itself and goes on to its
+-- read-modify-write
 procedure miss_progress(m: mshr_t);
-var f: fill_t;
 begin
   alias r: mshr[m] do
     if r.victim_state = V_NONE & r.read_state = R_DONE then
-      assert !way.valid "way not free for the fill";
-      way.valid := true;
-      way.line := r.line;
-      way.dirty := false;
-      for t: client_t do way.sharer[t] := false; end;
-      if r.kind = M_ACQ then
-        f := r.fill;
-        way.data := fillq[f].data;
-        way.sharer[r.client] := true;
-        way.owned := true;
-        fillq[f].written := true;
+      if r.kind = M_ACQ | r.kind = M_PF then
+        fillq[r.fill].handed := true;
         clear_mshr(m);
-        if fill_can_grant(f) then fill_grant(f); end;
       else
+        assert !way.valid "way not free for the fill";
+        way.valid := true;
+        way.line := r.line;
+        way.dirty := false;
+        for t: client_t do way.sharer[t] := false; end;
         way.data := r.read_data;
         way.owned := false;
         undefine r.read_data;
@@ -624,12 +687,43 @@ begin
   end;
 end;
 
--- a new request (A or DMA) in its reserved MSHR: park behind the lock holder, or own the line
+-- a new request (A or DMA) in its reserved MSHR: merge into a live fill of its line (adopt a
+-- prefetch's fill, or join an AcquireS's), park behind the lock holder, or own the line
 procedure enter_line(m: mshr_t);
 begin
   alias r: mshr[m] do
     r.phase := PH_WAIT;  -- not a holder while it looks
-    if line_held(r.line) | waiters[r.line].count > 0 then
+    if r.kind = M_ACQ then
+      for f: fill_t do
+        alias e: fillq[f] do
+          if r.phase = PH_WAIT & e.valid & e.line = r.line & !e.written then
+            if e.primary = FP_PF then
+              cover "acquire adopts a prefetch's fill" true;
+              if r.op = A_ACQ_S then e.primary := FP_S; else e.primary := FP_M; end;
+              e.primary_due := true;
+              fill_push(f, r.client, false);
+              r.phase := PH_JOINED;
+            elsif e.primary = FP_S & !e.e_fixed & r.op = A_ACQ_S then
+              if waiters[r.line].count = 0 then
+                cover "AcquireS joins a fill" true;
+                if e.handed then cover "join with the FILL pass due" true; end;
+                if !e.primary_due then cover "join after the primary's grant" true; end;
+                fill_push(f, r.client, waiters[r.line].count > 0);
+                r.phase := PH_JOINED;
+              else
+                cover "AcquireS parks on an open fill: a request waits on the line" true;
+              end;
+            end;
+          end;
+          if r.phase = PH_WAIT & e.valid & e.line = r.line & e.written & e.count > 0 then
+            cover "request parks on a written fill with grants still to send" true;
+          end;
+        end;
+      end;
+    end;
+    if r.phase = PH_JOINED then
+      -- merged: the fill entry holds the line and sends the grant
+    elsif line_held(r.line) | waiters[r.line].count > 0 then
       cover "request parked behind the line lock" true;
       alias q: waiters[r.line] do
         q.entry[q.count] := m;
@@ -654,6 +748,80 @@ begin
     end;
     mshr[m].phase := PH_LOOKUP;
     if lookup_ready(m) then do_lookup(m); end;
+  end;
+end;
+
+-- one grant from F's D slot: the primary's first (E if it is still alone, else S; M for AcquireM),
+-- then each merged secondary's S in arrival order; the secondary's MSHR frees as its grant starts
+procedure fill_grant(f: fill_t);
+var c: client_t; l: line_t; cap: l1_state_t;
+begin
+  alias e: fillq[f] do
+    c := e.req[0];
+    l := e.line;
+    assert !e.overtook[0] "merged grant to a request that arrived after a parked one";
+    if e.primary_due then
+      if e.primary = FP_M then
+        cap := L1_M;
+      elsif e.count = 1 then
+        cap := L1_E;
+        e.e_fixed := true;
+      else
+        cap := L1_S;
+      end;
+      e.primary_due := false;
+    else
+      cap := L1_S;
+    end;
+    if e.written then
+      cover "merged grant after the FILL pass" cap = L1_S;
+      assert way_holds(l) & way.sharer[c] "grant after the FILL pass to a client the row does not record";
+    else
+      cover "grant from a fill before its FILL pass" true;
+      e.sharer[c] := true;
+      if cap != L1_S then e.owned := true; end;
+    end;
+    send_grant(c, l, D_GRANT_DATA, cap, e.data);
+    fill_pop(f);
+    for m: mshr_t do
+      if mshr[m].kind = M_ACQ & mshr[m].phase = PH_JOINED & mshr[m].client = c &
+         mshr[m].line = l then
+        clear_mshr(m);
+      end;
+    end;
+    if e.written & e.count = 0 then
+      clear_fill(f);
+      release_line(l);
+    end;
+  end;
+end;
+
+-- FILL pass: the line and F's live directory image into the way; grants not yet sent are
+-- recorded too (the line lock covers them) and the primary's cap is fixed now at the latest
+procedure fill_write(f: fill_t);
+var l: line_t;
+begin
+  alias e: fillq[f] do
+    l := e.line;
+    assert !way.valid "way not free for the fill";
+    if e.primary_due & e.primary = FP_S & e.count = 1 then e.e_fixed := true; end;
+    way.valid := true;
+    way.line := l;
+    way.data := e.data;
+    way.dirty := e.dirty;
+    for t: client_t do way.sharer[t] := e.sharer[t]; end;
+    for i: 0..NUM_CLIENTS-1 do
+      if i < e.count then way.sharer[e.req[i]] := true; end;
+    end;
+    way.owned := e.owned | e.primary_due & (e.primary = FP_M | e.e_fixed);
+    e.written := true;
+    e.dirty := false;
+    e.owned := false;
+    for t: client_t do e.sharer[t] := false; end;
+    if e.count = 0 then
+      clear_fill(f);
+      release_line(l);
+    end;
   end;
 end;
 
@@ -883,7 +1051,27 @@ ruleset c: client_t do
       else
         -- Release or ReleaseData: absorbed whether or not the line is locked, ReleaseAck at once
         if line_held(l) then cover "release absorbed by a locked line" true; end;
-        if way_holds(l) then
+        found := false;
+        for f: fill_t do
+          alias e: fillq[f] do
+            if e.valid & e.line = l & !e.written then
+              -- the line is only in its fill entry: merged into F's data and live sharer vector
+              cover "release merged into a live fill" true;
+              found := true;
+              assert !way_holds(l) "line both in a way and in an unwritten fill";
+              assert e.sharer[c] "release from a client not in the fill's sharer vector";
+              if msg.op = C_RELEASE_DATA then
+                e.data := msg.data;
+                e.dirty := true;
+              end;
+              e.sharer[c] := false;
+              e.owned := false;
+            end;
+          end;
+        end;
+        if found then
+          -- merged into the fill entry
+        elsif way_holds(l) then
           assert way.sharer[c] "release from a client not in the directory";
           if msg.op = C_RELEASE_DATA then
             way.data := msg.data;
@@ -1024,12 +1212,11 @@ ruleset m: mshr_t do
     release_line(l);
   end;
 
-  -- R beats land in a fill-queue entry, taken at the first beat (RREADY low while none is free)
+  -- R beats land in the miss's fill entry (its credit was taken with the AR)
   rule "memory returns read data"
-    r.kind != M_FREE & r.phase = PH_MISS & (r.read_state = R_MEM | r.read_state = R_FWD) &
-    (r.kind != M_ACQ | exists f: fill_t do !fillq[f].valid end)
+    r.kind != M_FREE & r.phase = PH_MISS & (r.read_state = R_MEM | r.read_state = R_FWD)
   ==>
-  var data: value_t; f: fill_t; l: line_t;
+  var data: value_t; l: line_t;
   begin
     l := r.line;
     if r.read_state = R_MEM then
@@ -1045,19 +1232,10 @@ ruleset m: mshr_t do
       dma_done();
     else
       r.read_state := R_DONE;
-      if r.kind = M_ACQ then
+      if r.kind = M_ACQ | r.kind = M_PF then
         undefine r.read_data;
-        undefine f;
-        for x: fill_t do
-          if isundefined(f) & !fillq[x].valid then f := x; end;
-        end;
-        r.fill := f;
-        fillq[f].valid := true;
-        fillq[f].client := r.client;
-        fillq[f].line := l;
-        if r.op = A_ACQ_S then fillq[f].cap := L1_E; else fillq[f].cap := L1_M; end;
-        fillq[f].data := data;
-        fillq[f].written := false;
+        fillq[r.fill].has_data := true;
+        fillq[r.fill].data := data;
       else
         r.read_data := data;
       end;
@@ -1098,14 +1276,38 @@ ruleset m: mshr_t; t: client_t do
 end;
 
 ------------------------------------------------------------------------------------------------
--- fill queue: GrantData of a miss once its fill is in the array
+-- fill queue: grants stream from the entry once its data is in, before or after the FILL pass;
+-- the FILL pass once the miss's MSHR has handed over
 
 ruleset f: fill_t do
   rule "fill sends GrantData"
-    fillq[f].valid & fill_can_grant(f)
+    fill_can_grant(f)
   ==>
   begin
     fill_grant(f);
+  end;
+
+  rule "fill writes the line"
+    fillq[f].valid & fillq[f].handed & !fillq[f].written
+  ==>
+  begin
+    fill_write(f);
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
+-- prefetcher: a prefetch of an absent, unlocked line not in the writeback buffer takes an MSHR
+-- and misses as an acquire does, with no requester (one that meets anything else is dropped)
+
+ruleset m: mshr_t; l: line_t do
+  rule "bank issues prefetch"
+    PF_ON & mshr[m].kind = M_FREE & !way_holds(l) & !line_held(l) & waiters[l].count = 0 &
+    !wb_has(l) & way_claimable(m) & free_fill_exists()
+  ==>
+  begin
+    mshr[m].kind := M_PF;
+    mshr[m].line := l;
+    start_miss(m);
   end;
 end;
 
@@ -1172,20 +1374,21 @@ end;
 -- an active MSHR that holds the line as request line or as victim
 function mshr_holds(m: mshr_t; l: line_t): boolean;
 begin
-  return mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT &
+  return mshr[m].kind != M_FREE & mshr[m].phase != PH_WAIT & mshr[m].phase != PH_JOINED &
          (mshr[m].line = l | mshr[m].victim_state = V_PROBE & mshr[m].victim = l);
 end;
 
--- at most one MSHR holds a line; its fill and grant-ack entries belong to the same transaction
+-- at most one MSHR holds a line; a fill entry and grant-ack entries coexist with it only for its
+-- own miss; one fill entry per line (a fill's merged grants may leave several grant-ack entries)
 function one_transaction(l: line_t): boolean;
-var fills: 0..NUM_FILLQ; acks: 0..NUM_GRANTACK;
+var fills: 0..NUM_FILLQ;
 begin
   for m: mshr_t do
     for n: mshr_t do
       if m != n & mshr_holds(m, l) & mshr_holds(n, l) then return false; end;
     end;
     if mshr_holds(m, l) &
-       !(mshr[m].kind = M_ACQ & mshr[m].phase = PH_MISS & mshr[m].line = l & mshr[m].read_state = R_DONE) then
+       !((mshr[m].kind = M_ACQ | mshr[m].kind = M_PF) & mshr[m].phase = PH_MISS & mshr[m].line = l) then
       if exists f: fill_t do fillq[f].valid & fillq[f].line = l end then return false; end;
       if exists g: ga_t do grant_ack[g].valid & grant_ack[g].line = l end then return false; end;
     end;
@@ -1194,11 +1397,16 @@ begin
   for f: fill_t do
     if fillq[f].valid & fillq[f].line = l then fills := fills + 1; end;
   end;
-  acks := 0;
-  for g: ga_t do
-    if grant_ack[g].valid & grant_ack[g].line = l then acks := acks + 1; end;
+  return fills <= 1;
+end;
+
+-- the directory of a line: its fill entry's live vector until the FILL pass, then the way's row
+function dir_has(l: line_t; c: client_t): boolean;
+begin
+  for f: fill_t do
+    if fillq[f].valid & fillq[f].line = l & !fillq[f].written then return fillq[f].sharer[c]; end;
   end;
-  return fills <= 1 & acks <= 1;
+  return way_holds(l) & way.sharer[c];
 end;
 
 ruleset l: line_t do
@@ -1215,7 +1423,7 @@ ruleset l: line_t do
 
   invariant "inclusion: directory covers every holder"
     forall c: client_t do
-      cl[c].line[l].state != L1_I -> way_holds(l) & way.sharer[c]
+      cl[c].line[l].state != L1_I -> dir_has(l, c)
     end;
 
   invariant "grant in flight only for an outstanding acquire"
@@ -1228,6 +1436,12 @@ ruleset l: line_t do
 
   invariant "L2 holds the latest value of a line no client owns"
     (way_holds(l) & !way.owned) -> way.data = latest[l];
+
+  invariant "a fill entry no client owns holds the latest value"
+    forall f: fill_t do
+      (fillq[f].valid & fillq[f].line = l & fillq[f].has_data & !fillq[f].owned) ->
+        fillq[f].data = latest[l]
+    end;
 end;
 
 -- progress: from every state the system can drain to no request outstanding (rumur liveness is
