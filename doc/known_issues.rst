@@ -216,9 +216,19 @@ Implementation
   20 minutes beside it (two at a time, on a loaded machine): about 90
   minutes in all, against the ten-minute aim for lint, elab and test and
   half an hour with coverage, formal and mutants.
-- ``protocol-model``: rumur runs three reduced configurations (3 clients and
-  1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
-  the model merges some bank passes into single steps (dv/protocol/README.rst).
+- ``protocol-model``: the requirements' configuration (3 clients, 2 lines,
+  2 data values, with secondary-miss merging and the prefetcher) runs as
+  ``make protocol-full`` (2 threads, 6 GB) and had not finished: 21.2 million states explored
+  in 95 minutes (3.25 million queued and growing, no violation) at the time of
+  writing.
+  Rumur has no hash compaction and stores every state whole (about 95 bytes
+  with the seen set), so 6 GB holds about 65 million states; the run ends on
+  that cap if the space is larger. CI runs ``make protocol``: three reduced
+  configurations (3 clients and 1 line; 2 clients and 2 lines with one MSHR),
+  two of them with at most 2 requests outstanding, so races that need more
+  requests at once are checked only by the unfinished run. AMO and DMA are not
+  in the full run, and prefetch (adopt with a victim) only there. The model
+  merges some bank passes into single steps (dv/protocol/README.rst).
 - ``inclusion-held-probe``: the testbench's periodic inclusion check (every
   1,024 cycles, lines quiet for 400) skips every line of a set for 400 cycles
   after a probe answer that a test held back in that set leaves (and while it

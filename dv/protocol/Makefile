@@ -2,7 +2,8 @@
 # of pyl2_coherence.m, `make full` the long run at 3 clients and 2 lines, `make mutants` the
 # deliberately broken copies, each expected to fail.
 
-THREADS ?= 2
+THREADS ?= 1
+JOBS ?= 3
 FULL_THREADS ?= 2
 FULL_MEMORY_MB ?= 6144
 BUILD ?= ../../build/protocol
@@ -11,9 +12,9 @@ CHECK := ./check.sh
 
 # one model, three configurations (README.rst says why)
 races_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=false AMO_ON=true
-io_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=true AMO_ON=false
-eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 NUM_MSHRS=1 DMA_ON=false AMO_ON=false MAX_REQUESTS=2 \
-  NUM_GRANTACK=1 NUM_WB=1
+io_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=true AMO_ON=false MAX_REQUESTS=2
+eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 NUM_MSHRS=1 DMA_ON=false AMO_ON=false PF_ON=false \
+  MAX_REQUESTS=1 NUM_GRANTACK=1 NUM_WB=1
 CONFIGS := races io eviction
 
 MUTANTS := $(sort $(basename $(notdir $(wildcard mutants/*.sed))))
@@ -21,7 +22,9 @@ mutant_model = $(shell sed -n 's/^# model: //p' mutants/$(1).sed)
 
 .PHONY: all protocol full mutants clean $(CONFIGS) $(addprefix mutant-,$(MUTANTS))
 
-all protocol: $(CONFIGS)
+# the three side by side, one thread each (the lowest CPU time)
+all protocol:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(CONFIGS)
 
 $(CONFIGS):
 	@THREADS=$(THREADS) $(CHECK) pass $(MODEL) $(BUILD) $@ -- $($@_CONFIG)

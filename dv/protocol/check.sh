@@ -39,19 +39,20 @@ cflags="-std=c11 ${OPT:--O1}"  # -O1: the generated checker compiles in half the
 # shellcheck disable=SC2086
 rumur --threads "$threads" --colour off $rumur_opts -o "$build/$name.c" "$src" >"$build/$name.gen.log" 2>&1 ||
   { cat "$build/$name.gen.log"; die "rumur could not generate the checker"; }
-${CC:-cc} $cflags -o "$build/$name" "$build/$name.c" -lpthread >"$build/$name.cc.log" 2>&1 ||
-  { cat "$build/$name.cc.log"; die "checker does not compile"; }
+# GNU time, where present, gives the CPU time and peak memory of the compile and of the checker
+timer=
+[ -x /usr/bin/time ] && timer="/usr/bin/time -f %U+%S|%M -o"
+cpu_of() { awk -F'[+|]' 'END { printf "%d", $1 + $2 }' "$1"; }
+rm -f "$build/$name.time" "$build/$name.cc.time"
+$timer ${timer:+"$build/$name.cc.time"} ${CC:-cc} $cflags -o "$build/$name" "$build/$name.c" -lpthread \
+  >"$build/$name.cc.log" 2>&1 || { cat "$build/$name.cc.log"; die "checker does not compile"; }
 
 log=$build/$name.log
-# GNU time, where present, gives the checker's CPU time and peak memory
-timer=
-[ -x /usr/bin/time ] && timer="/usr/bin/time -o $build/$name.time -f %U+%S|%M"
-rm -f "$build/$name.time"
 start=$(date +%s)
 if [ -n "$memory_mb" ]; then
-  (ulimit -v $((memory_mb * 1024)) && exec $timer "$build/$name") >"$log" 2>&1
+  (ulimit -v $((memory_mb * 1024)) && exec $timer ${timer:+"$build/$name.time"} "$build/$name") >"$log" 2>&1
 else
-  $timer "$build/$name" >"$log" 2>&1
+  $timer ${timer:+"$build/$name.time"} "$build/$name" >"$log" 2>&1
 fi
 rc=$?
 seconds=$(( $(date +%s) - start ))
@@ -93,9 +94,10 @@ case "$expect:$verdict" in
   pass:pass)
     [ $rc = 0 ] || die "checker exit code $rc with a clean report"
     usage=
-    if [ -f "$build/$name.time" ]; then
-      IFS='|' read -r cpu peak_kb <"$build/$name.time"
-      usage=", $(echo "$cpu" | awk -F+ '{ printf "%d", $1 + $2 }')s CPU, $((peak_kb / 1024)) MB peak"
+    if [ -f "$build/$name.time" ] && [ -f "$build/$name.cc.time" ]; then
+      peak_kb=$(awk -F'|' 'END { print $2 }' "$build/$name.time")
+      usage=", $(cpu_of "$build/$name.time")s CPU, $((peak_kb / 1024)) MB peak;"
+      usage="$usage compile $(cpu_of "$build/$name.cc.time")s CPU"
     fi
     echo "$name: PASS: $states states, $rules rules fired, ${seconds}s, $threads threads$usage"
     # a cover hit in every state belongs to a feature this configuration leaves out
