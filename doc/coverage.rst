@@ -224,8 +224,9 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
 Not measured: ``-O0`` or ``-O2`` for the top-level testbench builds,
 ``--threads``, output splitting; the six corners' random run lengths are
 unchanged, as no per-test CPU table of a whole suite exists yet. Stage times
-of the clean-clone run: lint 6.7 CPU minutes (34.8 minutes wall, load above
-35); the other stages did not finish (known issue ``ci-time``).
+of the first clean-clone run: lint 6.7 CPU minutes (34.8 minutes wall, load
+above 35); the other stages did not finish, and a second run was stopped
+after 39 minutes with no stage finished (known issue ``ci-time``).
 
 Mutants
 -------

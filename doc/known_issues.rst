@@ -211,7 +211,7 @@ Implementation
   ``-O0`` through ccache, groups side by side) it has not been measured end
   to end: on the shared machine (load average 35 to 50) the first clean-clone
   run was lost after 55 minutes (lint: 6.7 CPU minutes, 34.8 wall) and the
-  second had not finished when this was written. The corners' random run
+  second was stopped after 39 minutes with no stage finished. The corners' random run
   lengths are unchanged: no per-test CPU table of a whole suite exists yet
   (``dv/run_tests.py`` now writes one, ``cpu_times.txt``).
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
