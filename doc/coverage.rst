@@ -120,7 +120,7 @@ under-count.
      - ``amo_shared3``
    * - ``cover_dma_partial_write_ok``
      - a partial DMA write answered OKAY
-     - the DMA tests (not measured since the DMA port was built)
+     - ``dma_narrow``, ``dma_random`` and four more DMA tests (min)
    * - ``cover_flush_under_traffic_mask_change``
      - CMO_STATUS reads DONE without ERROR after a maintenance command
        during which a partition mask was written, with A traffic
@@ -142,7 +142,7 @@ under-count.
      - ``interleaved_r_beats``
    * - ``cover_write_error``
      - a BRESP error on a writeback
-     - ``rand_memerr``
+     - ``dma_write_miss_error`` (min; ``rand_memerr`` on min does not)
    * - ``cover_scrub_with_error``
      - a corrected error reported while the scrub walk is enabled
      - ``scrub_walk``
@@ -176,9 +176,18 @@ do not use). Continuous assignments carry no Verilator line point (their
 ``?:`` arms are branch points), so these figures are coarser than a
 simulator's statement coverage.
 
-Whether ``cover_flush_under_traffic_mask_change``, ``cover_dma_partial_write_ok``
-and ``cover_write_error`` are hit by the whole suite is therefore not known
-(known issue ``coverage``).
+A second min-build run of ten DMA, error and maintenance tests
+(``dma_narrow``, ``dma_write_hit_miss``, ``dma_random`` with two seeds,
+``dma_partial_poison``, ``dma_write_dirty_l1``, ``dma_write_miss_error``,
+``rand_memerr``, ``err_burst``, ``cmo_setway_mask``, ``cmo_done_after_b``; all
+passed) hit ``cover_dma_partial_write_ok`` (in six of the runs) and
+``cover_write_error`` (3 times, all in ``dma_write_miss_error``), but not
+``cover_flush_under_traffic_mask_change``, which ``cmo_setway_mask`` missed
+on min too. That run alone: 586/632 lines (92.7 %), 918/1038 branches
+(88.4 %), 9 of 15 cover points, 137 of 250 control-state bits toggled, 13
+registers with none; verilation 572 s of CPU, the eleven runs about 1 s each.
+Whether the whole suite on all builds hits every cover point and reaches
+90 % is not known (known issue ``coverage``).
 
 CI time
 -------

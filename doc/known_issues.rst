@@ -49,9 +49,11 @@ Features not built
   end. Last figures over several builds: 97.2 % lines, 97.2 % branches, 12 of
   15 cover points (``make coverage BUILDS="min odd pnr"``, RTL before the DMA
   port, maintenance engine and prefetcher). Not known for today's RTL: the 90 %
-  line and branch figures, and whether ``cover_flush_under_traffic_mask_change``
-  (missed by a default-build-only run), ``cover_dma_partial_write_ok`` and
-  ``cover_write_error`` are hit. Control-state toggles are reported without a
+  line and branch figures over the suite. A min-build run of ten DMA, error
+  and maintenance tests hit ``cover_dma_partial_write_ok`` and
+  ``cover_write_error`` (``dma_write_miss_error``), not
+  ``cover_flush_under_traffic_mask_change`` (``cmo_setway_mask`` misses it on
+  min as on default). Control-state toggles are reported without a
   target; their list of never-toggled registers over the suite is not
   measured either. Unit benches are not merged.
 - ``mutants``: ``make mutants`` (in ``.ci/run``; doc/coverage.rst): ``m03``
