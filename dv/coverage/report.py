@@ -22,6 +22,11 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import read_known  # noqa: E402  the known-failing runs, as make test reads them
 
 
+def read_listed_shortfalls():
+    with open(os.path.join(ROOT, "doc", "known_issues.rst")) as f:
+        return set(re.findall(r"``coverage:([\w]+)``", f.read()))
+
+
 def read_exclusions(path):
     # rows anchored on source text, so that edits above a range move it along; a stale anchor fails
     rows, problems = [], []
@@ -149,6 +154,7 @@ def main():
             print(f"FAIL coverage: {cmd[0]} {cmd[1]} failed")
             return 1
 
+    shortfalls = []  # (name, text): below target or a cover point not hit
     exclusions, problems = read_exclusions(args.exclusions)
     failures += [f"exclusion {item}" for item in problems]
     points, covers, toggles, unparsed = read_points(merged)
@@ -188,7 +194,7 @@ def main():
         if totals[("all", kind)][1] == 0:
             failures.append(f"no {kind} points in the data")
         elif percent("all", kind) < TARGET:
-            failures.append(f"{kind} coverage {percent('all', kind):.1f} % is below {TARGET:.0f} %")
+            shortfalls.append((f"{kind}", f"{kind} coverage {percent('all', kind):.1f} % is below {TARGET:.0f} %"))
 
     print(f"cover points ({COVER_MODULE}):")
     if not covers:
@@ -196,7 +202,7 @@ def main():
     for name, count in sorted(covers.items()):
         print(f"  {'hit ' if count else 'MISS'} {name} {count}")
         if count == 0:
-            failures.append(f"cover point {name} not hit")
+            shortfalls.append((name, f"cover point {name} not hit"))
 
     # control-state toggles, no target: a bit counts when it went both 0->1 and 1->0
     per_reg = collections.defaultdict(lambda: [0, 0])  # (file, register) -> [bits toggled, bits]
@@ -235,6 +241,14 @@ def main():
 
     print(f"missed points: {len(missed)} (list in {os.path.join(args.data, 'missed.txt')}, "
           f"annotated sources in {annotate})")
+    # a shortfall listed in doc/known_issues.rst as ``coverage:<line|branch|cover point>`` is
+    # reported as known, like a listed failing test; missing or unreadable data always fails
+    listed = read_listed_shortfalls()
+    for name, item in shortfalls:
+        if name in listed:
+            print(f"KNOWN coverage: {item} (listed in doc/known_issues.rst)")
+        else:
+            failures.append(item)
     for item in failures:
         print(f"FAIL coverage: {item}")
     print("coverage PASS" if not failures else "coverage FAIL")
