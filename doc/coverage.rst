@@ -29,7 +29,12 @@ in any build hit it. The target fails when a test fails, lines or branches
 are below 90 %, a cover point is not hit, a build has no data, a test run
 left no data file (unless the run is a listed known failure, which the report
 names), the merged file has a line it cannot read, there are no line, branch,
-cover or toggle points, or an exclusion is stale or matches no point. The
+cover or toggle points, or an exclusion is stale or matches no point. A
+shortfall against the target (lines or branches below 90 %, a cover point not
+hit) that doc/known_issues.rst lists as ````coverage:line````,
+````coverage:branch```` or ````coverage:<cover point>```` is printed as
+``KNOWN`` and does not fail the target, as a listed failing test does not fail
+``make test``; missing or unreadable data always fails. The
 report writes the merged data (``merged.dat``, lcov ``merged.info``), the list
 of missed points (``missed.txt``), the control-state toggle table
 (``toggle_control.txt``) and annotated sources under ``build/coverage``.
