@@ -31,8 +31,8 @@ left no data file (unless the run is a listed known failure, which the report
 names), the merged file has a line it cannot read, there are no line, branch,
 cover or toggle points, or an exclusion is stale or matches no point. A
 shortfall against the target (lines or branches below 90 %, a cover point not
-hit) that doc/known_issues.rst lists as ````coverage:line````,
-````coverage:branch```` or ````coverage:<cover point>```` is printed as
+hit) that doc/known_issues.rst lists as ``coverage:line``,
+``coverage:branch`` or ``coverage:<cover point>`` is printed as
 ``KNOWN`` and does not fail the target, as a listed failing test does not fail
 ``make test``; missing or unreadable data always fails. The
 report writes the merged data (``merged.dat``, lcov ``merged.info``), the list
