@@ -223,10 +223,13 @@ Implementation
   writing.
   Rumur has no hash compaction and stores every state whole (about 95 bytes
   with the seen set), so 6 GB holds about 65 million states; the run ends on
-  that cap if the space is larger. CI runs ``make protocol``: three reduced
-  configurations (3 clients and 1 line; 2 clients and 2 lines with one MSHR),
-  two of them with at most 2 requests outstanding, so races that need more
-  requests at once are checked only by the unfinished run. AMO and DMA are not
+  that cap if the space is larger. CI runs ``make protocol``: two reduced
+  configurations of 3 clients and 1 line (``io`` with at most 2 requests
+  outstanding). The two-line run (``make -C dv/protocol eviction``, 2 clients,
+  one MSHR, one request outstanding) left CI: with merging it exceeds CI's
+  CPU budget, and it had not finished when this was written. So no two-line
+  configuration is checked to completion, and races that need more requests
+  at once are checked only by the unfinished runs. AMO and DMA are not
   in the full run, and prefetch (adopt with a victim) only there. The model
   merges some bank passes into single steps (dv/protocol/README.rst).
 - ``inclusion-held-probe``: the testbench's periodic inclusion check (every

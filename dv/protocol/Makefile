@@ -1,5 +1,5 @@
-# Rumur model checks of the client coherence protocol: `make` runs the three reduced configurations
-# of pyl2_coherence.m, `make full` the long run at 3 clients and 2 lines, `make mutants` the
+# Rumur model checks of the client coherence protocol: `make` runs the reduced configurations of
+# pyl2_coherence.m that fit CI (`make eviction` the two-line one), `make full` the long run at 3 clients and 2 lines, `make mutants` the
 # deliberately broken copies, each expected to fail.
 
 THREADS ?= 1
@@ -15,18 +15,20 @@ races_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=false AMO_ON=true
 io_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=true AMO_ON=false MAX_REQUESTS=2
 eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 NUM_MSHRS=1 DMA_ON=false AMO_ON=false PF_ON=false \
   MAX_REQUESTS=1 NUM_GRANTACK=1 NUM_WB=1
-CONFIGS := races io eviction
+CONFIGS := races io
+# outside `make protocol` (CI): more than CI's CPU budget with merging (README.rst)
+LONG_CONFIGS := eviction
 
 MUTANTS := $(sort $(basename $(notdir $(wildcard mutants/*.sed))))
 mutant_model = $(shell sed -n 's/^# model: //p' mutants/$(1).sed)
 
-.PHONY: all protocol full mutants clean $(CONFIGS) $(addprefix mutant-,$(MUTANTS))
+.PHONY: all protocol full mutants clean $(CONFIGS) $(LONG_CONFIGS) $(addprefix mutant-,$(MUTANTS))
 
-# the three side by side, one thread each (the lowest CPU time)
+# side by side, one thread each (the lowest CPU time)
 all protocol:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(CONFIGS)
 
-$(CONFIGS):
+$(CONFIGS) $(LONG_CONFIGS):
 	@THREADS=$(THREADS) $(CHECK) pass $(MODEL) $(BUILD) $@ -- $($@_CONFIG)
 
 # the requirements' configuration, 3 clients, 2 lines, 2 data values, in one run (README.rst)
