@@ -226,8 +226,10 @@ Implementation
   that cap if the space is larger. CI runs ``make protocol``: two reduced
   configurations of 3 clients and 1 line (``io`` with at most 2 requests
   outstanding). The two-line run (``make -C dv/protocol eviction``, 2 clients,
-  one MSHR, one request outstanding) left CI: with merging it exceeds CI's
-  CPU budget, and it had not finished when this was written. So no two-line
+  one MSHR, 2 requests outstanding) left CI: with merging it exceeds CI's
+  CPU budget (stopped unfinished at 5.76 million states; with 1 request
+  outstanding its 1.83 million states pass every invariant, but covers it
+  cannot reach stop rumur before the liveness pass). So no two-line
   configuration is checked to completion, and races that need more requests
   at once are checked only by the unfinished runs. AMO and DMA are not
   in the full run, and prefetch (adopt with a victim) only there. The model

@@ -14,7 +14,7 @@ CHECK := ./check.sh
 races_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=false AMO_ON=true
 io_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=true AMO_ON=false MAX_REQUESTS=2
 eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 NUM_MSHRS=1 DMA_ON=false AMO_ON=false PF_ON=false \
-  MAX_REQUESTS=1 NUM_GRANTACK=1 NUM_WB=1
+  MAX_REQUESTS=2 NUM_GRANTACK=1 NUM_WB=1
 CONFIGS := races io
 # outside `make protocol` (CI): more than CI's CPU budget with merging (README.rst)
 LONG_CONFIGS := eviction
