@@ -218,9 +218,9 @@ Implementation
   half an hour with coverage, formal and mutants.
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines,
   2 data values, with secondary-miss merging and the prefetcher) runs as
-  ``make protocol-full`` (2 threads, 6 GB) and had not finished: 21.2 million states explored
-  in 95 minutes (3.25 million queued and growing, no violation) at the time of
-  writing.
+  ``make protocol-full`` (2 threads, 6 GB) and had not finished: 27.4 million states explored
+  in 2 hours (about 4 million queued and growing, no violation) at the time
+  of writing.
   Rumur has no hash compaction and stores every state whole (about 95 bytes
   with the seen set), so 6 GB holds about 65 million states; the run ends on
   that cap if the space is larger. CI runs ``make protocol``: two reduced

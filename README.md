@@ -99,7 +99,7 @@ build unless noted).
 | streaming read misses, 8 clients, 64-cycle memory | >= 85% of the two ports | 78.1% with fill credits (80.6% before; missed, known issue) |
 | worst wait, min build, saturating random test (memory latency 32..96 cycles) | <= 2,000 cycles | 330 cycles |
 | worst wait, crowd build | reported | 1,772 cycles |
-| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 21.2 million states without a violation after 95 minutes on 2 threads (known issue); `make protocol`: races (153,269 states, 31 s CPU) and io (508,192 states, 131 s CPU) pass, 1 line only; the two-line run left CI, unfinished (dv/protocol/README.rst) |
+| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 27.4 million states without a violation after 2 hours on 2 threads (known issue); `make protocol`: races (153,269 states, 31 s CPU) and io (508,192 states, 131 s CPU) pass, 1 line only; the two-line run left CI, unfinished (dv/protocol/README.rst) |
 | synthesis, pnr build (`make pnr-synth`, `make pnr-synth-sta`) | no negative slack | 147,191 cells; netlist-only setup slack +1079 ps at the slow corner; hold -52 ps before clock tree and repair |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | 1,181,992 cells, 424 macros; netlist-only setup slack +861 ps at the slow corner; hold -52 ps before clock tree and repair (timing run by hand on that netlist, syn/README.rst) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | csr unit (`make pnr-check PNR_UNIT=csr`): 8,374 cells routed, 0 DRC violations, 0 unrouted nets, setup slack +1164 ps (slow corner) and +1673 ps (fast), hold +52.9 ps and +1.1 ps; tagdir unit (`make pnr-check PNR_UNIT=tagdir`): 4,060 cells with 20 macros, 0 DRC violations, 0 unrouted nets, setup +698 ps and +1430 ps, hold +55.9 ps and +3.2 ps; other units not routed yet (known issue) |
