@@ -312,15 +312,20 @@ Implementation
   half an hour with coverage, formal and mutants.
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines,
   2 data values, with secondary-miss merging and the prefetcher) runs as
-  ``make protocol-full`` (2 threads, 6 GB) and had not finished: 21.2 million states explored
-  in 95 minutes (3.25 million queued and growing, no violation) at the time of
-  writing.
+  ``make protocol-full`` (2 threads, 6 GB) and had not finished: 27.4 million states explored
+  in 2 hours (about 4 million queued and growing, no violation) at the time
+  of writing.
   Rumur has no hash compaction and stores every state whole (about 95 bytes
   with the seen set), so 6 GB holds about 65 million states; the run ends on
-  that cap if the space is larger. CI runs ``make protocol``: three reduced
-  configurations (3 clients and 1 line; 2 clients and 2 lines with one MSHR),
-  two of them with at most 2 requests outstanding, so races that need more
-  requests at once are checked only by the unfinished run. AMO and DMA are not
+  that cap if the space is larger. CI runs ``make protocol``: two reduced
+  configurations of 3 clients and 1 line (``io`` with at most 2 requests
+  outstanding). The two-line run (``make -C dv/protocol eviction``, 2 clients,
+  one MSHR, 2 requests outstanding) left CI: with merging it exceeds CI's
+  CPU budget (stopped unfinished at 5.76 million states; with 1 request
+  outstanding its 1.83 million states pass every invariant, but covers it
+  cannot reach stop rumur before the liveness pass). So no two-line
+  configuration is checked to completion, and races that need more requests
+  at once are checked only by the unfinished runs. AMO and DMA are not
   in the full run, and prefetch (adopt with a victim) only there. The model
   merges some bank passes into single steps (dv/protocol/README.rst).
 - ``inclusion-held-probe``: the testbench's periodic inclusion check (every
