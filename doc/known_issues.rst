@@ -18,7 +18,7 @@ Failing tests
   max build (8 banks of 1,024 sets and 16 ways) under traffic took longer
   than that in simulation with one operation per set and way. Not rerun on
   max since walks go by row (``cmo-walk-time``). Passes on the other six
-  builds (min, odd and pnr rerun with the row walk).
+  builds (min, odd, pnr and solo rerun with the row walk).
   The other five maintenance tests rerun on max after the set/way park
   (``cmo_setway``, ``cmo_all``, ``cmo_setway_mask``, ``cmo_done_after_b``,
   ``cmo_flush_pending_fill``) pass there.
@@ -123,14 +123,14 @@ Implementation
   min      4,140 / 1,335                   11,880 / 4,650
   odd      not recorded / 909              33,738 / 4,083
   pnr      not recorded / 807              57,633 / 8,637
-  solo     not recorded / not run          303 / not run
+  solo     not recorded / 120                303 / 183
   crowd    not recorded / not run          137,433 / not run
   default  not recorded / not run          59,958 / not run
   max      16,413 / not run                wall-clock time-out / not run
   =======  ==============================  ==============================
 
-  The solo, crowd, default and max testbenches were not run with the row
-  walk (the shared machine ran out of memory while solo's testbench built).
+  The crowd, default and max testbenches were not run with the row walk
+  (solo's testbench took an hour to build on the loaded shared machine).
   The pipe-slot count of the interface specification (section 6) is worked
   out by reading, not counted by a test.
 - ``cmo-park-way``: the park of a set/way operation on a held way

@@ -103,7 +103,7 @@ build unless noted).
 | synthesis, pnr build (`make pnr-synth`, `make pnr-synth-sta`) | no negative slack | 147,191 cells; netlist-only setup slack +1079 ps at the slow corner; hold -52 ps before clock tree and repair |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | 1,181,992 cells, 424 macros; netlist-only setup slack +861 ps at the slow corner; hold -52 ps before clock tree and repair (timing run by hand on that netlist, syn/README.rst) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | csr unit (`make pnr-check PNR_UNIT=csr`): 8,374 cells routed, 0 DRC violations, 0 unrouted nets, setup slack +1164 ps (slow corner) and +1673 ps (fast), hold +52.9 ps and +1.1 ps; tagdir unit (`make pnr-check PNR_UNIT=tagdir`): 4,060 cells with 20 macros, 0 DRC violations, 0 unrouted nets, setup +698 ps and +1430 ps, hold +55.9 ps and +3.2 ps; other units not routed yet (known issue) |
-| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo, crowd, default and max not run since walks go by row (known issue `cmo-walk-time`) |
+| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; crowd, default and max not run since walks go by row (known issue `cmo-walk-time`) |
 | line and branch coverage (`make coverage`, min, odd and pnr builds only) | >= 90%, every cover point | 97.2% lines, 97.2% branches; 3 of 15 cover points not hit (known issue) |
 | formal (`make formal`) | proved | unbounded (k-induction): one MSHR per request line, directory single writer; one bank by BMC to depth 18..28; completion within 22 cycles for acquires accepted by cycle 6 only (known issue); 9 min 56 s on the loaded machine |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 4 proved by eqy, 1 waived by reading (doc/coverage.rst) |
