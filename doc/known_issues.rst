@@ -123,7 +123,7 @@ Implementation
   min      4,140 / 1,335                   11,880 / 4,650
   odd      not recorded / 909              33,738 / 4,083
   pnr      not recorded / 807              57,633 / 8,637
-  solo     not recorded / 120                303 / 183
+  solo     not recorded / 120              303 / 183
   crowd    not recorded / not run          137,433 / not run
   default  not recorded / not run          59,958 / not run
   max      16,413 / not run                wall-clock time-out / not run
