@@ -548,7 +548,8 @@ task t_err_apb_bad();
   end
   apb_write_ok(OFF_ERR_INJECT, 32'hFFFF_F8FE, "ERR_INJECT disarmed");  // ARM = 0: nothing injected
   apb_read_ok(OFF_ERR_INJECT, v, "ERR_INJECT");
-  if (v[0] || !v[1] || (v & 32'hFFFF_F8FC) != 0) tb_error($sformatf("ERR_INJECT reads %h after writing fffff8fe", v));
+  // DOUBLE, TAG, BANK and WAY keep what was written; ARM is 0 and reserved bits read 0
+  if (v != 32'h000F_0006) tb_error($sformatf("ERR_INJECT reads %h after writing fffff8fe, expected 000f0006", v));
   apb_write_ok(OFF_ERR_INJECT, 32'h0, "ERR_INJECT");
   stop_traffic();
   elog_check("after refused APB accesses");  // APB errors are not logged
