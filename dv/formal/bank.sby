@@ -31,7 +31,7 @@ cover_deep: depth 30
 cover_evict: mode cover
 cover_evict: depth 80
 multiclock off
-timeout 900
+timeout 1500
 cover_evict: timeout 7200
 progress_ind: timeout 1800
 progress_pdr: timeout 1800

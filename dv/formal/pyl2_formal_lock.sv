@@ -577,8 +577,8 @@ module pyl2_formal_lock
   logic holder_way_bad;  // a holder's line in the array sits in the way it keeps
   logic victim_way_bad;  // a held victim is still in the way its MSHR keeps
   logic miss_way_bad;  // a miss's line is not in the array and its way is empty or its victim
-  logic [6:0] miss_why;
-  assign miss_way_bad = (miss_why != '0);
+  logic [6:0] miss_rule_broken;  // one bit per rule below, to read a failing trace
+  assign miss_way_bad = (miss_rule_broken != '0);
   logic fill_bad;  // an entry's way is empty until its FILL pass, then holds its line
   logic way_twice;  // misses, writebacks and fill entries keep different ways
   logic fill_flight_bad;  // a FILL pass in flight belongs to a live, loaded, unwritten entry
@@ -586,7 +586,7 @@ module pyl2_formal_lock
     tag_bad = 1'b0;
     holder_way_bad = 1'b0;
     victim_way_bad = 1'b0;
-    miss_why = '0;
+    miss_rule_broken = '0;
     fill_bad = 1'b0;
     way_twice = 1'b0;
     fill_flight_bad = 1'b0;
@@ -613,22 +613,22 @@ module pyl2_formal_lock
           tag_q[t][mshr_way[i]].valid && tag_q[t][mshr_way[i]].line == mshr_vline[i]))
         victim_way_bad = 1'b1;
       if ((st == M_MISS || (st == M_DMA && mshr_holds[i])) && in_tags(tag_q, mshr_line[i]))
-        miss_why[0] = 1'b1;
-      if (misses && !mshr_vheld[i] && tag_q[t][mshr_way[i]].valid) miss_why[1] = 1'b1;
-      if (misses && !mshr_waylock[i]) miss_why[2] = 1'b1;
+        miss_rule_broken[0] = 1'b1;
+      if (misses && !mshr_vheld[i] && tag_q[t][mshr_way[i]].valid) miss_rule_broken[1] = 1'b1;
+      if (misses && !mshr_waylock[i]) miss_rule_broken[2] = 1'b1;
       // a miss, writeback or fill waiter holds its line; a writeback keeps its way and victim
       if ((st == M_MISS || st == M_CMO_WB || st == M_FILLWAIT) && !mshr_holds[i])
-        miss_why[3] = 1'b1;
-      if ((st == M_CMO_WB || st == M_FILLWAIT) && !mshr_waylock[i]) miss_why[4] = 1'b1;
+        miss_rule_broken[3] = 1'b1;
+      if ((st == M_CMO_WB || st == M_FILLWAIT) && !mshr_waylock[i]) miss_rule_broken[4] = 1'b1;
       if (st == M_CMO_WB && !(mshr_vheld[i] && mshr_vline[i] == mshr_line[i]))
-        miss_why[5] = 1'b1;
+        miss_rule_broken[5] = 1'b1;
       // the request kinds of these states, as the outcomes set them
       if (st == M_MISS && (is_cmo(mshr_req[i].kind) || mshr_req[i].kind == REQ_DMA_WRITE))
-        miss_why[6] = 1'b1;
+        miss_rule_broken[6] = 1'b1;
       if (st == M_CMO_WB && !(is_cmo(mshr_req[i].kind) && mshr_req[i].kind != REQ_CMO_INVAL))
-        miss_why[6] = 1'b1;
-      if (st == M_DMA && mshr_holds[i] && mshr_req[i].kind != REQ_DMA_WRITE) miss_why[6] = 1'b1;
-      if (dma && st == M_MISS && (mshr_vheld[i] || mshr_waylock[i])) miss_why[6] = 1'b1;  // no way kept
+        miss_rule_broken[6] = 1'b1;
+      if (st == M_DMA && mshr_holds[i] && mshr_req[i].kind != REQ_DMA_WRITE) miss_rule_broken[6] = 1'b1;
+      if (dma && st == M_MISS && (mshr_vheld[i] || mshr_waylock[i])) miss_rule_broken[6] = 1'b1;  // no way kept
       for (int f = 0; f < FILLQ; f++) begin
         // a miss or DMA write has no fill entry of its line; a fill waiter's is in its way
         if (mshr_holds[i] && (st == M_MISS || st == M_DMA) && fq_live_q[f] &&
