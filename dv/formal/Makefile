@@ -7,9 +7,10 @@ BUILD ?= $(ROOT)/build/formal
 # make formal (CI): the proofs that close within minutes
 PROVE ?= lock.lock2 dir.prove dir.cover  # file.task of the k-induction proofs and their covers
 TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
-# make formal-deep (not in CI): the long proofs, attempts and deep covers (README.rst)
+# make formal-deep (not in CI): the long proofs (README.rst); the completion attempts and the
+# eviction covers (bank.sby progress_ind, progress_pdr, cover_evict) do not end and are run by hand
 DEEP_PROVE ?= lock.lock4 lock.cover
-DEEP_TASKS ?= progress_ind cover_evict
+DEEP_TASKS ?=
 SIM_TESTS ?= smoke release_cross evict_dirty upgrade park_race random:1 random_hot:1 random_stress:1
 # the checkers are bound through the units' sva lists, which the bank testbench reads
 SVA := $(addprefix $(ROOT)/rtl/,arrays/pyl2_dir_sva.sv mshr/pyl2_mshr_line_sva.sv \
