@@ -75,30 +75,39 @@ Features not built
   proof takes about 4 minutes on an idle machine. A whole ``make mutants``
   took 23 minutes on the loaded machine (four at a time, baseline included).
 - ``formal``: ``make formal`` (dv/formal/README.rst) proves by k-induction,
-  unbounded, one MSHR per request line on the MSHR file, work issue and
-  line-lock cam with the pipe reduced to its lock rule (MSHRS 2 and 4), and
-  single writer in the directory on the pipe's S2 decision (every row write and
-  every E or M grant, from any row read that keeps the rule). Not in those
-  proofs: victim lines (the lock harness has no tag array), inclusion, and the
-  step from row writes to rows read (the RAM and S3/S4 forwarding returning
-  what was written), which is argued, not proved. Victim lines are checked by
-  the bank harness's BMC only, to depth 21 (MSHRS 2), 18 (MSHRS 4) and 28 (one
-  line), where no eviction or writeback, and no second grant after a probe, is
-  reached; inclusion only in simulation. The data arrays are a stand-in with
-  zero data. Of the proofs' simulation checkers only
-  ``grant_exclusive_to_sole_holder`` and ``holder_is_busy`` were shown firing
-  by a planted fault (once, by hand, not in ``make formal``). ``make formal`` passes end to end
-  in 9 min 56 s on the loaded shared machine and in 4 minutes in the last
-  ``.ci/run``, which runs it.
+  unbounded, one MSHR per line for request and victim lines on the MSHR file,
+  work issue and line-lock cam, with the pipe reduced to its lock rule and its
+  victim choice over an abstract tag array and fill queue (MSHRS 2; MSHRS 4 is
+  proved by ``make formal-deep`` in about 10 minutes, so it is not in CI), and
+  single writer in the directory on the pipe's S2 decision. The tag-array and
+  fill-queue models stand for the RTL's tag array, row forwarding and
+  ``pyl2_fillq`` by argument, not by proof; likewise the step from row writes
+  to rows read. Inclusion (the directory a superset of the holders) is checked
+  by the bank BMC only (depths 21, 18 and 28, where no eviction happens) and
+  in simulation, not unboundedly. The data arrays are a stand-in with zero
+  data. Of the proofs' simulation checkers only
+  ``grant_exclusive_to_sole_holder``, ``holder_is_busy`` (planted faults, once,
+  by hand) and ``acquire_done_in_bound`` and ``directory_includes_holders``
+  (``make sva-selftest``) were shown firing. The lock harness admits outcome
+  codes up to ``OUT_PARK_WAY`` only: the merging outcomes are not in the proof.
+  The checkers now run in every top-level test; with them the min build's
+  smoke set (15 tests) passes, the default build's was not run (its build did
+  not finish on the loaded machine). ``make formal`` passed end to end in
+  40 min 56 s wall and 17 min 26 s CPU at load average 40: over the CI aim of
+  about 12 minutes wall on that run (9 min 56 s before this change, at load 25).
 - ``formal-progress``: bounded completion is a bounded proof of the early
-  acquires only: the ``progress`` task (one line, no atomics, MSHRS 2, every
-  accepted A answered within 22 cycles) passes to depth 28, so it checks the
-  acquires accepted by cycle 6, among them the first of each client (one
-  missing, the other parked behind it). Bounds of 20 and 18 fail on legal
-  traces (an acquire parked behind a miss whose fill entry first takes the
-  other client's ReleaseData). Four lines, evictions and later acquires are
-  not checked for completion; each further cycle about doubles the solver
-  time, and abc pdr on the same task proved nothing in 15 minutes.
+  acquires only: the ``progress`` task (one line, no atomics, MSHRS 2, memory
+  and clients answering at once, every accepted A answered within 22 cycles)
+  passes to depth 28, so it checks the acquires accepted by cycle 6, among them
+  the first of each client (one missing, the other parked behind it). The
+  requirement's completion of every acquire, whenever accepted, is not met:
+  k-induction (smtbmc, bitwuzla, depth 24; stopped after 20 minutes) and abc
+  pdr with the MSHR-file invariants (stopped after 28 minutes) left the bank
+  harness undecided (dv/formal/README.rst), and BMC
+  deep enough for two complete miss, eviction, writeback and refill sequences
+  from reset was not reached (the covers of those sequences were not reached by
+  step 22, at about 5 minutes a step). Four lines, evictions and later acquires
+  are checked for completion in simulation only (2,000 cycles).
 
 Implementation
 --------------

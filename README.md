@@ -31,6 +31,7 @@ bash .ci/run            # installs the Debian packages the checks use, then runs
 make lint elab test     # all seven builds; give CLIENTS= BANKS= WAYS= KIB= MSHRS= DATA_BITS= for one
 make protocol           # rumur model check of the client protocol
 make formal             # SymbiYosys proofs and bounded checks, and their SVA in Verilator
+make formal-deep        # the longer proofs, not in CI (dv/formal/README.rst)
 make mutants            # the 30 planted faults of dv/mutants/mutants.tsv, each on a copy
 ```
 
@@ -62,9 +63,11 @@ walked in parallel under traffic) and a per-bank stride prefetcher (four
 streams keyed by client, into L2 only, throttled by free MSHRs).
 
 CI (`.ci/run`) runs lint, elab, the protocol model, the tests, `make formal`
-and `make mutants`. `make formal` proves one MSHR per request line and single
-writer in the directory by k-induction and checks one bank by BMC, completion
-only for the early acquires. `make mutants` applies 30 drawn one-line faults,
+and `make mutants`. `make formal` proves one MSHR per line (request and victim
+lines) and single writer in the directory by k-induction and checks one bank by
+BMC (inclusion among its checks), completion only for the early acquires;
+`make formal-deep` (not in CI) runs the longer proofs.
+`make mutants` applies 30 drawn one-line faults,
 each to a copy of the tree, and fails on a survivor neither proved nor waived
 (doc/coverage.rst). `make coverage` exists but is not in CI.
 `doc/known_issues.rst` is the list, with the failing tests and the missed
@@ -104,7 +107,7 @@ build unless noted).
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | 1,181,992 cells, 424 macros; netlist-only setup slack +861 ps at the slow corner; hold -52 ps before clock tree and repair (timing run by hand on that netlist, syn/README.rst) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | csr unit (`make pnr-check PNR_UNIT=csr`): 8,374 cells routed, 0 DRC violations, 0 unrouted nets, setup slack +1164 ps (slow corner) and +1673 ps (fast), hold +52.9 ps and +1.1 ps; tagdir unit (`make pnr-check PNR_UNIT=tagdir`): 4,060 cells with 20 macros, 0 DRC violations, 0 unrouted nets, setup +698 ps and +1430 ps, hold +55.9 ps and +3.2 ps; other units not routed yet (known issue) |
 | line and branch coverage (`make coverage`, min, odd and pnr builds only) | >= 90%, every cover point | 97.2% lines, 97.2% branches; 3 of 15 cover points not hit (known issue) |
-| formal (`make formal`) | proved | unbounded (k-induction): one MSHR per request line, directory single writer; one bank by BMC to depth 18..28; completion within 22 cycles for acquires accepted by cycle 6 only (known issue); 9 min 56 s on the loaded machine |
+| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for acquires accepted by cycle 6 only, every acquire not proved (known issue); `make formal` 40 min 56 s wall, 17 min 26 s CPU on the machine at load average 40 |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 4 proved by eqy, 1 waived by reading (doc/coverage.rst) |
 
 ## Tools
