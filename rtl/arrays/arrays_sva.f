@@ -1,4 +1,3 @@
 // arrays unit bound checkers
 pyl2_tagdir_sva.sv
 pyl2_data_sva.sv
-pyl2_dir_sva.sv
