@@ -90,9 +90,9 @@ Features not built
   by hand) and ``acquire_done_in_bound`` and ``directory_includes_holders``
   (``make sva-selftest``) were shown firing. The lock harness admits outcome
   codes up to ``OUT_PARK_WAY`` only: the merging outcomes are not in the proof.
-  The checkers now run in every top-level test; with them the min build's
-  smoke set (15 tests) passes, the default build's was not run (its build did
-  not finish on the loaded machine). ``make formal`` passed end to end in
+  The checkers now run in every top-level test; with them a smoke set of the
+  min build (15 tests) and of the default build (11 tests) passes; the full
+  suites were not run. ``make formal`` passed end to end in
   40 min 56 s wall and 17 min 26 s CPU at load average 40: over the CI aim of
   about 12 minutes wall on that run (9 min 56 s before this change, at load 25).
 - ``formal-progress``: bounded completion is a bounded proof of the early
