@@ -32,6 +32,7 @@ make lint elab test     # all seven builds; give CLIENTS= BANKS= WAYS= KIB= MSHR
 make coverage           # make test on coverage builds, then lines, branches, cover points, toggles merged
 make protocol           # rumur model check of the client protocol
 make formal             # SymbiYosys proofs and bounded checks, and their SVA in Verilator
+make formal-deep        # the longer proofs, not in CI (dv/formal/README.rst)
 make mutants            # the 30 planted faults of dv/mutants/mutants.tsv, each on a copy
 ```
 
@@ -109,7 +110,7 @@ build unless noted).
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | not measured on today's RTL (known issue `coverage`); last: 97.2% lines, 97.2% branches, 12 of 15 cover points on the min, odd and pnr builds of older RTL |
 | CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | 303 CPU minutes and 69-72 minutes before `make coverage` replaced `make test`; since then not measured end to end (loaded machine; known issue `ci-time`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; crowd, default and max not run since walks go by row (known issue `cmo-walk-time`) |
-| formal (`make formal`) | proved | unbounded (k-induction): one MSHR per request line, directory single writer; one bank by BMC to depth 18..28; completion within 22 cycles for acquires accepted by cycle 6 only (known issue); 9 min 56 s on the loaded machine |
+| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for acquires accepted by cycle 6 only, every acquire not proved (known issue); `make formal` 40 min 56 s wall, 17 min 26 s CPU on the machine at load average 40 |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 4 proved by eqy, 1 waived by reading (doc/coverage.rst) |
 
 ## Tools
