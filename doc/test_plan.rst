@@ -387,7 +387,7 @@ the mutants table. Status as run on the builds named.
        once); an AcquireM or Atomic, a waiter on the line or a shut window
        parks; no grant-ack entry, D message or row write at S2
      - ``merge`` (dv/unit/pipe)
-     - pass on min
+     - pass on min, odd, solo and default
    * - MSHR bench: joins until the first R beat (one read; GrantData S to the
        primary, then each secondary in arrival order, a sink each; the
        primary's Release merged before the FILL clears only its bit; no join
