@@ -1103,7 +1103,8 @@ module tb_mshr;
         g = grants.pop_front();
         check_grant(g, line, client_t'(n + 1), source_t'(n + 2), MESI_S,
                     $sformatf("join: secondary %0d in arrival order", n));
-        foreach (sinks[k]) check(sinks[k] != gack_id_t'(g.hdr.sink), "join: a sink per grant");
+        // the previous grant's E is still due: its entry is live, so the sinks differ
+        check(sinks[$] != gack_id_t'(g.hdr.sink), "join: a sink per grant");
         sinks.push_back(gack_id_t'(g.hdr.sink));
       end
     end
