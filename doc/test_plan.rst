@@ -501,7 +501,7 @@ window, unless a row says otherwise. Status: see the known-issues list
        once); an AcquireM or Atomic, a waiter on the line or a shut window
        parks; no grant-ack entry, D message or row write at S2
      - ``merge`` (dv/unit/pipe)
-     - pass on min
+     - pass on min, odd, solo and default
    * - MSHR bench: joins until the first R beat (one read; GrantData S to the
        primary, then each secondary in arrival order, a sink each; the
        primary's Release merged before the FILL clears only its bit; no join
@@ -509,7 +509,9 @@ window, unless a row says otherwise. Status: see the known-issues list
        (GrantData M, owned, not prefetched); a waiter on the line shuts the
        window
      - ``join``, ``adopt``, ``join_behind_waiter`` (dv/unit/mshr)
-     - pass on min
+     - pass on min and odd; default: ``adopt`` and ``join_behind_waiter``
+       pass, ``join`` passed every check but the bench's own sink check,
+       since fixed and not rerun there
    * - Bank bench: loads of one line from up to four clients within the
        memory latency: one read, all S, no probe; a load behind a parked
        store is served after it (ProbeS to the writer)
