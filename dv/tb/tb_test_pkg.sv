@@ -1,6 +1,8 @@
 // Test side of the testbench: helpers and every test as methods of one runner class
 // (class methods compile to separate functions, so the tests stay small in C++).
 
+`include "tb_miss_phases.sv"
+
 package tb_test_pkg;
   import tb_pkg::*;
 

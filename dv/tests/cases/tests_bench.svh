@@ -66,10 +66,31 @@ task b_hit_bw();
   wait_all_idle();
 endtask
 
-// Streaming read misses, fixed 64-cycle memory without backpressure
+// Streaming read misses, fixed 64-cycle memory without backpressure: the target
+// with PF_EN off, then the same streams with PF_EN on (reported); the mean cycles
+// of each phase of a miss's MSHR hold and the fill-credit waits (tb_miss_phases.sv)
+task miss_bw_window(input string fname, input int window, input logic has_target);
+  real pct;
+  tb_miss_pkg::clear();
+  stats_reset();
+  measure = 1'b1;
+  tb_miss_pkg::on = 1'b1;
+  tick(window);
+  measure = 1'b0;
+  tb_miss_pkg::on = 1'b0;
+  pct = 100.0 * real'(mem_r_beats[0] + mem_r_beats[1]) / real'(2 * window);
+  for (int p = 0; p < tb_miss_pkg::PHASES; p++) begin
+    $display("NOTE %s phase %s %0.2f cycles over %0d misses", fname, tb_miss_pkg::PHASE_NAME[p],
+             tb_miss_pkg::mean(p), tb_miss_pkg::phase_count[p]);
+  end
+  $display("NOTE %s fill-credit wait %0.3f cycles per read (%0d read-cycles, %0d reads)", fname,
+           (tb_miss_pkg::reads == 0) ? 0.0 : real'(tb_miss_pkg::credit_wait_cycles) / real'(tb_miss_pkg::reads),
+           tb_miss_pkg::credit_wait_cycles, tb_miss_pkg::reads);
+  figure(fname, pct, has_target ? ">=85" : "none", !has_target || (pct >= 85.0));
+endtask
+
 task b_miss_bw();
   int window = 6000 + len;
-  real pct;
   mem_fixed = 1'b1;
   stream_mode = 1'b1;
   l1_capacity = 16;  // 16 misses in flight per client
@@ -80,13 +101,11 @@ task b_miss_bw();
     rnd_ops[c] = 100000000;
   end
   tick(1500);
-  stats_reset();
-  measure = 1'b1;
-  tick(window);
-  measure = 1'b0;
+  miss_bw_window("miss_bw_pct_of_ports", window, 1'b1);
+  apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
+  tick(1500);
+  miss_bw_window("miss_bw_pf_pct_of_ports", window, 1'b0);
   for (int c = 0; c < NCL; c++) rnd_ops[c] = 0;
-  pct = 100.0 * real'(mem_r_beats[0] + mem_r_beats[1]) / real'(2 * window);
-  figure("miss_bw_pct_of_ports", pct, ">=85", pct >= 85.0);
   wait_all_idle();
 endtask
 
