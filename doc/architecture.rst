@@ -57,7 +57,7 @@ unit            directory       job
 pyl2_fabric     rtl/fabric      client A decode and per-bank A queues (A candidates), C
                                 beat queues and per-bank C arbitration in client order,
                                 B delivery to each target, per-client D return over the
-                                banks' D slots, E routing by sink; I/O adapter
+                                banks' D lanes, E routing by sink; I/O adapter
 pyl2_pipe       rtl/pipe        S0..S5, S0 arbitration and booking, C ingress buffer, D
                                 pool, same-set forwarding, every directory decision at S2
 pyl2_tagdir     rtl/arrays      tag/directory sub-banks, parity per way, reset walk
@@ -88,12 +88,14 @@ name           value  meaning
 =============  =====  =====================================================
 SUBBANKS       4      set-interleaved one-port sub-banks, tag and data
 DPOOL          4      pipe-owned D messages per bank
-FILLQ          MSHRS  fill-queue lines per bank (one per read in flight)
+FILLQ          M+4    fill-queue lines per bank (one per read in flight, four for
+                      finished fills waiting on their FILL pass or D slot)
 CINGRESS       2      C data lines buffered per bank
 GACK_ENTRIES   MSHRS  grant-ack entries per bank
 WB_ENTRIES     MSHRS  writeback-buffer lines per bank
 ACAND          C+1    A candidates per bank: one per client and the I/O port
-DSLOTS         4+M    D slots a bank offers: DPOOL then FILLQ
+DSLOTS         8+M    D slots of a bank: DPOOL then FILLQ
+DLANES         2      D beat lanes from a bank's slots to the fabric
 DATA_RD_LAT    3      data request (S2) to registered corrected beat (S5)
 RMW_LAT        4      an RMW's read request to its write request
 =============  =====  =====================================================
@@ -150,7 +152,7 @@ ready    in   1            the bank took the beat
 The fabric keeps a message's beats together and a client's messages to one
 bank in arrival order.
 
-pyl2_dslot_if #(SLOTS) (bank -> fabric): D messages
+pyl2_dslot_if #(SLOTS) (bank -> its lane select): D messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ==========  ===  ===================  ======================================================
@@ -165,10 +167,54 @@ done        in   [SLOTS]              pulses with the last beat sent; the slot m
                                       reused from the next cycle
 ==========  ===  ===================  ======================================================
 
-Slot order in a bank is the order in which valid rose; each client's return
-arbiter takes the oldest slot addressed to it, round-robin over banks, and
-keeps a message's beats together. The bank's slots are DPOOL pipe slots then
-FILLQ fill-queue slots.
+Slot order in a bank is the order in which valid rose. The bank's slots are
+DPOOL pipe slots then FILLQ fill-queue slots; ``pyl2_d_lanes`` (beside each
+bank in ``pyl2_top``, so the bank bench keeps the slot view) pulses done when
+a slot's last beat leaves on a lane.
+
+pyl2_dlane_if (lane select <-> fabric): D beat lanes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ===  ===================  ======================================================
+signal   dir  type                 meaning
+=======  ===  ===================  ======================================================
+ready    out  [CLIENTS]            the client has a slot whose beat 0 may go
+ask      in   [CLIENTS]            the client's return takes one beat from this bank now
+valid    out  [DLANES]             registered: a beat served in the previous cycle
+hdr      out  d_hdr_t[DLANES]      its message header (hdr.client names the client)
+data     out  [DLANES] beat        beat data
+corrupt  out  [DLANES]             beat poison
+last     out  [DLANES]             last beat of its message
+=======  ===  ===================  ======================================================
+
+::
+
+   bank slots (DPOOL + FILLQ) --> pyl2_d_lanes: per asking client, its message in
+        progress (next beat) or its oldest ready slot (beat 0); up to DLANES
+        whose beat is written, round-robin over clients --> lane registers
+   fabric, per client: pyl2_d_return asks one bank a cycle (the bank of its message
+        in progress, else round-robin over banks with ready) when its two-entry
+        D return buffer keeps room --> beat from one of DLANES x BANKS lanes
+
+======================================  ===================================================
+rule                                    how
+======================================  ===================================================
+per-client, per-bank D order            a client starts only its oldest ready slot of a
+(interface 3.7), ReleaseAck order       bank, in valid order (age matrix, ``pyl2_d_order``)
+a message's beats together at a client  the return asks the same bank until the last beat;
+                                        the bank keeps each client's slot in progress
+D held low, fill waiting for R          no ask, or an ask whose beat is not written: no
+                                        lane taken; an unserved ask repeats
+nothing grows with MSHRS in the fabric  each return selects among DLANES x BANKS lanes
+======================================  ===================================================
+
+Checkers: ``pyl2_d_lanes_sva`` (one client and one slot per lane, distinct
+clients, served only when asked, each slot's beats once and in order, a
+client's message whole before its next, done after every beat),
+``pyl2_d_return_sva`` (one bank asked, a beat only from the bank asked, never
+into a full buffer, a message from one bank, D handshake) and
+``pyl2_fabric_sva`` (a lane beat only after an ask, one lane per client
+across all banks).
 
 pyl2_e_if (fabric -> bank): grant acks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -464,9 +510,10 @@ Races the lock resolves:
                      victim: ProbeI to sharers | acks | VICTIM pass (dirty ->
                                                | in   | wb entry, way cleared)
    fill entry taken at R0; grant-ack entry taken; GrantData beat 0 .. from the
-   fill slot as beats arrive; MSHR frees at the last R beat or victim done
-   (later of the two); the fill entry then issues a FILL pass (row + data
-   into the victim way) and frees when written and its D slot is done
+   fill slot as beats arrive; MSHR frees in the cycle of the last R beat or
+   victim done (later of the two), offered to S0 from the next cycle; the fill
+   entry then issues a FILL pass (row + data into the victim way) and frees
+   when written and its D slot is done
 
 Steps:
 
@@ -539,7 +586,8 @@ AW alternating when both wait, W in AW order.
 
 - pyl2_mem: per port, round-robin AR and AW over the banks; an ID pool of 64
   read and 64 write IDs, one per outstanding burst, and an ID table that
-  routes R and B back to {bank, tag}; register slices on AR, AW, W and R; W in
+  routes R and B back to {bank, tag}; register slices on AR, AW, W and R that
+  pass a beat through in the cycle it arrives while empty; W in
   AW order. No reliance on AXI same-ID order; interleaved R beats are fine.
   An R or B with no outstanding burst is dropped and reported.
 - Probe engine (MSHR unit): multicast ProbeS/ProbeI for one line to a sharer
@@ -637,8 +685,8 @@ BRESP error                    on any writeback while the command runs: ERROR
 --------------------------
 
 Idle load hit. A handshake (cycle 0), fabric dispatch (1), S0..S5 (2..7),
-fabric D return register (8): first beat at the client port in cycle 9;
-limit 12.
+ask and lane register (8), fabric D return register (9): first beat at the
+client port in cycle 10; limit 12.
 
 Hit bandwidth. Bank peak is one beat a cycle (32 B). 96 B/cycle over four
 banks is 0.375 lines a cycle per bank: 0.75 of the D output, 0.375 tag reads
@@ -660,6 +708,26 @@ held until E (about 78 cycles) would give 0.82. Each miss costs up to three
 S0 passes (A, a victim's ProbeAck, fill write): 0.64 of the pipe at the
 target. Eight clients with 16 sources each keep 128 acquires available for 64
 MSHRs.
+
+MSHR hold by phase (``bench_miss_bw`` prints the measured mean of each):
+
+=========================================  ====  ===============================================
+phase                                      dsgn  how
+=========================================  ====  ===============================================
+S0 reservation to S2 miss decision         2     pipe stages
+S2 to AR handshake at the port             1     read register, then the AR slice passes it
+                                                 through when empty
+AR to first R beat (fixed model)           64    memory
+first to last R beat (256-bit: 2 beats)    1
+last R beat to MSHR free                   1     R slice passes through; hand-off and free in
+                                                 the cycle the beat reaches the fill entry
+free to the next reservation at S0         0     the allocation pick counts MSHRs handing off
+                                                 in that cycle as free
+=========================================  ====  ===============================================
+
+A read waits for a fill credit only when every fill entry is live or promised;
+FILLQ = MSHRS + 4 leaves four entries for finished fills that still wait on
+their FILL pass or D slot.
 
 Fairness. Banks take A candidates round-robin, line waiters are FIFO, MSHR
 work never waits on new A, and the writeback buffer has an entry per MSHR,

@@ -11,8 +11,8 @@ Failing tests
 -------------
 
 - ``test:bench_miss_bw@default``: streaming read misses reach 78.1 % of the two
-  ports' read bandwidth (80.6 % before fill credits) against the 85 % target
-  (see ``targets``).
+  ports' read bandwidth (80.6 % before fill credits) against the 85 % target;
+  not rerun after the miss-path changes (see ``targets``).
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
   runner, not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
@@ -27,17 +27,38 @@ Missed targets
 - ``targets``: streaming miss bandwidth, best figure 80.7 % (``make test``,
   ``bench_miss_bw``, default build) against the 85 % target, after two changes
   to the pipe (no data cycles for a clean victim's pass, fill beats written into
-  the data cycles a missing acquire hands back), which took it from 79.1 %. Per
-  miss the bank now spends two S0 passes and three data-port cycles; the rest
-  of the gap is in the MSHR hold (about 80 cycles against the 75.3-cycle budget
-  of the architecture), to which the memory ports' register slices add one
-  cycle on AR and one on R. A trial with four more fill-queue lines than MSHRs
-  gave the same 80.72 %, so fill-queue lines are not the limit. Since then a
-  read waits for a fill credit (an entry of a finished fill frees only after
-  its D slot): with it ``bench_miss_bw`` measured 78.1 % (``make test``'s
-  runner, ``dv/run_tests.py --only bench_miss_bw``, default build), so finished
-  fills waiting on D now hold back reads. The other three targets are met
+  the data cycles a missing acquire hands back), which took it from 79.1 %; with
+  fill credits it measured 78.1 % (``dv/run_tests.py --only bench_miss_bw``,
+  default build). Since then the miss path was cut to the architecture's hold
+  table (budgets): the AR and R register slices pass a beat through when empty,
+  the MSHR hands off and frees in the cycle of its last R beat and is offered
+  to S0 from the next cycle, and FILLQ = MSHRS + 4, so by the table a hold is
+  69 cycles plus queueing against the 75.3-cycle budget. None of this is
+  measured on the default build yet: its testbench build was started and
+  stopped unfinished (40 minutes of compiling on the shared machine at a load
+  of 40 to 50), so ``bench_miss_bw`` (which now prints the mean of each hold
+  phase, the fill-credit wait per read and a second window with PF_EN on),
+  ``bench_hit_latency`` and ``bench_hit_bw`` were not rerun after the D lanes
+  and the miss-path changes there. On the min build (testbench binary of
+  ``dv/run_tests.py --build min:... --opt=-O0``, run by hand with
+  ``+test=bench_hit_latency`` and ``+test=bench_miss_bw``): idle hit 10 cycles
+  (the lanes add one cycle to every D message; limit 12); streaming misses
+  5.80 % of the two ports with PF_EN off and on, which with 4 MSHRs is 0.058
+  lines a cycle, a mean hold of about 69 cycles by Little's law. Its phase
+  means printed no misses: the monitor cleared a miss's mark when the MSHR was
+  reserved again in the first cycle it read free, before timing it; fixed after
+  that run (phases now timed first), not rerun. The worst-wait target is met
   (README).
+- ``timing-miss-path``: of the changed units only ``pyl2_mem_rd`` was
+  synthesized and timed alone (ORFS synthesis and netlist STA with
+  ``PYL2_TOP=pyl2_mem_rd``, default build, the SDC's 30 % port delays): 7,242
+  cells, worst setup slack +640.2 ps (slow corner, port to port: ``rid_i``
+  through the R slice passing through and the ID table to ``r_tag_o``) and
+  +930.2 ps (fast); register to register +2,267.8 ps. The R beat now reaches
+  the fill queue's entry match and RREADY's slice in the cycle it arrives; the
+  whole path across ``pyl2_mem_rd`` and ``pyl2_fillq`` was not timed (the fill
+  queue and MSHR file runs did not finish in this session), nor were
+  ``pyl2_d_lanes`` and ``pyl2_d_return``.
 
 Features not built
 ------------------
@@ -126,11 +147,14 @@ Implementation
   been measured.
 - ``fill-credit-bw``: a memory read or writeback-buffer forward starts only
   with a fill credit (an entry neither live nor promised), and a finished
-  fill's entry frees only after its D slot, so reads wait on finished fills
-  waiting for D: ``bench_miss_bw`` fell from 80.6 % to 78.1 %. Untried: hand
-  over in the cycle of the last R beat, and let the allocation pick include
-  MSHRs handing over in that cycle (about 2 cycles a miss, by reading);
-  FILLQ above MSHRS costs D slots (``fill-slots``).
+  fill's entry frees only after its D slot; with FILLQ = MSHRS that made reads
+  wait on finished fills (``bench_miss_bw`` 80.6 % to 78.1 %). Now FILLQ =
+  MSHRS + 4, the MSHR hands off in the cycle of its last R beat and the
+  allocation pick counts MSHRs handing off as free; ``bench_miss_bw`` prints
+  the read-cycles spent waiting for a credit, not yet run on the default build
+  (``targets``). ``make formal`` and ``make mutants`` were not rerun with these
+  changes (the proofs at MSHRS 2 and 4 now have 6 and 8 fill entries), nor
+  ``make elab`` on any build or lint on default, max and solo.
 - ``dma-errors``: the DMA SLVERR of a tag parity error (S2) is reached by no
   top-level test: nothing at the ports injects a tag parity error. The other
   DMA error paths and the poison rule of a partial DMA write are tested at the
@@ -201,16 +225,22 @@ Implementation
   tagdir and csr (the csr wrapper ties the maintenance engine's ports, so its
   command never finishes there). The gate-level test (``make pnr-gatesim``)
   was not rerun with the DMA port, maintenance engine and prefetcher.
-- ``fill-slots``: one fill-queue line per MSHR (interleaved R bursts must
-  never block a port) makes every bank expose DPOOL + MSHRS D slots, so each
-  client's D return arbiter selects over BANKS * (4 + MSHRS) slots; in the max
-  build that is 288 slots of 256 bits per client, and the max build's
-  elaboration needs about 9 GB. A two-lane bank-side selection was built and
-  passed lint on all builds and the default and min suites, but is not
-  merged: it cost one cycle on every fill's GrantData (miss bandwidth 80.46 %
-  against 80.7 %), and the bank testbench and elab were not run on it.
+- ``fill-slots``: each bank's D slots (DPOOL + FILLQ) now reach the fabric
+  through DLANES = 2 registered beat lanes (``pyl2_d_lanes``, architecture
+  section 3), so each client's D return selects among DLANES x BANKS lanes (16
+  in the max build, against 288 slots before) and nothing in the fabric grows
+  with MSHRS, FILLQ or DPOOL. The lane select sits beside each bank in
+  ``pyl2_top``, not inside ``pyl2_bank``: the bank bench, its reference model
+  and the formal bank harness keep the slot interface, so they do not cover
+  the lane select; the fabric bench (one lane select per bank in its harness)
+  and the top-level tests do. Max build ``make elab-max BUILDS=max`` before the
+  lanes: killed by the out-of-memory killer in its CHECK pass after 42 minutes
+  of wall time at 9.18 GB peak resident memory (``/usr/bin/time -v``, machine
+  loaded by other builds); after the lanes: not measured (no room on the
+  machine in this session).
 - ``ci-time``: ``.ci/run`` on a clean clone took about 25 minutes for lint
-  and elab (the max build's elab most of it, about 10 GB), 4 for the protocol
+  and elab (the max build's elab most of it, about 10 GB before the D lanes;
+  not measured since, ``fill-slots``), 4 for the protocol
   runs, 35 for ``make test`` (seven testbench builds, 589 top-level runs and
   the unit benches) and 4 for ``make formal``; ``make mutants`` took
   20 minutes beside it (two at a time, on a loaded machine): about 90

@@ -1,5 +1,6 @@
-// Register slice (skid buffer) for one valid/ready channel: the output payload and
-// valid come straight from flops, ready upstream is a flop, full throughput.
+// Register slice (skid buffer) for one valid/ready channel: a beat passes straight
+// through in the cycle it arrives while the slice is empty and the output takes it,
+// else it waits in a flop; ready upstream is a flop, full throughput.
 
 module pyl2_mem_slice #(
     parameter type T = logic
@@ -15,23 +16,27 @@ module pyl2_mem_slice #(
     input  logic out_ready_i,
     output T     out_data_o
 );
-  logic out_valid_q;
+  logic head_valid_q;
   logic skid_valid_q;
-  T out_q;
+  T head_q;
   T skid_q;
-  logic out_load;
   logic push;
 
   assign in_ready_o = !skid_valid_q;
   assign push = in_valid_i && !skid_valid_q;
-  assign out_load = !out_valid_q || out_ready_i;  // the output flop is free this cycle
+
+  // Valid never waits on ready: the output shows the held beat, else the input one
+  assign out_valid_o = head_valid_q || in_valid_i;
+  assign out_data_o = head_valid_q ? head_q : in_data_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
+      head_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q  <= skid_valid_q || push;
+    end else if (!head_valid_q) begin
+      head_valid_q <= push && !out_ready_i;  // kept only if it did not pass through
+    end else if (out_ready_i) begin
+      head_valid_q <= skid_valid_q || push;
       skid_valid_q <= 1'b0;
     end else if (push) begin
       skid_valid_q <= 1'b1;  // output stalled: park the new beat
@@ -40,14 +45,13 @@ module pyl2_mem_slice #(
 
   // Payload flops need no reset: read only where the valid flops say they hold data
   always_ff @(posedge clk_i) begin
-    if (out_load) begin
-      out_q <= skid_valid_q ? skid_q : in_data_i;
+    if (!head_valid_q) begin
+      head_q <= in_data_i;
+    end else if (out_ready_i) begin
+      head_q <= skid_valid_q ? skid_q : in_data_i;
     end else if (push) begin
       skid_q <= in_data_i;
     end
   end
-
-  assign out_valid_o = out_valid_q;
-  assign out_data_o  = out_q;
 
 endmodule

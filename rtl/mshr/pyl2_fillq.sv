@@ -165,6 +165,7 @@ module pyl2_fillq
   fill_id_t     [LANES-1:0]              alloc_id;
   logic         [LANES-1:0]              accept;
   logic         [LANES-1:0]              lane_last;
+  logic         [FILLQ-1:0]              last_in;  // the entry's last beat arrives now
 
   always_comb begin
     for (int l = 0; l < MEM_PORTS; l++) begin
@@ -220,8 +221,12 @@ module pyl2_fillq
       end
     end
     last_beat_o = '0;
+    last_in = '0;
     for (int l = 0; l < LANES; l++) begin
       if (accept[l] && lane_last[l]) last_beat_o[lane_tag[l]] = 1'b1;
+      for (int f = 0; f < FILLQ; f++) begin
+        if (accept[l] && cont_hit[l][f] && (beats_q[f] == COUNT_W'(BEATS - 1))) last_in[f] = 1'b1;
+      end
     end
   end
 
@@ -356,8 +361,9 @@ module pyl2_fillq
     end else begin
       for (int f = 0; f < FILLQ; f++) begin
         if (free_onehot[f]) live_q[f] <= 1'b0;
+        // the MSHR hands off in the cycle of the last beat (or later, when its victim is done)
         if (live_q[f] && !handed_q[f] && handoff_i[owner_q[f]] &&
-            (beats_q[f] == COUNT_W'(BEATS))) begin
+            ((beats_q[f] == COUNT_W'(BEATS)) || last_in[f])) begin
           handed_q[f] <= 1'b1;
         end
         // A Release merged after the FILL was loaded makes the written line stale

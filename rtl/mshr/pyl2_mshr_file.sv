@@ -177,17 +177,21 @@ module pyl2_mshr_file
   logic [COUNT_W-1:0] free_count;
   logic [COUNT_W-1:0] free_count_after;
 
+  // An entry handed off this cycle is free next cycle: offered to S0 at once
+  logic [MSHRS-1:0] free_next;
+
   always_comb begin
-    free_other = free_now;
+    free_next = free_now | (handoff_o & frees_at_handoff);
+    free_other = free_next;
     free_other[alloc_id_q] = 1'b0;
     pick_any = '0;
     pick_other = '0;
     for (int i = MSHRS - 1; i >= 0; i--) begin
-      if (free_now[i]) pick_any = mshr_id_t'(i);
+      if (free_next[i]) pick_any = mshr_id_t'(i);
       if (free_other[i]) pick_other = mshr_id_t'(i);
     end
     free_count = '0;
-    for (int i = 0; i < MSHRS; i++) free_count = free_count + COUNT_W'(free_now[i]);
+    for (int i = 0; i < MSHRS; i++) free_count = free_count + COUNT_W'(free_next[i]);
     free_count_after = free_count - COUNT_W'(1);
   end
 
@@ -201,7 +205,7 @@ module pyl2_mshr_file
       can_alloc_pf_q <= (32'(free_count_after) > 32'(pf_threshold_i));
       alloc_id_q <= pick_other;
     end else begin
-      can_alloc_q <= (free_now != '0);
+      can_alloc_q <= (free_next != '0);
       can_alloc_pf_q <= (32'(free_count) > 32'(pf_threshold_i));
       alloc_id_q <= pick_any;
     end
@@ -306,7 +310,9 @@ module pyl2_mshr_file
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      handoff_o[i] = (state_q[i] == M_MISS) && r_done_q[i] && (vstate_q[i] == V_NONE);
+      // in the cycle of the last R beat when the victim is already done
+      handoff_o[i] = (state_q[i] == M_MISS) && (r_done_q[i] || last_beat_i[i]) &&
+          (vstate_q[i] == V_NONE);
     end
   end
 

@@ -53,8 +53,9 @@ package pyl2_pkg;
   parameter int unsigned DPOOL = 4;  // pipe-owned D messages per bank
   parameter int unsigned DLANES = 2;  // beat lanes from a bank's D slots to the fabric
   // Fill-queue lines per bank: one per read in flight, so R beats always have a place
-  // (AXI interleaves R bursts; a full queue would block the port behind a first beat)
-  parameter int unsigned FILLQ = MSHRS;
+  // (AXI interleaves R bursts; a full queue would block the port behind a first beat),
+  // plus four for finished fills that still wait for their FILL pass or D slot
+  parameter int unsigned FILLQ = MSHRS + 4;
   parameter int unsigned CINGRESS = 2;  // C data lines buffered per bank
   parameter int unsigned MEM_PORTS = 2;
   parameter int unsigned MEM_ID_BITS = 6;

@@ -94,9 +94,11 @@ build unless noted).
 
 | figure | target | result |
 |---|---|---|
-| idle load hit, first beat after the accepted acquire | <= 12 cycles | 9 cycles |
-| uniform random hits, 8 clients | >= 96 B/cycle | 102.5 B/cycle |
-| streaming read misses, 8 clients, 64-cycle memory | >= 85% of the two ports | 78.1% with fill credits (80.6% before; missed, known issue) |
+| idle load hit, first beat after the accepted acquire (`make test`, `bench_hit_latency`) | <= 12 cycles | 9 cycles before the D lanes; with them 10 on the min build (its testbench binary, `+test=bench_hit_latency`); default not rerun |
+| uniform random hits, 8 clients (`make test`, `bench_hit_bw`) | >= 96 B/cycle | 102.5 B/cycle before the D lanes; not rerun since |
+| streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 78.1% with fill credits (80.6% before); not rerun after the D lanes and the miss-path changes (missed, known issue) |
+| streaming read misses as above, PF_EN on (`make test`, `bench_miss_bw`, second window) | reported | not measured yet |
+| max build elaboration (`make elab-max BUILDS=max` under `/usr/bin/time -v`) | reported | before the D lanes: 9.18 GB peak, killed by the out-of-memory killer after 42 min on the loaded machine; after: not measured |
 | worst wait, min build, saturating random test (memory latency 32..96 cycles) | <= 2,000 cycles | 330 cycles |
 | worst wait, crowd build | reported | 1,772 cycles |
 | protocol model check (`make protocol`) | no invariant violation or deadlock | three reduced configurations pass (dv/protocol/README.rst) |
