@@ -49,16 +49,18 @@ Missed targets
   reserved again in the first cycle it read free, before timing it; fixed after
   that run (phases now timed first), not rerun. The worst-wait target is met
   (README).
-- ``timing-miss-path``: of the changed units only ``pyl2_mem_rd`` was
-  synthesized and timed alone (ORFS synthesis and netlist STA with
-  ``PYL2_TOP=pyl2_mem_rd``, default build, the SDC's 30 % port delays): 7,242
+- ``timing-miss-path``: two changed units were synthesized and timed alone
+  (ORFS synthesis and netlist STA with ``PYL2_TOP`` set to the unit, default
+  build, the SDC's 30 % port delays, pin loads only): ``pyl2_mem_rd`` 7,242
   cells, worst setup slack +640.2 ps (slow corner, port to port: ``rid_i``
   through the R slice passing through and the ID table to ``r_tag_o``) and
-  +930.2 ps (fast); register to register +2,267.8 ps. The R beat now reaches
-  the fill queue's entry match and RREADY's slice in the cycle it arrives; the
-  whole path across ``pyl2_mem_rd`` and ``pyl2_fillq`` was not timed (the fill
-  queue and MSHR file runs did not finish in this session), nor were
-  ``pyl2_d_lanes`` and ``pyl2_d_return``.
+  +930.2 ps (fast), register to register +2,267.8 ps; ``pyl2_mshr_file``
+  18,605 cells, +681.6 ps and +951.1 ps (the last-beat hand-off into the
+  allocation pick is not among the ten worst). The R beat now reaches the fill
+  queue's entry match and RREADY's slice in the cycle it arrives; that path
+  across ``pyl2_mem_rd`` and ``pyl2_fillq`` was not timed as a whole (the fill
+  queue's run did not finish in this session), nor were ``pyl2_d_lanes`` and
+  ``pyl2_d_return``.
 
 Features not built
 ------------------
