@@ -15,6 +15,10 @@ Failing tests
   (see ``targets``).
 - ``test:cmo_all_traffic@max``: time-out in the test runner (900 s, now of
   CPU time), not the testbench's cycle watchdog: the whole-cache walks of the
+  ports' read bandwidth (80.6 % before fill credits) against the 85 % target;
+  not rerun after the miss-path changes (see ``targets``).
+- ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
+  runner, not the testbench's cycle watchdog: the whole-cache walks of the
   max build (8 banks of 1,024 sets and 16 ways) under traffic take longer
   than that in simulation. Passes on the other six builds (``cmo-walk-time``).
 - ``test:cmo_all_traffic@max``: wall-clock time-out (900 s) in the test
@@ -74,17 +78,40 @@ Missed targets
 - ``targets``: streaming miss bandwidth, best figure 80.7 % (``make test``,
   ``bench_miss_bw``, default build) against the 85 % target, after two changes
   to the pipe (no data cycles for a clean victim's pass, fill beats written into
-  the data cycles a missing acquire hands back), which took it from 79.1 %. Per
-  miss the bank now spends two S0 passes and three data-port cycles; the rest
-  of the gap is in the MSHR hold (about 80 cycles against the 75.3-cycle budget
-  of the architecture), to which the memory ports' register slices add one
-  cycle on AR and one on R. A trial with four more fill-queue lines than MSHRs
-  gave the same 80.72 %, so fill-queue lines are not the limit. Since then a
-  read waits for a fill credit (an entry of a finished fill frees only after
-  its D slot): with it ``bench_miss_bw`` measured 78.1 % (``make test``'s
-  runner, ``dv/run_tests.py --only bench_miss_bw``, default build), so finished
-  fills waiting on D now hold back reads. The other three targets are met
+  the data cycles a missing acquire hands back), which took it from 79.1 %; with
+  fill credits it measured 78.1 % (``dv/run_tests.py --only bench_miss_bw``,
+  default build). Since then the miss path was cut to the architecture's hold
+  table (budgets): the AR and R register slices pass a beat through when empty,
+  the MSHR hands off and frees in the cycle of its last R beat and is offered
+  to S0 from the next cycle, and FILLQ = MSHRS + 4, so by the table a hold is
+  69 cycles plus queueing against the 75.3-cycle budget. None of this is
+  measured on the default build yet: its testbench build was started and
+  stopped unfinished (40 minutes of compiling on the shared machine at a load
+  of 40 to 50), so ``bench_miss_bw`` (which now prints the mean of each hold
+  phase, the fill-credit wait per read and a second window with PF_EN on),
+  ``bench_hit_latency`` and ``bench_hit_bw`` were not rerun after the D lanes
+  and the miss-path changes there. On the min build (testbench binary of
+  ``dv/run_tests.py --build min:... --opt=-O0``, run by hand with
+  ``+test=bench_hit_latency`` and ``+test=bench_miss_bw``): idle hit 10 cycles
+  (the lanes add one cycle to every D message; limit 12); streaming misses
+  5.80 % of the two ports with PF_EN off and on, which with 4 MSHRs is 0.058
+  lines a cycle, a mean hold of about 69 cycles by Little's law. Its phase
+  means printed no misses: the monitor cleared a miss's mark when the MSHR was
+  reserved again in the first cycle it read free, before timing it; fixed after
+  that run (phases now timed first), not rerun. The worst-wait target is met
   (README).
+- ``timing-miss-path``: two changed units were synthesized and timed alone
+  (ORFS synthesis and netlist STA with ``PYL2_TOP`` set to the unit, default
+  build, the SDC's 30 % port delays, pin loads only): ``pyl2_mem_rd`` 7,242
+  cells, worst setup slack +640.2 ps (slow corner, port to port: ``rid_i``
+  through the R slice passing through and the ID table to ``r_tag_o``) and
+  +930.2 ps (fast), register to register +2,267.8 ps; ``pyl2_mshr_file``
+  18,605 cells, +681.6 ps and +951.1 ps (the last-beat hand-off into the
+  allocation pick is not among the ten worst). The R beat now reaches the fill
+  queue's entry match and RREADY's slice in the cycle it arrives; that path
+  across ``pyl2_mem_rd`` and ``pyl2_fillq`` was not timed as a whole (the fill
+  queue's run did not finish in this session), nor were ``pyl2_d_lanes`` and
+  ``pyl2_d_return``.
 
 Features not built
 ------------------
@@ -212,6 +239,14 @@ Implementation
 - ``dma-errors``: the DMA SLVERR of a tag parity error (S2) is tested by
   ``err_tag_dma`` (read, full and partial write of a line in the bad way),
   which waits on the tag-parity injection RTL (``tag-parity-inject``). The other
+  fill's entry frees only after its D slot; with FILLQ = MSHRS that made reads
+  wait on finished fills (``bench_miss_bw`` 80.6 % to 78.1 %). Now FILLQ =
+  MSHRS + 4, the MSHR hands off in the cycle of its last R beat and the
+  allocation pick counts MSHRs handing off as free; ``bench_miss_bw`` prints
+  the read-cycles spent waiting for a credit, not yet run on the default build
+  (``targets``). ``make formal`` and ``make mutants`` were not rerun with these
+  changes (the proofs at MSHRS 2 and 4 now have 6 and 8 fill entries), nor
+  ``make elab`` on any build or lint on default, max and solo.
 - ``dma-errors``: the DMA SLVERR of a tag parity error (S2) is reached by no
   top-level test: ERR_INJECT TAG is built in the banks (arrays unit test
   ``tagdir_inject_parity``, ``data_inject_tag_leaves_data``) but no top-level
@@ -312,8 +347,22 @@ Implementation
 - ``protocol-model``: rumur runs three reduced configurations (3 clients and
   1 line; 2 clients and 2 lines) because 3 clients with 2 lines did not finish;
   the model merges some bank passes into single steps (dv/protocol/README.rst).
+- ``fill-slots``: each bank's D slots (DPOOL + FILLQ) now reach the fabric
+  through DLANES = 2 registered beat lanes (``pyl2_d_lanes``, architecture
+  section 3), so each client's D return selects among DLANES x BANKS lanes (16
+  in the max build, against 288 slots before) and nothing in the fabric grows
+  with MSHRS, FILLQ or DPOOL. The lane select sits beside each bank in
+  ``pyl2_top``, not inside ``pyl2_bank``: the bank bench, its reference model
+  and the formal bank harness keep the slot interface, so they do not cover
+  the lane select; the fabric bench (one lane select per bank in its harness)
+  and the top-level tests do. Max build ``make elab-max BUILDS=max`` before the
+  lanes: killed by the out-of-memory killer in its CHECK pass after 42 minutes
+  of wall time at 9.18 GB peak resident memory (``/usr/bin/time -v``, machine
+  loaded by other builds); after the lanes: not measured (no room on the
+  machine in this session).
 - ``ci-time``: ``.ci/run`` on a clean clone took about 25 minutes for lint
-  and elab (the max build's elab most of it, about 10 GB), 4 for the protocol
+  and elab (the max build's elab most of it, about 10 GB before the D lanes;
+  not measured since, ``fill-slots``), 4 for the protocol
   runs, 35 for ``make test`` (seven testbench builds, 589 top-level runs and
   the unit benches) and 4 for ``make formal``; ``make mutants`` took
   20 minutes beside it (two at a time, on a loaded machine): about 90
