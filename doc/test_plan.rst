@@ -467,7 +467,7 @@ window, unless a row says otherwise. Status: see the known-issues list
      - spec secondary misses ("each has its own sink"); R2
    * - Random loads, stores, atomics, releases and drops by every client on
        six lines of one set, two ways allowed (constant misses on shared
-       lines), 80..300-cycle memory with backpressure; golden memory
+       lines), 40..150-cycle memory with backpressure; golden memory
      - ``merge_rand_hot`` (two seeds)
      - the four invariants of the requirements, with merging
    * - Eight clients read one stream together (64-cycle memory): memory

@@ -572,8 +572,8 @@ endtask
 task t_merge_rand_hot();
   int ops = (len > 0) ? len : 300;
   rand_common();
-  mem_lat_min = 80;
-  mem_lat_max = 300;
+  mem_lat_min = 40;  // long enough for acquires to meet fills, short enough for one set's traffic
+  mem_lat_max = 150;
   pct_store = 30;
   pct_amo = 10;
   pct_release = 15;
