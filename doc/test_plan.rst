@@ -475,8 +475,9 @@ window, unless a row says otherwise. Status: see the known-issues list
        primaries and of secondaries accepted before the primary's grant
      - ``bench_merge_stream`` (default)
      - architecture changes, merging figures
-   * - One client's stream with PF_EN: mean A-to-first-D cycles of demands
-       that met their prefetch in flight, against plain misses
+   * - One client streaming with four acquires in flight, PF_EN: mean
+       A-to-first-D cycles of demands that met their prefetch in flight,
+       against plain misses
      - ``bench_adopt_latency`` (default)
      - architecture changes, merging figures
    * - One client, then eight, streaming with two acquires in flight each,

@@ -644,25 +644,25 @@ task b_merge_stream();
   details = {details, $sformatf("lines=%0d reads=%0d secondaries=%0d ", distinct, reads, sec_n)};
 endtask
 
-// One client reads a stream with a gap after each load, PF_EN: mean A-to-first-D latency of
+// One client streams with four acquires in flight, PF_EN: mean A-to-first-D latency of
 // demands that met their line's prefetch in flight (read before the demand, data after it)
 // against demands that missed (read after the demand)
 task b_adopt_latency();
-  int n = 512 + len;
+  int window = 6000 + len;
   longint adopt_sum = 0, adopt_n = 0, miss_sum = 0, miss_n = 0;
-  u64 base = 64'h240_0000;
   mem_fixed = 1'b1;
-  l1_capacity = 4;
+  stream_mode = 1'b1;
+  l1_capacity = 8;
   silent_pct = 100;
-  max_outstanding = 1;
+  max_outstanding = 4;
+  stream_base[0] = 64'h240_0000;
+  rnd_issue_pct[0] = 100;
   apb_write_ok(REG_PF_THRESHOLD, 32'd0, "PF_THRESHOLD");
   apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
   grant_log_on = 1'b1;
-  for (int k = 0; k < n; k++) begin
-    int id = push(0, OP_LOAD, base + u64'(k));
-    wait_op(id);
-    tick(4);  // the bank's next line is asked about 4 loads later: its prefetch may still be in flight
-  end
+  rnd_ops[0] = 100000000;
+  tick(window);
+  rnd_ops[0] = 0;
   wait_all_idle();
   grant_log_on = 1'b0;
   apb_write_ok(12'h010, 32'h0, "CTRL off");
@@ -708,6 +708,9 @@ task b_pf_gain();
     int active = (phase < 2) ? 1 : NCL;
     logic pf = phase % 2 == 1;
     real lines_per_cycle;
+    string fname = (active > 1) ? "pf_gain_clients" : "pf_gain_1client";
+    if (pf) fname = {fname, "_pf_on_lines_per_cycle"};
+    else fname = {fname, "_pf_off_lines_per_cycle"};
     apb_write_ok(12'h010, pf ? 32'h1 : 32'h0, "CTRL");
     for (int c = 0; c < NCL; c++) begin
       stream_base[c] = next_base;
@@ -723,8 +726,7 @@ task b_pf_gain();
     for (int c = 0; c < NCL; c++) rnd_ops[c] = 0;
     wait_all_idle();
     lines_per_cycle = real'(grants) / real'(window);
-    figure($sformatf("pf_gain_%0dclient%s_pf_%s_lines_per_cycle", active, (active > 1) ? "s" : "", pf ? "on" : "off"),
-           lines_per_cycle, "none", grants > 0);
+    figure(fname, lines_per_cycle, "none", grants > 0);
   end
   apb_write_ok(12'h010, 32'h0, "CTRL off");
   max_outstanding = NSRC;
