@@ -398,8 +398,23 @@ previous read's data still waits and no ProbeI, Release or memory write of
 the line came since (``fill_read_check``). Expected caps, probes and read
 counts are the specification's tables. Memory latency is fixed (300 to 784
 cycles) so that every acquire of a group reaches its bank inside the merge
-window, unless a row says otherwise. Status: see the known-issues list
-(tests waiting on RTL) and the last run below.
+window, unless a row says otherwise.
+
+Status, against RTL without merging, lanes or walks by row (min, pnr and
+default; odd, solo, crowd and max as the known-issues list says):
+``merge_late_after_e``, ``merge_adopt_prefetch``, ``merge_join_fill_pass``
+(every round parked: 0 joined, 40 parked), ``merge_joins_starve_parked``
+(AcquireM 391 to 432 cycles, DMA write 416 to 451, bound 2,300),
+``merge_rand_hot``, ``d_lane_hold`` (worst other-client wait 209, 370 and
+242 cycles, bound 2,000) and ``cmo_flush_granted_fill_pending`` pass, and
+``merge_acquirem_parks`` passes on min (no joiner with two clients); the
+other merge tests fail only where merging is missing (known-issues list,
+tests waiting on RTL). ``bench_merge_stream`` (default) printed 1.00 reads
+per line (430 lines), primaries 165.32 and secondaries 215.32 cycles
+(secondaries parked, not merged); ``bench_pf_gain`` (default) printed 0.03
+and 0.13 lines a cycle for one client with PF_EN off and on, 0.21 and 0.21
+for eight. ``d_lane_hold`` passes without lanes as well: no planted fault has
+shown that it fails on a D return that blocks a bank.
 
 .. list-table::
    :header-rows: 1
