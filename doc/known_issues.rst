@@ -30,35 +30,37 @@ Tests written from the interface specification for secondary-miss merging
 none of the three yet. Each fails where the feature is missing; the lines
 that pass once the features are integrated come out of this list.
 
-- ``test:merge_two@min`` ``test:merge_two@pnr`` ``test:merge_two@default``: no merging: the primary
+- ``test:merge_two@min`` ``test:merge_two@pnr`` ``test:merge_two@default``
+  ``test:merge_two@odd``: no merging: the primary
   AcquireS is granted E and the second reader parks, gets ProbeS and S
   (min, seed 66560, cycle 637: client 0 cap E, expected S).
-- ``test:merge_three@pnr`` ``test:merge_three@default``: as ``merge_two`` (pnr, seed 37279, cycle 680:
+- ``test:merge_three@pnr`` ``test:merge_three@default`` ``test:merge_three@odd``: as ``merge_two`` (pnr, seed 37279, cycle 680:
   client 0 cap E, expected S).
-- ``test:merge_all@min`` ``test:merge_all@pnr`` ``test:merge_all@default``: as ``merge_two`` (pnr, seed
+- ``test:merge_all@min`` ``test:merge_all@pnr`` ``test:merge_all@default`` ``test:merge_all@odd``: as ``merge_two`` (pnr, seed
   2277, cycle 715: client 0 of 4 readers cap E, expected S).
-- ``test:merge_acquirem_parks@pnr`` ``test:merge_acquirem_parks@default``: the joiner does not join, so the
+- ``test:merge_acquirem_parks@pnr`` ``test:merge_acquirem_parks@default``
+  ``test:merge_acquirem_parks@odd``: the joiner does not join, so the
   primary is granted E and gets a ProbeS (pnr, seed 46915, cycle 671: cap E,
   expected S); passes on min, where two clients leave no joiner.
 - ``test:merge_victim_dirty@min`` ``test:merge_victim_dirty@pnr``
-  ``test:merge_victim_dirty@default``: no join
+  ``test:merge_victim_dirty@default`` ``test:merge_victim_dirty@odd``: no join
   beside the dirty victim's eviction (min, seed 86484, cycle 884: client 0
   cap E, expected S).
 - ``test:merge_release_rejoin@min`` ``test:merge_release_rejoin@pnr``
-  ``test:merge_release_rejoin@default``: the
+  ``test:merge_release_rejoin@default`` ``test:merge_release_rejoin@odd``: the
   joiner parks until the fill's victim answer (600 cycles), so no Release
   or rejoin meets the fill (min, seed 58687, cycle 1551: the victim's answer
   at 1514 came before the rejoin's grant; then caps E instead of S).
 - ``test:merge_fill_errors@min`` ``test:merge_fill_errors@pnr``
-  ``test:merge_fill_errors@default``: the readers
+  ``test:merge_fill_errors@default`` ``test:merge_fill_errors@odd``: the readers
   of the errored fill do not join (min, seed 56402, cycle 497: client 0 cap
   E, expected S); every grant carries the corrupt beats.
 - ``test:merge_gack_short@min`` ``test:merge_gack_short@pnr``
-  ``test:merge_gack_short@default``: the first
+  ``test:merge_gack_short@default`` ``test:merge_gack_short@odd``: the first
   line's readers do not join (min, seed 78436, cycle 2590: cap E, expected
   S), and with grants of a line one after another at most 3 grants are
-  unacknowledged at once on min and pnr and 4 on default (MSHRS 4, 8 and
-  16), so the case of every
+  unacknowledged at once on min, pnr and odd and 4 on default (MSHRS 4, 8,
+  6 and 16), so the case of every
   grant-ack entry in use is not formed.
 
 Missed targets
