@@ -490,7 +490,7 @@ shown that it fails on a D return that blocks a bank.
        primaries and of secondaries accepted before the primary's grant
      - ``bench_merge_stream`` (default)
      - architecture changes, merging figures
-   * - One client streaming with four acquires in flight, PF_EN: mean
+   * - One client streaming with two acquires in flight, PF_EN: mean
        A-to-first-D cycles of demands that met their prefetch in flight,
        against plain misses
      - ``bench_adopt_latency`` (default)

@@ -644,7 +644,7 @@ task b_merge_stream();
   details = {details, $sformatf("lines=%0d reads=%0d secondaries=%0d ", distinct, reads, sec_n)};
 endtask
 
-// One client streams with four acquires in flight, PF_EN: mean A-to-first-D latency of
+// One client streams with two acquires in flight, PF_EN: mean A-to-first-D latency of
 // demands that met their line's prefetch in flight (read before the demand, data after it)
 // against demands that missed (read after the demand)
 task b_adopt_latency();
@@ -654,7 +654,7 @@ task b_adopt_latency();
   stream_mode = 1'b1;
   l1_capacity = 8;
   silent_pct = 100;
-  max_outstanding = 4;
+  max_outstanding = 2;  // MSHRs stay free for prefetches (PF_THRESHOLD 0)
   stream_base[0] = 64'h240_0000;
   rnd_issue_pct[0] = 100;
   apb_write_ok(REG_PF_THRESHOLD, 32'd0, "PF_THRESHOLD");
