@@ -95,6 +95,7 @@ endtask
 // the late acquire meets the fill after its cap was fixed and before its FILL pass.
 // ---------------------------------------------------------------------------------------
 task t_merge_late_after_e();
+  localparam int LATE = (NCL > 1) ? 1 : 0;  // client 1 (index kept in range on one-client builds)
   merge_setup(60);
   for (int round = 0; round < 2; round++) begin
     int bank = round % NBANKS, set = (90 + round) % NSETS, way = (round + 1) % NWAYS;
@@ -106,7 +107,7 @@ task t_merge_late_after_e();
       place_in_way(1, victim, way, 1'b1, 64'h1A7E_0000_0000_0001);
       wait_all_idle();
       tick(50);
-      probe_delay[1] = 500;
+      probe_delay[LATE] = 500;
       write_mask(0, 32'(1) << way);
     end
     t0 = cycle;
@@ -119,10 +120,10 @@ task t_merge_late_after_e();
     expect_probes(line, B_PROBE_S, 0, t0, 1, what);
     expect_probes(line, B_PROBE_I, -1, t0, 0, what);
     expect_reads(line, t0, 1, what);
-    if (round == 1 && probe_answer_cycle[1] > t0 && probe_answer_cycle[1] < results[id1].issue_cycle)
+    if (round == 1 && probe_answer_cycle[LATE] > t0 && probe_answer_cycle[LATE] < results[id1].issue_cycle)
       tb_error($sformatf("%s: case not formed: the victim's answer (%0d) came before the late acquire", what,
-                         probe_answer_cycle[1]));
-    probe_delay[1] = 0;
+                         probe_answer_cycle[LATE]));
+    probe_delay[LATE] = 0;
     write_mask(0, 32'((1 << NWAYS) - 1));
     wait_all_idle();
   end
