@@ -63,6 +63,16 @@ that pass once the features are integrated come out of this list.
   6 and 16), so the case of every
   grant-ack entry in use is not formed.
 
+- ``merge-tests-builds``: the tests above were run on min, pnr, odd and
+  default only; crowd and max were not run (a crowd build started on the
+  shared machine was stopped), and solo only for the one-client tests.
+- ``test:bench_adopt_latency@default``: measured no demand meeting its
+  prefetch in flight in its first two forms (a 4-cycle gap after each
+  load on default, seed 41193: 0 adopting demands, 40 misses; four acquires
+  in flight on min: 0 and 304, no MSHR left for prefetches), so it fails as
+  a check that could not measure; its present form (two acquires in flight)
+  has not been run on default.
+
 Missed targets
 --------------
 
