@@ -71,7 +71,8 @@ that pass once the features are integrated come out of this list.
   load on default, seed 41193: 0 adopting demands, 40 misses; four acquires
   in flight on min: 0 and 304, no MSHR left for prefetches), so it fails as
   a check that could not measure; its present form (two acquires in flight)
-  has not been run on default.
+  was run on min only (run by hand there: 126 adopting demands at 68.72
+  cycles, 14 misses at 74.07), not on default.
 
 Missed targets
 --------------

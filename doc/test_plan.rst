@@ -413,7 +413,10 @@ tests waiting on RTL). ``bench_merge_stream`` (default) printed 1.00 reads
 per line (430 lines), primaries 165.32 and secondaries 215.32 cycles
 (secondaries parked, not merged); ``bench_pf_gain`` (default) printed 0.03
 and 0.13 lines a cycle for one client with PF_EN off and on, 0.21 and 0.21
-for eight. ``d_lane_hold`` passes without lanes as well: no planted fault has
+for eight. ``bench_adopt_latency`` with two acquires in flight was run on
+min only (by hand): 68.72 cycles for 126 demands that met their prefetch in
+flight (they park behind it without merging), 74.07 for 14 plain misses.
+``d_lane_hold`` passes without lanes as well: no planted fault has
 shown that it fails on a D return that blocks a bank.
 
 .. list-table::
