@@ -398,8 +398,26 @@ previous read's data still waits and no ProbeI, Release or memory write of
 the line came since (``fill_read_check``). Expected caps, probes and read
 counts are the specification's tables. Memory latency is fixed (300 to 784
 cycles) so that every acquire of a group reaches its bank inside the merge
-window, unless a row says otherwise. Status: see the known-issues list
-(tests waiting on RTL) and the last run below.
+window, unless a row says otherwise.
+
+Status, against RTL without merging, lanes or walks by row (min, pnr and
+default; odd, solo, crowd and max as the known-issues list says):
+``merge_late_after_e``, ``merge_adopt_prefetch``, ``merge_join_fill_pass``
+(every round parked: 0 joined, 40 parked), ``merge_joins_starve_parked``
+(AcquireM 391 to 432 cycles, DMA write 416 to 451, bound 2,300),
+``merge_rand_hot``, ``d_lane_hold`` (worst other-client wait 209, 370 and
+242 cycles, bound 2,000) and ``cmo_flush_granted_fill_pending`` pass, and
+``merge_acquirem_parks`` passes on min (no joiner with two clients); the
+other merge tests fail only where merging is missing (known-issues list,
+tests waiting on RTL). ``bench_merge_stream`` (default) printed 1.00 reads
+per line (430 lines), primaries 165.32 and secondaries 215.32 cycles
+(secondaries parked, not merged); ``bench_pf_gain`` (default) printed 0.03
+and 0.13 lines a cycle for one client with PF_EN off and on, 0.21 and 0.21
+for eight. ``bench_adopt_latency`` with two acquires in flight was run on
+min only (by hand): 68.72 cycles for 126 demands that met their prefetch in
+flight (they park behind it without merging), 74.07 for 14 plain misses.
+``d_lane_hold`` passes without lanes as well: no planted fault has
+shown that it fails on a D return that blocks a bank.
 
 .. list-table::
    :header-rows: 1
@@ -467,7 +485,7 @@ window, unless a row says otherwise. Status: see the known-issues list
      - spec secondary misses ("each has its own sink"); R2
    * - Random loads, stores, atomics, releases and drops by every client on
        six lines of one set, two ways allowed (constant misses on shared
-       lines), 80..300-cycle memory with backpressure; golden memory
+       lines), 40..150-cycle memory with backpressure; golden memory
      - ``merge_rand_hot`` (two seeds)
      - the four invariants of the requirements, with merging
    * - Eight clients read one stream together (64-cycle memory): memory
@@ -475,8 +493,9 @@ window, unless a row says otherwise. Status: see the known-issues list
        primaries and of secondaries accepted before the primary's grant
      - ``bench_merge_stream`` (default)
      - architecture changes, merging figures
-   * - One client's stream with PF_EN: mean A-to-first-D cycles of demands
-       that met their prefetch in flight, against plain misses
+   * - One client streaming with two acquires in flight, PF_EN: mean
+       A-to-first-D cycles of demands that met their prefetch in flight,
+       against plain misses
      - ``bench_adopt_latency`` (default)
      - architecture changes, merging figures
    * - One client, then eight, streaming with two acquires in flight each,

@@ -95,6 +95,7 @@ endtask
 // the late acquire meets the fill after its cap was fixed and before its FILL pass.
 // ---------------------------------------------------------------------------------------
 task t_merge_late_after_e();
+  localparam int LATE = (NCL > 1) ? 1 : 0;  // client 1 (index kept in range on one-client builds)
   merge_setup(60);
   for (int round = 0; round < 2; round++) begin
     int bank = round % NBANKS, set = (90 + round) % NSETS, way = (round + 1) % NWAYS;
@@ -106,7 +107,7 @@ task t_merge_late_after_e();
       place_in_way(1, victim, way, 1'b1, 64'h1A7E_0000_0000_0001);
       wait_all_idle();
       tick(50);
-      probe_delay[1] = 500;
+      probe_delay[LATE] = 500;
       write_mask(0, 32'(1) << way);
     end
     t0 = cycle;
@@ -119,10 +120,10 @@ task t_merge_late_after_e();
     expect_probes(line, B_PROBE_S, 0, t0, 1, what);
     expect_probes(line, B_PROBE_I, -1, t0, 0, what);
     expect_reads(line, t0, 1, what);
-    if (round == 1 && probe_answer_cycle[1] > t0 && probe_answer_cycle[1] < results[id1].issue_cycle)
+    if (round == 1 && probe_answer_cycle[LATE] > t0 && probe_answer_cycle[LATE] < results[id1].issue_cycle)
       tb_error($sformatf("%s: case not formed: the victim's answer (%0d) came before the late acquire", what,
-                         probe_answer_cycle[1]));
-    probe_delay[1] = 0;
+                         probe_answer_cycle[LATE]));
+    probe_delay[LATE] = 0;
     write_mask(0, 32'((1 << NWAYS) - 1));
     wait_all_idle();
   end
@@ -572,8 +573,8 @@ endtask
 task t_merge_rand_hot();
   int ops = (len > 0) ? len : 300;
   rand_common();
-  mem_lat_min = 80;
-  mem_lat_max = 300;
+  mem_lat_min = 40;  // long enough for acquires to meet fills, short enough for one set's traffic
+  mem_lat_max = 150;
   pct_store = 30;
   pct_amo = 10;
   pct_release = 15;
@@ -644,25 +645,25 @@ task b_merge_stream();
   details = {details, $sformatf("lines=%0d reads=%0d secondaries=%0d ", distinct, reads, sec_n)};
 endtask
 
-// One client reads a stream with a gap after each load, PF_EN: mean A-to-first-D latency of
+// One client streams with two acquires in flight, PF_EN: mean A-to-first-D latency of
 // demands that met their line's prefetch in flight (read before the demand, data after it)
 // against demands that missed (read after the demand)
 task b_adopt_latency();
-  int n = 512 + len;
+  int window = 6000 + len;
   longint adopt_sum = 0, adopt_n = 0, miss_sum = 0, miss_n = 0;
-  u64 base = 64'h240_0000;
   mem_fixed = 1'b1;
-  l1_capacity = 4;
+  stream_mode = 1'b1;
+  l1_capacity = 8;
   silent_pct = 100;
-  max_outstanding = 1;
+  max_outstanding = 2;  // MSHRs stay free for prefetches (PF_THRESHOLD 0)
+  stream_base[0] = 64'h240_0000;
+  rnd_issue_pct[0] = 100;
   apb_write_ok(REG_PF_THRESHOLD, 32'd0, "PF_THRESHOLD");
   apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
   grant_log_on = 1'b1;
-  for (int k = 0; k < n; k++) begin
-    int id = push(0, OP_LOAD, base + u64'(k));
-    wait_op(id);
-    tick(4);  // the bank's next line is asked about 4 loads later: its prefetch may still be in flight
-  end
+  rnd_ops[0] = 100000000;
+  tick(window);
+  rnd_ops[0] = 0;
   wait_all_idle();
   grant_log_on = 1'b0;
   apb_write_ok(12'h010, 32'h0, "CTRL off");
@@ -708,6 +709,9 @@ task b_pf_gain();
     int active = (phase < 2) ? 1 : NCL;
     logic pf = phase % 2 == 1;
     real lines_per_cycle;
+    string fname = (active > 1) ? "pf_gain_clients" : "pf_gain_1client";
+    if (pf) fname = {fname, "_pf_on_lines_per_cycle"};
+    else fname = {fname, "_pf_off_lines_per_cycle"};
     apb_write_ok(12'h010, pf ? 32'h1 : 32'h0, "CTRL");
     for (int c = 0; c < NCL; c++) begin
       stream_base[c] = next_base;
@@ -723,8 +727,7 @@ task b_pf_gain();
     for (int c = 0; c < NCL; c++) rnd_ops[c] = 0;
     wait_all_idle();
     lines_per_cycle = real'(grants) / real'(window);
-    figure($sformatf("pf_gain_%0dclient%s_pf_%s_lines_per_cycle", active, (active > 1) ? "s" : "", pf ? "on" : "off"),
-           lines_per_cycle, "none", grants > 0);
+    figure(fname, lines_per_cycle, "none", grants > 0);
   end
   apb_write_ok(12'h010, 32'h0, "CTRL off");
   max_outstanding = NSRC;
