@@ -66,6 +66,10 @@ Features not built
   assignments carry no line point. Not in ``.ci/run`` (CI time: one build's
   coverage run took 1.5 minutes on an idle machine and over 20 on the loaded
   one).
+- ``cover-flush-mask``: ``cmo_setway_mask`` now writes PART_MASK while each
+  set/way flush is BUSY (46 writes seen in flight on min, at the ports), the
+  case ``cover_flush_under_traffic_mask_change`` samples; no coverage run was
+  made since (machine time), so the point is not shown hit.
 - ``mutants``: ``make mutants`` (in ``.ci/run``; doc/coverage.rst): ``m03``
   (maintenance engine, ``error_q`` reset value) is proved through a
   proof-only wrapper that reads the engine's error only with ``finish_o``, as
@@ -178,9 +182,12 @@ Implementation
 - ``dma-empty-strobes``: a line that a write burst touches only with beats
   whose strobes are all zero still becomes a line write operation: its L1
   copies get ProbeI, although no byte changes.
-- ``dma-read-check``: the testbench accepts a DMA read beat if it matches any
-  version of its line that was the latest at some time since the read's AR,
-  not one serialization point.
+- ``dma-read-check``: the DMA model checks every beat of one line operation
+  (a read's run of beats in one line) against one version of the line, one
+  that was the latest at some time since the read's AR; which version is not
+  known at the ports, and a run whose window starts before the eight versions
+  kept per line is counted as undecided, not checked (``dma_random`` reports
+  the count: 0 on min).
 - ``tag-parity-inject``: the three ``err_tag_*`` tests are written from the
   interface specification (ERR_INJECT TAG, WAY; errors) before the bank side
   exists and have not passed yet. Two readings they rely on: a Release's
@@ -268,15 +275,21 @@ Implementation
   with an atomic right behind an acquire, and takes the same cycles with and
   without the bug, so no victim choice met a same-set op one or two stages
   ahead (dv/faults/README.rst says why by the architecture page; not decided).
+  ``victim_choice_ahead`` (prefetches between same-set acquires, one- and
+  two-way masks, ways held by unacknowledged grants) does not catch it either
+  on min: same cycle count with and without the bug; its script now runs that
+  test (dv/faults/README.rst).
   The planted fault that issued AR for a line being forwarded from the
   writeback buffer was never committed (it is in neither ``dv/faults`` nor the
   history), so it has not been rerun against ``wb_forward``, which fails on any
   memory read of such a line while its writeback is open; it needs writing
   again as a ``dv/faults`` script run with ``top min wb_forward``.
-  ``make -C dv/faults`` was not run whole: of its 12 scripts,
-  ``d_return_youngest``, ``victim_ignores_ahead`` and the three whose line
-  numbers were updated (``c_below_a``, ``dpath_beat_wrong_slot``,
-  ``victim_ignores_locks``, all still caught) were run.
+  ``make -C dv/faults`` was not run whole: a run on main's RTL caught 8 of the
+  12 (named assertion fired), ``gack_reuses_taken``'s assertion fired but the
+  script missed it (a command-line ``BUILD`` sent the bench's logs outside the
+  copy; fixed in ``run_fault.sh``, not rerun), and the run was stopped before
+  ``victim_ignores_locks`` and ``wake_youngest`` (machine time); the scripts'
+  lines still match main's RTL (dv/faults/README.rst).
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; it shows only that
   each reread was asked while its victim's write was open and answered after
@@ -328,10 +341,15 @@ Implementation
   header and names tests as ``rtl-<config> <test> seed N``, so neither the
   mutants runner nor the test runner's known-failure matching can read it; no
   mutant names it.
-- ``rand-inject-two-writes``: top-level ``rand_inject`` never arms
-  data-error injection while both data ports write in one cycle; the arrays
-  bench's ``data_inject_every_write_kind`` does (it catches a fault that
-  arms injection on the second write too, run on a copy).
+- ``rand-inject-two-writes``: top-level ``rand_inject`` now has a phase that
+  keeps the injection armed in one bank (re-armed 1 to 8 cycles after each
+  write that takes it) while every client stores, releases and misses in four
+  sets of that bank, so ReleaseData beats and fill beats enter its arrays
+  together (interface specification: both are array writes); whether an
+  injection met two array writes in one cycle is not visible at the ports and
+  was not measured. The arrays bench's ``data_inject_every_write_kind`` is
+  still the test that catches a fault arming the second write too (run on a
+  copy).
 - ``duplicates``: the duplicates report over the changes since c535ee2 lists
   189 pairs: mostly port lists of the DMA adapter, its unit-bench harness and
   checker repeating those of ``pyl2_top``, unit-bench Makefiles and harnesses

@@ -73,6 +73,38 @@ clients column).
      - top: ``cmo_done_after_b``; cmo unit: ``whole_cache_slow_b``
      - top: pass on min and odd; cmo unit: pass on min, odd and default
        (engine with stand-in banks)
+   * - Random traffic with single-bit injections at random times and banks,
+       then a phase with the injection re-armed 1 to 8 cycles after each
+       write that takes it, in one bank where every client stores, releases
+       (L1s of four lines, no C gaps) and misses (four sets of WAYS + 4 lines,
+       5..30-cycle memory), so fills and ReleaseData beats enter the arrays
+       together; golden data, no UE, CE count bounded, one CE per controlled
+       injection. Whether an injection met two array writes in one cycle is
+       not visible at the ports
+     - ``rand_inject`` (two seeds)
+     - with the one-bank phase: pass on min (185 and 180 injections, 183 and
+       179 written); not run yet on the other builds
+   * - Tag parity on acquires (ERR_INJECT TAG and WAY, the flip made by one
+       hit's row write): a hit on the bad way and a miss into its set get
+       Grant denied; UE log TAG_PARITY with bank, set, way, client; IRQ UE and
+       ``irq_o``; a hit on another way of the set is served, and after its row
+       write the bad way and the miss are served; WAY = WAYS flips nothing
+     - ``err_tag_acquire``
+     - fails on min on main's RTL (tag side of the injection not built: ARM
+       stays 1); waiting on that RTL (known issue)
+   * - Tag parity on DMA: a read (SLVERR on every beat), a full and a
+       partial write (B SLVERR, nothing written) of the line in the bad way;
+       a read of another way of the set OKAY; read and write OKAY after the
+       row is written again
+     - ``err_tag_dma``
+     - as ``err_tag_acquire``
+   * - Tag parity on maintenance: flush and clean by address of the line in
+       the bad way end with ERROR and CMO_ERR, log TAG_PARITY, write nothing;
+       a clean of another way of the set ends DONE and clears it, the flush
+       then writes the line back; a whole-cache clean meeting a bad way ends
+       with ERROR and still cleans every other line
+     - ``err_tag_cmo``
+     - as ``err_tag_acquire``
 
 
 DMA port, maintenance commands, prefetcher
@@ -213,10 +245,14 @@ prefetcher built.
      - pass on min, pnr, odd, solo, crowd and default (max: runner
        time-out, known issue)
    * - Set/way flushes under traffic in one set while partition masks change
-       (requirements corner case); a dirty line pinned in way 0 flushed at the
-       end
+       (requirements corner case): one to three PART_MASK writes between each
+       flush's CMO_CMD write and DONE (a write followed by a status read that
+       still shows BUSY counts as in flight; none in a run fails it); a dirty
+       line pinned in way 0 flushed at the end
      - ``cmo_setway_mask``
-     - pass on min, pnr, odd, solo, crowd, default and max
+     - before the in-flight writes: pass on min, pnr, odd, solo, crowd,
+       default and max; with them: pass on min (46 mask writes seen in flight);
+       pnr, odd, default and the other builds not run yet
    * - DONE only after the B of every writeback (memory B delayed 1,500
        cycles): by address, set/way, whole cache, and a demand victim's
        writeback started just before the command
@@ -265,14 +301,17 @@ prefetcher built.
      - pass on min, pnr, odd, solo, crowd, default and max (solo runs the
        first three rounds only: one client)
 
-Not covered yet by these tests: the DMA SLVERR of a tag parity error (no
-top-level test injects one); a maintenance command ended with ERROR by a BRESP or
-tag parity error; that lines allocated behind a whole-cache walk are left
-alone; that a prefetch is dropped for a present or locked line and that a
+Not covered yet by these tests: a maintenance command ended with ERROR by a
+BRESP error (the tag parity case is ``err_tag_cmo``, and the DMA SLVERR of a
+tag parity error ``err_tag_dma``, both waiting on the tag-parity injection
+RTL); that lines allocated behind a whole-cache walk are left alone; that a prefetch is dropped for a present or locked line and that a
 demand waits behind its line's prefetch (both seen only through memory-read
-counts and golden data). DMA reads are checked against every version that
-was the latest at some time since their AR, not against one serialization
-point.
+counts and golden data). DMA reads are checked per line operation (a read's
+run of beats in one line): every beat of it must fit one version of the line,
+one that was the latest at some time since the AR; which version (the
+operation's serialization point) is not known at the ports. With this check
+the DMA tests (and ``wb_forward_after_b``, ``wb_two_entries_same_line``,
+``err_dma_bad``) pass on min; pnr, odd and default were not rerun with it.
 
 The DMA tests were also run against the testbench's behavioral L2
 (``tb_l2_stub``, built with ``TB_STUB``; one burst at a time, misses
@@ -342,6 +381,19 @@ the mutants table. Status as run on the builds named.
        per missed line, inclusion, no tag in two ways
      - ``miss_same_set_b2b``
      - pass on min, pnr, odd, solo, crowd and default
+   * - Victim choice with same-set ops one and two stages ahead: every set
+       full, every client's mask one or two ways; client 0 streams reads in
+       one bank with PF_EN and PF_THRESHOLD 0, and after each demand the other
+       clients miss new tags of the set a prefetch is asked for, A on
+       consecutive cycles (a prefetch books no data cycles, so it can pass S0
+       between two acquires of one set); golden data, single writer, one grant
+       and one E per acquire, inclusion each round; formed: memory reads of
+       two lines of one set within 1 and 2 cycles, one of them a prefetch
+     - ``victim_choice_ahead``
+     - pass on min (44 prefetches; four pairs of reads within one cycle, each
+       with a prefetch, 24 within two); does not catch
+       ``victim_ignores_ahead`` (dv/faults/README.rst); not run yet on the
+       other builds
    * - One client holds D ready low while it sends two or three Releases to
        one bank; ReleaseAck count, sink and per-bank order after the hold
      - ``release_ack_order``
