@@ -276,9 +276,10 @@ Implementation
   without the bug, so no victim choice met a same-set op one or two stages
   ahead (dv/faults/README.rst says why by the architecture page; not decided).
   ``victim_choice_ahead`` (prefetches between same-set acquires, one- and
-  two-way masks, ways held by unacknowledged grants) does not catch it either
-  on min: same cycle count with and without the bug; its script now runs that
-  test (dv/faults/README.rst).
+  two-way masks) does not catch it either on min: same cycle count with and
+  without the bug; nor did a variant (not kept) that also held the other ways
+  by unacknowledged grants. Its script now runs that test
+  (dv/faults/README.rst).
   The planted fault that issued AR for a line being forwarded from the
   writeback buffer was never committed (it is in neither ``dv/faults`` nor the
   history), so it has not been rerun against ``wb_forward``, which fails on any
