@@ -82,16 +82,17 @@ clients column).
        injection. Whether an injection met two array writes in one cycle is
        not visible at the ports
      - ``rand_inject`` (two seeds)
-     - with the one-bank phase: pass on min (185 and 180 injections, 183 and
-       179 written); not run yet on the other builds
+     - with the one-bank phase: pass on min, pnr and odd (two seeds each;
+       180 to 458 injections, all but one or two written); default and the
+       other builds not run yet
    * - Tag parity on acquires (ERR_INJECT TAG and WAY, the flip made by one
        hit's row write): a hit on the bad way and a miss into its set get
        Grant denied; UE log TAG_PARITY with bank, set, way, client; IRQ UE and
        ``irq_o``; a hit on another way of the set is served, and after its row
        write the bad way and the miss are served; WAY = WAYS flips nothing
      - ``err_tag_acquire``
-     - fails on min on main's RTL (tag side of the injection not built: ARM
-       stays 1); waiting on that RTL (known issue)
+     - fails on min, pnr and odd on main's RTL (tag side of the injection
+       not built: ARM stays 1); waiting on that RTL (known issue)
    * - Tag parity on DMA: a read (SLVERR on every beat), a full and a
        partial write (B SLVERR, nothing written) of the line in the bad way;
        a read of another way of the set OKAY; read and write OKAY after the
@@ -251,8 +252,8 @@ prefetcher built.
        line pinned in way 0 flushed at the end
      - ``cmo_setway_mask``
      - before the in-flight writes: pass on min, pnr, odd, solo, crowd,
-       default and max; with them: pass on min (46 mask writes seen in flight);
-       pnr, odd, default and the other builds not run yet
+       default and max; with them: pass on min, pnr and odd (46, 32 and 33
+       mask writes seen in flight); default and the other builds not run yet
    * - DONE only after the B of every writeback (memory B delayed 1,500
        cycles): by address, set/way, whole cache, and a demand victim's
        writeback started just before the command
@@ -311,7 +312,7 @@ run of beats in one line): every beat of it must fit one version of the line,
 one that was the latest at some time since the AR; which version (the
 operation's serialization point) is not known at the ports. With this check
 the DMA tests (and ``wb_forward_after_b``, ``wb_two_entries_same_line``,
-``err_dma_bad``) pass on min; pnr, odd and default were not rerun with it.
+``err_dma_bad``) pass on min, pnr and odd; default was not rerun with it.
 
 The DMA tests were also run against the testbench's behavioral L2
 (``tb_l2_stub``, built with ``TB_STUB``; one burst at a time, misses
@@ -390,10 +391,10 @@ the mutants table. Status as run on the builds named.
        and one E per acquire, inclusion each round; formed: memory reads of
        two lines of one set within 1 and 2 cycles, one of them a prefetch
      - ``victim_choice_ahead``
-     - pass on min (44 prefetches; four pairs of reads within one cycle, each
-       with a prefetch, 24 within two); does not catch
-       ``victim_ignores_ahead`` (dv/faults/README.rst); not run yet on the
-       other builds
+     - pass on min, pnr and odd (44 to 45 prefetches; four or five pairs of
+       reads within one cycle, each with a prefetch, 24 to 41 within two);
+       does not catch ``victim_ignores_ahead`` on min (dv/faults/README.rst);
+       default and the other builds not run yet
    * - One client holds D ready low while it sends two or three Releases to
        one bank; ReleaseAck count, sink and per-bank order after the hold
      - ``release_ack_order``
