@@ -67,7 +67,8 @@ Features not built
   coverage run took 1.5 minutes on an idle machine and over 20 on the loaded
   one).
 - ``cover-flush-mask``: ``cmo_setway_mask`` now writes PART_MASK while each
-  set/way flush is BUSY (46 writes seen in flight on min, at the ports), the
+  set/way flush is BUSY (46, 32 and 33 writes seen in flight on min, pnr and
+  odd, at the ports), the
   case ``cover_flush_under_traffic_mask_change`` samples; no coverage run was
   made since (machine time), so the point is not shown hit.
 - ``mutants``: ``make mutants`` (in ``.ci/run``; doc/coverage.rst): ``m03``
@@ -187,7 +188,7 @@ Implementation
   that was the latest at some time since the read's AR; which version is not
   known at the ports, and a run whose window starts before the eight versions
   kept per line is counted as undecided, not checked (``dma_random`` reports
-  the count: 0 on min).
+  the count: 0 on min, pnr and odd).
 - ``tag-parity-inject``: the three ``err_tag_*`` tests are written from the
   interface specification (ERR_INJECT TAG, WAY; errors) before the bank side
   exists and have not passed yet. Two readings they rely on: a Release's
