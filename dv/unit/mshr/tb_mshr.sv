@@ -1265,13 +1265,16 @@ module tb_mshr;
     works.delete();
     hold_d = 1'b1;
     reads_before = reads_seen;
-    for (int n = 0; n < 2 * FILLQ; n++) begin
+    // FILLQ fills held by D, then MSHRS more misses that wait for a credit (FILLQ may
+    // exceed MSHRS: every MSHRS misses, wait for their fills so their MSHRs free)
+    for (int n = 0; n < FILLQ + MSHRS; n++) begin
       line_t line;
       line = line_in_set(8 + n % 8, 300 + n);
       alloc(make_req(REQ_ACQUIRE_S, client_t'(n % CLIENTS), source_t'(n), line), id);
       cam(line, 1'b0, id, cr);
       outcome(miss_out(id, line, way_t'(n % WAYS), MESI_E), 1'b0, '0, gack);
-      if (n == FILLQ - 1) tick(MEM_LAT + 4 * BEATS + 20);  // first fills in, their MSHRs free
+      if ((n < FILLQ) && (((n + 1) % MSHRS == 0) || (n == FILLQ - 1)))
+        tick(MEM_LAT + 4 * BEATS + 20);  // these fills in, their MSHRs free
     end
     r_held = 1'b0;
     for (int n = 0; n < MEM_LAT + 4 * BEATS + 20; n++) begin
@@ -1283,9 +1286,9 @@ module tb_mshr;
           ));
     check(!r_held, "fill credit: memory R never held off");
     hold_d = 1'b0;
-    wait_grants(2 * FILLQ, 2000, ok);
+    wait_grants(FILLQ + MSHRS, 2000, ok);
     check(ok, "fill credit: every miss granted once D drains");
-    check(reads_seen - reads_before == 2 * FILLQ, "fill credit: the held reads go out");
+    check(reads_seen - reads_before == FILLQ + MSHRS, "fill credit: the held reads go out");
     grants.delete();
     wait_idle("fill credit", 1000);
     works.delete();
