@@ -56,11 +56,15 @@ Missed targets
   through the R slice passing through and the ID table to ``r_tag_o``) and
   +930.2 ps (fast), register to register +2,267.8 ps; ``pyl2_mshr_file``
   18,605 cells, +681.6 ps and +951.1 ps (the last-beat hand-off into the
-  allocation pick is not among the ten worst). The R beat now reaches the fill
-  queue's entry match and RREADY's slice in the cycle it arrives; that path
-  across ``pyl2_mem_rd`` and ``pyl2_fillq`` was not timed as a whole (the fill
-  queue's run did not finish in this session), nor were ``pyl2_d_lanes`` and
-  ``pyl2_d_return``.
+  allocation pick is not among the ten worst); ``pyl2_fillq`` 142,564 cells,
+  +196.3 ps and +707.8 ps (``r_tag_i`` to ``last_beat_o``, 21 levels). With
+  the R slice passing through, one path runs from the port's RID through the
+  ID table, the fill queue's entry match and the last-beat hand-off into the
+  MSHR file's allocation registers; by the unit runs' logic times (about 0.6,
+  1.0 and up to 1.5 ns) plus the port's input delay it may not close at
+  3.1 ns end to end. Not timed as a whole; if it fails, the R slice keeps its
+  flop and the hand-off moves a cycle. ``pyl2_d_lanes`` and ``pyl2_d_return``
+  were not timed.
 
 Features not built
 ------------------
