@@ -395,9 +395,7 @@ the mutants table. Status as run on the builds named.
        (GrantData M, owned, not prefetched); a waiter on the line shuts the
        window
      - ``join``, ``adopt``, ``join_behind_waiter`` (dv/unit/mshr)
-     - pass on min and odd; default: ``adopt`` and ``join_behind_waiter``
-       pass, ``join`` passed every check but the bench's own sink check,
-       since fixed and not rerun there
+     - pass on min, odd and default
    * - Bank bench: loads of one line from up to four clients within the
        memory latency: one read, all S, no probe; a load behind a parked
        store is served after it (ProbeS to the writer)
