@@ -65,7 +65,9 @@ that pass once the features are integrated come out of this list.
 
 - ``merge-tests-builds``: the tests above were run on min, pnr, odd and
   default only; crowd and max were not run (a crowd build started on the
-  shared machine was stopped), and solo only for the one-client tests.
+  shared machine was stopped). On solo the testbench with these tests
+  verilates (after a fix of a constant client index that stopped the solo
+  build), but its tests had not finished compiling when this was written.
 - ``test:bench_adopt_latency@default``: measured no demand meeting its
   prefetch in flight in its first two forms (a 4-cycle gap after each
   load on default, seed 41193: 0 adopting demands, 40 misses; four acquires

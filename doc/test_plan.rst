@@ -400,8 +400,8 @@ counts are the specification's tables. Memory latency is fixed (300 to 784
 cycles) so that every acquire of a group reaches its bank inside the merge
 window, unless a row says otherwise.
 
-Status, against RTL without merging, lanes or walks by row (min, pnr and
-default; odd, solo, crowd and max as the known-issues list says):
+Status, against RTL without merging, lanes or walks by row (min, pnr, odd
+and default; solo, crowd and max not run, known-issues list):
 ``merge_late_after_e``, ``merge_adopt_prefetch``, ``merge_join_fill_pass``
 (every round parked: 0 joined, 40 parked), ``merge_joins_starve_parked``
 (AcquireM 391 to 432 cycles, DMA write 416 to 451, bound 2,300),
