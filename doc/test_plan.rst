@@ -83,15 +83,15 @@ clients column).
        not visible at the ports
      - ``rand_inject`` (two seeds)
      - with the one-bank phase: pass on min, pnr and odd (two seeds each;
-       180 to 458 injections, all but one or two written); default and the
-       other builds not run yet
+       180 to 458 injections, all but one or two written) and default (1,914
+       and 1,909); solo, crowd, max not run yet
    * - Tag parity on acquires (ERR_INJECT TAG and WAY, the flip made by one
        hit's row write): a hit on the bad way and a miss into its set get
        Grant denied; UE log TAG_PARITY with bank, set, way, client; IRQ UE and
        ``irq_o``; a hit on another way of the set is served, and after its row
        write the bad way and the miss are served; WAY = WAYS flips nothing
      - ``err_tag_acquire``
-     - fails on min, pnr and odd on main's RTL (tag side of the injection
+     - fails on min, pnr, odd and default on main's RTL (tag side of the injection
        not built: ARM stays 1); waiting on that RTL (known issue)
    * - Tag parity on DMA: a read (SLVERR on every beat), a full and a
        partial write (B SLVERR, nothing written) of the line in the bad way;
@@ -252,8 +252,8 @@ prefetcher built.
        line pinned in way 0 flushed at the end
      - ``cmo_setway_mask``
      - before the in-flight writes: pass on min, pnr, odd, solo, crowd,
-       default and max; with them: pass on min, pnr and odd (46, 32 and 33
-       mask writes seen in flight); default and the other builds not run yet
+       default and max; with them: pass on min, pnr, odd and default (46, 32,
+       33 and 80 mask writes seen in flight); solo, crowd, max not run yet
    * - DONE only after the B of every writeback (memory B delayed 1,500
        cycles): by address, set/way, whole cache, and a demand victim's
        writeback started just before the command
@@ -312,7 +312,7 @@ run of beats in one line): every beat of it must fit one version of the line,
 one that was the latest at some time since the AR; which version (the
 operation's serialization point) is not known at the ports. With this check
 the DMA tests (and ``wb_forward_after_b``, ``wb_two_entries_same_line``,
-``err_dma_bad``) pass on min, pnr and odd; default was not rerun with it.
+``err_dma_bad``) pass on min, pnr, odd and default.
 
 The DMA tests were also run against the testbench's behavioral L2
 (``tb_l2_stub``, built with ``TB_STUB``; one burst at a time, misses
