@@ -28,6 +28,12 @@ Failing tests
   error on min: ``ERR_INJECT 00010005 still armed after a tag-row write in
   bank 0``). Waiting on that RTL (``tag-parity-inject``).
 
+- ``test:victim_choice_ahead@default``: failed (seed 34076, cycle 60529,
+  ``1033 grants for 1059 acquires``): a testbench fault, the burst tags of
+  two rounds that hit one set overlapped with eight clients, so some of the
+  burst's operations were L1 hits with no acquire; the tags are now unique
+  per round, not rerun on default since.
+
 Missed targets
 --------------
 

@@ -297,7 +297,7 @@ task t_victim_choice_ahead();
     tick(gap);
     for (int i = 0; i < 3; i++)
       for (int c = first; c < NCL; c++) begin
-        u64 line = line_at(bank, set, u64'(16'h400 + 8 * r + NCL * i + c));
+        u64 line = line_at(bank, set, u64'(16'h400 + 64 * r + NCL * i + c));
         lines.push_back(line);
         if ((i + c + r) % 3 == 0) ids.push_back(push(c, OP_STORE, line, 8 * (i % 8), 8, ~u64'(line)));
         else ids.push_back(push(c, OP_LOAD, line, 8 * (i % 8)));
