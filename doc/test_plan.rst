@@ -394,7 +394,8 @@ the mutants table. Status as run on the builds named.
      - pass on min, pnr and odd (44 to 45 prefetches; four or five pairs of
        reads within one cycle, each with a prefetch, 24 to 41 within two);
        does not catch ``victim_ignores_ahead`` on min (dv/faults/README.rst);
-       default and the other builds not run yet
+       failed on default (testbench fault: burst tags overlapped between
+       rounds with eight clients; fixed, not rerun); solo, crowd, max not run
    * - One client holds D ready low while it sends two or three Releases to
        one bank; ReleaseAck count, sink and per-bank order after the hold
      - ``release_ack_order``
