@@ -91,6 +91,11 @@ that pass once the features are integrated come out of this list.
   a check that could not measure; its present form (two acquires in flight)
   was run on min only (run by hand there: 126 adopting demands at 68.72
   cycles, 14 misses at 74.07), not on default.
+- ``test:victim_choice_ahead@default``: failed (seed 34076, cycle 60529,
+  ``1033 grants for 1059 acquires``): a testbench fault, the burst tags of
+  two rounds that hit one set overlapped with eight clients, so some of the
+  burst's operations were L1 hits with no acquire; the tags are now unique
+  per round, not rerun on default since.
 
 Missed targets
 --------------
