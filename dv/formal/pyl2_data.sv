@@ -12,6 +12,7 @@ module pyl2_data
 
     input logic inject_arm_i,  // error injection: unused, the stand-in stores no data
     input logic inject_double_i,
+    input logic inject_tag_i,
     output logic injected_o
 );
   logic [DATA_RD_LAT-1:0] read_q;  // one bit per cycle of the read pipeline
@@ -31,6 +32,6 @@ module pyl2_data
   assign injected_o    = 1'b0;
 
   logic unused_inject;
-  assign unused_inject = inject_arm_i ^ inject_double_i;
+  assign unused_inject = inject_arm_i ^ inject_double_i ^ inject_tag_i;
 
 endmodule
