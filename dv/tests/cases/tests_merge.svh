@@ -308,7 +308,8 @@ task t_merge_victim_dirty();
     expect_reads(line, t0, 1, what);
     expect_probes(victim, B_PROBE_I, holder, t0, 1, what);
     wait_all_idle();
-    while (mem_writes_open.exists(victim) && cycle - t0 < 20000) tick(1);
+    // merged grants may leave before the held probe answer: wait for the victim's B
+    while ((mem_count(MEV_B, victim, t0) == 0 || mem_writes_open.exists(victim)) && cycle - t0 < 20000) tick(1);
     expect_writes(victim, t0, 1, what);
     expect_mem_latest(victim, what);
     probe_delay[holder] = 0;
