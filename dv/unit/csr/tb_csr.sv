@@ -93,7 +93,9 @@ module tb_csr;
   logic [31:0] m_counter[CSR_COUNTERS];
   bit m_inject_arm;
   bit m_inject_double;
+  bit m_inject_tag;
   bit [2:0] m_inject_bank;
+  bit [3:0] m_inject_way;
 
   localparam logic [63:0] ADDRESS_MASK = ((64'(1) << ADDR_BITS) - 1) & ~64'h3F;
   localparam logic [31:0] WAYS_MASK = (32'(1) << WAYS) - 1;
@@ -116,7 +118,9 @@ module tb_csr;
     for (int i = 0; i < CSR_COUNTERS; i++) m_counter[i] = '0;
     m_inject_arm = 1'b0;
     m_inject_double = 1'b0;
+    m_inject_tag = 1'b0;
     m_inject_bank = '0;
+    m_inject_way = '0;
   endtask
 
   function automatic logic [31:0] log_info(input log_t entry);
@@ -170,7 +174,7 @@ module tb_csr;
         'h0A8:   data = m_log[1].address[31:0];
         'h0AC:   data = m_log[1].address[63:32];
         'h0B0:   data = m_count[1];
-        'h0C0:   data = {21'b0, m_inject_bank, 6'b0, m_inject_double, m_inject_arm};
+        'h0C0:   data = {12'b0, m_inject_way, 5'b0, m_inject_bank, 5'b0, m_inject_tag, m_inject_double, m_inject_arm};
         default: error = 1'b1;
       endcase
     end
@@ -226,8 +230,9 @@ module tb_csr;
       'h0A0:   if (w1c[31]) m_log[1] = '{default: 0};
       'h0B0:   m_count[1] = '0;
       'h0C0: begin
-        if (strb[0]) {m_inject_double, m_inject_arm} = value[1:0];
+        if (strb[0]) {m_inject_tag, m_inject_double, m_inject_arm} = value[2:0];
         if (strb[1]) m_inject_bank = value[10:8];
+        if (strb[2]) m_inject_way = value[19:16];
       end
       default: ;
     endcase
@@ -391,6 +396,8 @@ module tb_csr;
       fail($sformatf("cfg inject_arm %b, expected %b", cfg_o.inject_arm, expected_inject_arm()));
     end
     if (cfg_o.inject_double != m_inject_double) fail("cfg inject_double");
+    if (cfg_o.inject_tag != m_inject_tag) fail("cfg inject_tag");
+    if (cfg_o.inject_way != m_inject_way) fail("cfg inject_way");
   endtask
 
   // BANK bits at or above log2(BANKS) are ignored
