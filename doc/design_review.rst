@@ -10,8 +10,10 @@ again (their rows name the top-level tests added for them) and three are R15
 to R17. A third review, of the DMA port, maintenance engine, prefetcher and
 fill credits as planned, found R18 to R21; each was then checked against the
 RTL. A fourth review, of secondary-miss merging as planned, found R22 to
-R24; their top-level tests are the ``merge_*`` cases of
-``dv/tests/cases/tests_merge.svh``. Test names are
+R24, and of the walks by row R25; their top-level tests are the ``merge_*``
+cases and ``cmo_flush_granted_fill_pending`` of
+``dv/tests/cases/tests_merge.svh``, and the protocol model reaches R22 to R24
+(each has a planted protocol mutant, dv/protocol/README.rst). Test names are
 top-level tests (``dv/tests/cases``), bank testbench tests (``dv/unit/bank``),
 unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
 
@@ -293,5 +295,5 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - pipe unit: ``cmo_row`` (answer with a scripted lock, per op kind);
        cmo unit: ``whole_cache``, ``whole_cache_full_rows``,
        ``whole_cache_empty_rows`` (one row op per set, one set/way operation
-       per named way); top: ``cmo_flush_granted_fill_pending`` (to be
-       written; not run)
+       per named way); top: ``cmo_flush_granted_fill_pending`` (whole-cache
+       and set/way flush with the granted line's victim answer held back)
