@@ -842,8 +842,10 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
      - change
      - why
    * - fill queue (section 6)
-     - FILLQ = MSHRS lines per bank instead of 4; a read (AR or
-       writeback-buffer forward) is issued only with a fill credit
+     - FILLQ = MSHRS + 4 lines per bank instead of 4; a read (AR or
+       writeback-buffer forward) is issued only with a fill credit; entries
+       outlive their MSHRs by the FILL pass and the D slot, hence the four
+       more
      - AXI interleaves R bursts: with 4 lines held by partial bursts, a fifth
        burst's first beat blocked the port and the partial bursts' beats
        behind it; without the credit, entries left by freed MSHRs and waiting
@@ -884,6 +886,12 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
        Dirty line under clean or flush, 1 per ProbeAck and 1 replay after a
        line's probes, 1 per park (R21); 512 for an empty default cache,
        at least 16,896 for a full clean one, 25,088 for a full dirty one
+   * - D lanes (section 3)
+     - the lane select ``pyl2_d_lanes`` sits beside each bank in
+       ``pyl2_top`` (one per bank), not inside ``pyl2_bank``
+     - the bank bench, its reference model and the formal bank harness keep
+       the slot interface; the fabric bench and the top-level tests cover
+       the lanes
    * - CMO in flight
      - at most MSHRS/2 line operations per bank
      - leaves MSHRs to demand traffic while a walk runs

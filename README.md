@@ -48,31 +48,33 @@ verify from), `doc/architecture.rst`, `doc/design_review.rst`,
 ## State
 
 Built and running end to end in all seven builds: the client fabric (A
-candidates per bank, C/E ingress, B multicast, D return arbiters), the bank
-(six-stage pipe with sub-bank booking, same-set forwarding and skip counters
-for fairness, tag/directory arrays with parity and tree PLRU under partition
-masks, data arrays with (72,64) SECDED, poison, read-modify-write and scrub
-rewrites, MSHRs with line lock and ordered wakeup, fill queue, grant-ack
-table, probes with back-invalidation, writeback buffer with read-after-evict
-forwarding, background scrub with a queue of corrected beats), far atomics
-through the bank, the two AXI4 memory ports with ID pools, and the APB
-register block (error logs fed by every error source, data-error injection,
-interrupt, partition masks, counters), the I/O-coherent DMA port (the AXI4
-slave adapter and the banks' DMA line operations), maintenance commands (clean,
-invalidate and flush by address, by set/way and for the whole cache, all banks
-walked in parallel under traffic) and a per-bank stride prefetcher (one
-stream per client, into L2 only, throttled by free MSHRs).
+candidates per bank, C/E ingress, B multicast, D return over two beat lanes
+per bank), the bank (six-stage pipe with sub-bank booking, same-set
+forwarding and skip counters for fairness, tag/directory arrays with parity
+and tree PLRU under partition masks, data arrays with (72,64) SECDED, poison,
+read-modify-write and scrub rewrites, MSHRs with line lock, secondary-miss
+merging (AcquireS joins of an AcquireS miss, demand adopts of a prefetch) and
+ordered wakeup, fill queue, grant-ack table, probes with back-invalidation,
+writeback buffer with read-after-evict forwarding, background scrub), far
+atomics through the bank, the two AXI4 memory ports with ID pools, the APB
+register block (error logs fed by every error source, data and tag-parity
+error injection, interrupt, partition masks, counters), the I/O-coherent DMA
+port, maintenance commands (clean, invalidate and flush by address, by
+set/way and for the whole cache, walks by row in all banks in parallel under
+traffic) and a per-bank stride prefetcher (one stream per client, into L2
+only, throttled by free MSHRs). Unit names are those of the requirements
+(`pyl2_fabric`, `pyl2_pipe`, `pyl2_tagdir`, `pyl2_data`,
+`pyl2_mshr`, `pyl2_probe`, `pyl2_evict`, `pyl2_mem`, `pyl2_amo`,
+`pyl2_cmo`, `pyl2_pf`, `pyl2_csr`).
 
-CI (`.ci/run`) runs lint and elab, the protocol model, `make formal` and
+CI (`.ci/run`) runs lint and elab, the protocol model, `make formal`,
 `make mutants`, and `make coverage` in place of `make test` (the same tests,
-verdicts and known-failure matching, on builds that also count coverage),
-three groups side by side; it prints each stage's wall and CPU time. `make formal` proves one MSHR per request line and single
-writer in the directory by k-induction and checks one bank by BMC, completion
-only for the early acquires. `make mutants` applies 30 drawn one-line faults,
-each to a copy of the tree, and fails on a survivor neither proved nor waived
-(doc/coverage.rst).
-`doc/known_issues.rst` is the list, with the failing tests and the missed
-miss-bandwidth target.
+verdicts and known-failure matching, on builds that also count coverage);
+coverage starts once elab is done, the rest side by side; it prints each
+stage's wall and CPU time. Release 1.0 is not claimed: `make synth`,
+`make pnr` and the gate-level test have not run on this RTL, and completion
+of every acquire is proved only for the early ones. `doc/known_issues.rst` is
+the list.
 
 ## Configurations
 
@@ -94,26 +96,30 @@ SOURCE_BITS (1..6, default 4) can be given on the make line too.
 ## Measured results
 
 Performance figures are printed by the benchmarks of `make test` (default
-build unless noted).
+build unless noted); the figures below were taken with its runner
+(`dv/run_tests.py`) on the RTL of this README.
 
 | figure | target | result |
 |---|---|---|
-| idle load hit, first beat after the accepted acquire (`make test`, `bench_hit_latency`) | <= 12 cycles | 9 cycles before the D lanes; with them 10 on the min build (its testbench binary, `+test=bench_hit_latency`); default not rerun |
-| uniform random hits, 8 clients (`make test`, `bench_hit_bw`) | >= 96 B/cycle | 102.5 B/cycle before the D lanes; not rerun since |
-| streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 78.1% with fill credits (80.6% before); not rerun after the D lanes and the miss-path changes (missed, known issue) |
-| streaming read misses as above, PF_EN on (`make test`, `bench_miss_bw`, second window) | reported | not measured yet |
-| max build elaboration (`make elab-max BUILDS=max` under `/usr/bin/time -v`) | reported | before the D lanes: 9.18 GB peak, killed by the out-of-memory killer after 42 min on the loaded machine; after: not measured |
-| worst wait, min build, saturating random test (memory latency 32..96 cycles) | <= 2,000 cycles | 330 cycles |
-| worst wait, crowd build | reported | 1,772 cycles |
-| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 27.4 million states without a violation after 2 hours on 2 threads (known issue); `make protocol`: races (153,269 states, 31 s CPU) and io (508,192 states, 131 s CPU) pass, 1 line only; the two-line run left CI, unfinished (dv/protocol/README.rst) |
-| synthesis, pnr build (`make pnr-synth`, `make pnr-synth-sta`) | no negative slack | 147,191 cells; netlist-only setup slack +1079 ps at the slow corner; hold -52 ps before clock tree and repair |
-| synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | 1,181,992 cells, 424 macros; netlist-only setup slack +861 ps at the slow corner; hold -52 ps before clock tree and repair (timing run by hand on that netlist, syn/README.rst) |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | csr unit (`make pnr-check PNR_UNIT=csr`): 8,374 cells routed, 0 DRC violations, 0 unrouted nets, setup slack +1164 ps (slow corner) and +1673 ps (fast), hold +52.9 ps and +1.1 ps; tagdir unit (`make pnr-check PNR_UNIT=tagdir`): 4,060 cells with 20 macros, 0 DRC violations, 0 unrouted nets, setup +698 ps and +1430 ps, hold +55.9 ps and +3.2 ps; other units not routed yet (known issue) |
-| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | not measured on today's RTL (known issue `coverage`); last: 97.2% lines, 97.2% branches, 12 of 15 cover points on the min, odd and pnr builds of older RTL |
-| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | 303 CPU minutes and 69-72 minutes before `make coverage` replaced `make test`; since then not measured end to end (loaded machine; known issue `ci-time`) |
-| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; crowd, default and max not run since walks go by row (known issue `cmo-walk-time`) |
-| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for acquires accepted by cycle 6 only, every acquire not proved (known issue); `make formal` 40 min 56 s wall, 17 min 26 s CPU on the machine at load average 40 |
-| mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 4 proved by eqy, 1 waived by reading (doc/coverage.rst) |
+| idle load hit, first beat after the accepted acquire (`make test`, `bench_hit_latency`) | <= 12 cycles | 10 cycles (9 before the D lanes) |
+| uniform random hits, 8 clients (`make test`, `bench_hit_bw`) | >= 96 B/cycle | 112.7 B/cycle |
+| streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 85.62%; mean MSHR hold phases: S0 to S2 2.00, S2 to AR 1.17, AR to first R 66.81, first to last R 1.00, last R to free 1.00, free to next S0 2.75 cycles; no read waited for a fill credit |
+| streaming read misses as above, PF_EN on (`make test`, `bench_miss_bw`, second window) | reported | 85.91% |
+| eight clients reading one stream at once (`make test`, `bench_merge_stream`) | reported (reads per line must be 1.00) | 1.00 memory reads per distinct line; mean A to first D 134.60 cycles for primaries, 134.92 for merged secondaries |
+| demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | not measured on default (no demand met a prefetch in flight; known issue); min build, run by hand: 68.72 cycles against 74.07 for a plain miss |
+| prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
+| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min) |
+| worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
+| worst wait, crowd build | reported | @CROWD@ |
+| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; @WALKS@ |
+| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 39.4 million states without a violation after 8,210 s on 2 threads, then stopped (known issue); `make protocol`: races (153,269 states) and io (508,192 states) pass, 1 line only (dv/protocol/README.rst) |
+| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for acquires accepted by cycle 6 only, every acquire not proved (known issue); @FORMAL@ |
+| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | @COVERAGE@ |
+| mutants (`make mutants`, in CI) | 30, at most 2 waived | @MUTANTS@ |
+| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | @CITIME@ |
+| synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not run on this RTL (known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | on older RTL: csr unit 8,374 cells and tagdir unit 4,060 cells with 20 macros routed with 0 DRC violations and positive setup and hold slack at both corners (`make pnr-check PNR_UNIT=csr`, `PNR_UNIT=tagdir`); other units not routed (known issue `pnr`) |
+| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | not run on this RTL (known issue `gatesim`) |
 
 ## Tools
 
