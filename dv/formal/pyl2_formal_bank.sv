@@ -420,7 +420,9 @@ module pyl2_formal_bank
             if (silent_dirty) begin
               if (state_q[c][l] == MESI_E) state_q[c][l] <= MESI_M;
             end else if ((state_q[c][l] == MESI_S || state_q[c][l] == MESI_E) &&
-                         !(a_out_q[c][l] && a_kind_q[c][l] == ACQ_MS))
+                         !(a_out_q[c][l] && a_kind_q[c][l] == ACQ_MS) &&
+                         !(a_send[c] && a_new_line[c] == line_id_t'(l) &&
+                           acq_kind_e'(a_new_kind[c]) == ACQ_MS))  // nor as its upgrade is sent
               state_q[c][l] <= MESI_I;
           end
         end
