@@ -219,6 +219,7 @@ module pyl2_formal_bank
     // Release: not while its A is outstanding (C5) and one at a time per client
     c_release_start = !c_busy_q && c_pick && c_pick_release && (32'(c_pick_client) < CLIENTS) &&
         (held != MESI_I) && !a_out_q[c_pick_client][c_pick_line] && !rel_q[c_pick_client] &&
+        !(a_send[c_pick_client] && a_new_line[c_pick_client] == c_pick_line) &&  // nor as its A goes
         (C_BUDGET == 0 || 32'(rel_count_q[c_pick_client]) < C_BUDGET);
     c_start = c_probe_start || c_release_start;
     c_start_hdr = '0;
