@@ -435,8 +435,9 @@ module pyl2_formal_lock
   end
 
   // ---------------------------------------------------------------------------
-  // Abstract fill queue: an entry takes the MSHR's line and way at its handoff (the RTL's entry
-  // is live from the first beat, which only adds locks on what the MSHR holds already), offers
+  // Abstract fill queue: an entry takes the MSHR's line and way at its handoff, in the cycle of
+  // the last R beat or later (the RTL's entry is live from the first beat, which only adds locks
+  // on what the MSHR holds already; it is marked handed over at that same edge), offers
   // one FILL pass unless it is a DMA read's, and frees only after that pass
   // ---------------------------------------------------------------------------
   logic [FILLQ-1:0] fq_live_q;
@@ -697,6 +698,11 @@ module pyl2_formal_lock
           fill_flight_bad = 1'b1;
       end
       if (((fl_work & fl_s1) | (fl_work & fl_s2) | (fl_s1 & fl_s2)) != '0) fill_flight_bad = 1'b1;
+      // FILLQ need not be a power of two: a pass carries the id of an entry that exists
+      if (work_valid && work.kind == WORK_FILL && 32'(work.fill_id) >= FILLQ)
+        fill_flight_bad = 1'b1;
+      if (s1_q.valid && s1_q.fill && 32'(s1_q.fill_id) >= FILLQ) fill_flight_bad = 1'b1;
+      if (s2_q.valid && s2_q.fill && 32'(s2_q.fill_id) >= FILLQ) fill_flight_bad = 1'b1;
       if ((s1_q.fill || s2_q.fill) && (s1_q.has_mshr || s2_q.has_mshr) &&
           ((s1_q.fill && s1_q.has_mshr) || (s2_q.fill && s2_q.has_mshr)))
         fill_flight_bad = 1'b1;
