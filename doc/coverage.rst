@@ -323,7 +323,7 @@ queue change (an atomic replays once its fill entry frees) ``m14``,
 unit     share  killed  proved  waived  open
 =======  =====  ======  ======  ======  ====
 arrays   2      2       0       0       0
-cmo      1      0       1       0       0
+cmo      1      0       0       1       0
 common   1      1       0       0       0
 csr      2      2       0       0       0
 fabric   5      4       1       0       0
@@ -331,17 +331,25 @@ mem      1      1       0       0       0
 mshr     8      5       2       1       0
 pf       1      1       0       0       0
 pipe     9      9       0       0       0
-all      30     25      4       1       0
+all      30     25      3       2       0
 =======  =====  ======  ======  ======  ====
 
-Every unit's share is in CI (``MUTANT_UNITS``); none is still to come. 25
+That table is of the last run of each row on this RTL: the ``.ci/run`` of
+this landing's RTL (the rows but ``m03`` and ``m24``) and a run of those two
+after their fixes (``dv/mutants/run_mutants.py --only``). ``m24``'s drawn
+line (a DMA read's park) had moved past another line with the same text, so
+the runner's nearest-line rule mutated a maintenance park instead, which its
+test does not reach; the table now names the line where the DMA park is.
+``m03``'s eqy proof stops in eqy's partition step since the engine has its
+row-answer queue, so ``m03`` is waived with the same argument (its note).
+
+Every unit's share is in CI (``MUTANT_UNITS``); none is still to come. 26
 rows name a unit-bench test, one a top-level test (``m17``,
-``dma_write_hit_miss`` on min, for the DMA write miss's memory data), four
-an eqy proof (``m03`` through a proof-only wrapper that reads the engine's
-error only with its finish, as the register block does). The one waiver,
-``m16`` (the fill queue's default free pick, read only while an entry
-frees), is argued in the table's note column and not proved (known issue
-``mutants``).
+``dma_write_hit_miss`` on min, for the DMA write miss's memory data), three
+an eqy proof. The two waivers, ``m16`` (the fill queue's default free pick,
+read only while an entry frees) and ``m03`` (the engine's error bit before
+its first command), are argued in the table's note column and not proved
+(known issue ``mutants``).
 
 The earlier draw's two survivors: arming data-error injection while both
 data ports write is caught by the arrays bench's

@@ -16,6 +16,8 @@ module pyl2_cmo_eqy
     output req_t [BANKS-1:0] req_o,
     input logic [BANKS-1:0] take_i,
     input logic [BANKS-1:0][1:0] done_i,
+    input logic [BANKS-1:0] row_valid_i,
+    input cmo_row_t [BANKS-1:0] row_i,
     input logic [BANKS-1:0] error_i,
     input logic [BANKS-1:0][WB_ENTRIES-1:0] wb_await_b_i,
     input logic [BANKS-1:0][WB_ENTRIES-1:0] wb_b_done_i
@@ -29,6 +31,8 @@ module pyl2_cmo_eqy
     assign req_o[b] = bank_cmo[b].req;
     assign bank_cmo[b].take = take_i[b];
     assign bank_cmo[b].done = done_i[b];
+    assign bank_cmo[b].row_valid = row_valid_i[b];
+    assign bank_cmo[b].row = row_i[b];
     assign bank_cmo[b].error = error_i[b];
     assign bank_cmo[b].wb_await_b = wb_await_b_i[b];
     assign bank_cmo[b].wb_b_done = wb_b_done_i[b];
