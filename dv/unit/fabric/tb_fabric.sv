@@ -1142,7 +1142,7 @@ module tb_fabric;
     d_start_at_release <= 1'b0;
     @(posedge clk);
     if (bank_d_valid != '1) fail("d_reset_release", "slots not valid at reset release");
-    wait_drained("d_reset_release", 500);
+    wait_drained("d_reset_release", BANKS * DSLOTS * BEATS + 100);  // one client, a beat a cycle
     if (d_received - received_before != BANKS * DSLOTS)
       fail("d_reset_release", $sformatf(
            "%0d messages returned, %0d sent", d_received - received_before, BANKS * DSLOTS));
