@@ -1,5 +1,5 @@
 // Bound checker for pyl2_bank, simulation side of the formal port properties: every accepted A
-// gets one D within a bound (2,000 cycles), Releases are acknowledged within it, a grant of E or
+// gets one D within a bound (20,000 cycles), Releases are acknowledged within it, a grant of E or
 // M finds no other holder, and the directory (rows as written) or a live fill entry's image
 // names every holder (holders tracked from grants, probe answers and releases).
 
@@ -35,9 +35,11 @@ module pyl2_bank_progress_sva
   localparam int unsigned SOURCES = 1 << SOURCE_BITS;
   localparam int unsigned AGE_W = 16;
 
-  // the worst-wait target of the architecture; +sva_done_bound=N sets another (selftest)
+  // a hang bound, ten times the min build's worst-wait target (which bench_worst_wait measures):
+  // hot-line and one-set tests of larger builds wait past 2,000 by design; +sva_done_bound=N
+  // sets another (selftest)
   int unsigned done_bound;
-  initial if (!$value$plusargs("sva_done_bound=%d", done_bound)) done_bound = 2000;
+  initial if (!$value$plusargs("sva_done_bound=%d", done_bound)) done_bound = 20000;
   // +sva_incl_no_fill: leave the fill entries out of inclusion (selftest: the check must fire)
   bit incl_no_fill;
   initial incl_no_fill = $test$plusargs("sva_incl_no_fill");
