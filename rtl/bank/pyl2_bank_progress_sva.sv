@@ -85,7 +85,7 @@ module pyl2_bank_progress_sva
     if (!rst_ni) begin
       pending_q <= '0;
       age_q <= '0;
-      line_q <= '0;
+      for (int c = 0; c < CLIENTS; c++) line_q[c] <= '0;  // per client: under the replication limit
       releases_q <= '0;
       release_wait_q <= '0;
       late_q <= 1'b0;
