@@ -111,13 +111,13 @@ build unless noted); the figures below were taken with its runner
 | one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min) |
 | max build elaboration (`make elab`, yosys's figures in `.ci/run`) | reported | 1,700 s and 11.77 GB peak (solo 1,425 s and 9.23 GB; the other builds under 3 GB); before the D lanes killed at 9.18 GB |
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
-| worst wait, crowd build | reported | @CROWD@ |
-| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; @WALKS@ |
+| worst wait, crowd build | reported | not rerun on this RTL; last 1,772 cycles |
+| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd and max not recorded |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 39.4 million states without a violation after 8,210 s on 2 threads, then stopped (known issue); `make protocol`: races (153,269 states) and io (508,192 states) pass, 1 line only (dv/protocol/README.rst) |
 | formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for acquires accepted by cycle 6 only, every acquire not proved (known issue); each task run on this RTL after the harness fixes of this landing (lock2 k-induction 81 s; dir; bank progress, safety, mshr4 and cover; the SVA selftests): all pass; not yet timed as one `make formal` |
-| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | @COVERAGE@ |
+| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | not completed over all seven builds on this RTL (known issue `coverage`); default, min, odd and pnr merged: 98.8% lines, 98.0% branches, 15 of 15 cover points |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (28 rows in the `.ci/run` of this RTL, 13.1 minutes wall and 37.3 CPU minutes; `m03` and `m24` rerun after their table fixes, doc/coverage.rst) |
-| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | @CITIME@ |
+| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not measured end to end on this RTL (known issue `ci-time`): lint 4.7, elab 51.9 (29 minutes wall), protocol 4.8, formal 15.2, mutants 37.3 CPU minutes; coverage stage not completed |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not run on this RTL (known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | on older RTL: csr unit 8,374 cells and tagdir unit 4,060 cells with 20 macros routed with 0 DRC violations and positive setup and hold slack at both corners (`make pnr-check PNR_UNIT=csr`, `PNR_UNIT=tagdir`); other units not routed (known issue `pnr`) |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | not run on this RTL (known issue `gatesim`) |
