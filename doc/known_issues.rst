@@ -18,6 +18,14 @@ Failing tests
   on every build run (min, seed 58687, cycle 916: the victim's answer at 883
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
+- ``test:merge_adopt_prefetch@solo`` ``test:merge_adopt_prefetch@max``: on
+  solo (8 banks, one client) no round formed its case: no prefetch read came
+  within 3,000 cycles of the training stream (seed 93111, cycle 5085 for round
+  0), so no demand could meet a prefetch in flight; not analysed (the test's
+  training against one stream per client and bank, ``prefetch-strides``, or
+  the prefetcher). Max, the other 8-bank build, had not run this test before
+  landing and is listed by that reasoning; it passes on min, pnr, odd,
+  default and crowd.
 - ``test:bench_adopt_latency@default``: no demand met its prefetch in flight on
   the default build (seed 41193: 0 adopting demands, 56 misses), so the
   benchmark fails as a measurement that measured nothing; on min, run by hand,
@@ -191,7 +199,7 @@ Implementation and test weaknesses
   odd      not recorded / 909              33,738 / 4,083
   pnr      not recorded / 807              57,633 / 8,637
   solo     not recorded / 120              303 / 183
-  crowd    not recorded / not recorded     137,433 / not recorded
+  crowd    not recorded / 231             137,433 / 13,338
   default  not recorded / 798             59,958 / 5,394
   max      16,413 / not recorded           time-out / not recorded
   =======  ==============================  ==============================
