@@ -201,7 +201,7 @@ Implementation and test weaknesses
   solo     not recorded / 120              303 / 183
   crowd    not recorded / 231             137,433 / 13,338
   default  not recorded / 798             59,958 / 5,394
-  max      16,413 / not recorded           time-out / not recorded
+  max      16,413 / 1,566                  time-out / 8,304
   =======  ==============================  ==============================
 
   The pipe-slot count of the interface specification (section 6) is worked

@@ -108,11 +108,11 @@ build unless noted); the figures below were taken with its runner
 | eight clients reading one stream at once (`make test`, `bench_merge_stream`) | reported (reads per line must be 1.00) | 1.00 memory reads per distinct line; mean A to first D 134.60 cycles for primaries, 134.92 for merged secondaries |
 | demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | not measured on default (no demand met a prefetch in flight; known issue); min build, run by hand: 68.72 cycles against 74.07 for a plain miss |
 | prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
-| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd) |
+| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 585 (max) |
 | max build elaboration (`make elab`, yosys's figures in `.ci/run`) | reported | 1,700 s and 11.77 GB peak (solo 1,425 s and 9.23 GB; the other builds under 3 GB); before the D lanes killed at 9.18 GB |
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
-| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max @MAXW@ |
+| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 8,304 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 39.4 million states without a violation after 8,210 s on 2 threads, then stopped (known issue); `make protocol`: races (153,269 states) and io (508,192 states) pass, 1 line only (dv/protocol/README.rst) |
 | formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for acquires accepted by cycle 6 only, every acquire not proved (known issue); each task run on this RTL after the harness fixes of this landing (lock2 k-induction 81 s; dir; bank progress, safety, mshr4 and cover; the SVA selftests): all pass; not yet timed as one `make formal` |
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | not completed over all seven builds on this RTL (known issue `coverage`); default, min, odd and pnr merged: 98.8% lines, 98.0% branches, 15 of 15 cover points |
