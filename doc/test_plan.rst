@@ -454,22 +454,18 @@ counts are the specification's tables. Memory latency is fixed (300 to 784
 cycles) so that every acquire of a group reaches its bank inside the merge
 window, unless a row says otherwise.
 
-Status, against RTL without merging, lanes or walks by row (min, pnr, odd
-and default; solo, crowd and max not run, known-issues list):
-``merge_late_after_e``, ``merge_adopt_prefetch``, ``merge_join_fill_pass``
-(every round parked: 0 joined, 40 parked), ``merge_joins_starve_parked``
-(AcquireM 391 to 432 cycles, DMA write 416 to 451, bound 2,300),
-``merge_rand_hot``, ``d_lane_hold`` (worst other-client wait 209, 370 and
-242 cycles, bound 2,000) and ``cmo_flush_granted_fill_pending`` pass, and
-``merge_acquirem_parks`` passes on min (no joiner with two clients); the
-other merge tests fail only where merging is missing (known-issues list,
-tests waiting on RTL). ``bench_merge_stream`` (default) printed 1.00 reads
-per line (430 lines), primaries 165.32 and secondaries 215.32 cycles
-(secondaries parked, not merged); ``bench_pf_gain`` (default) printed 0.03
-and 0.13 lines a cycle for one client with PF_EN off and on, 0.21 and 0.21
-for eight. ``bench_adopt_latency`` with two acquires in flight was run on
-min only (by hand): 68.72 cycles for 126 demands that met their prefetch in
-flight (they park behind it without merging), 74.07 for 14 plain misses.
+Status on the RTL with merging, lanes and walks by row (``dv/run_tests.py``;
+min, pnr, odd and default in coverage builds, crowd, solo and max in plain
+builds): every test of this section passes on every build but
+``merge_release_rejoin`` (its case cannot form, all builds) and
+``merge_adopt_prefetch`` on solo and max (no prefetch in flight formed), both
+in the known-issues list. ``bench_merge_stream`` (default) printed 1.00 reads
+per line, 134.60 cycles to the first beat for primaries and 134.92 for merged
+secondaries; ``bench_pf_gain`` (default) 0.03 and 0.13 lines a cycle for one
+client with PF_EN off and on, 0.21 and 0.69 for eight; ``bench_adopt_latency``
+measured no adopting demand on default (listed); on min, by hand, on the RTL
+without merging: 68.72 cycles for 126 demands that met their prefetch in
+flight, 74.07 for 14 plain misses.
 ``d_lane_hold`` passes without lanes as well: no planted fault has
 shown that it fails on a D return that blocks a bank.
 
