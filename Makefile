@@ -70,12 +70,14 @@ test:
 	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))")
 
 # make test on coverage builds (one verilation per build, the same runs give the verdicts and the
-# coverage data), then the merge of all builds: lines, branches, cover points and control-state
-# toggles (doc/coverage.rst). Fails on a failed test, below target, or on missing data.
+# coverage data), then the merge of all builds: lines, branches, cover points, and control-state
+# toggles of the TOGGLE_BUILDS (doc/coverage.rst). Fails on a failed test, below target, or on
+# missing data.
+TOGGLE_BUILDS ?= min
 coverage:
 	rm -rf $(addsuffix /tb/logs,$(addprefix $(BUILD)/coverage/,$(BUILDS)))
 	rc=0; python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD)/coverage --jobs $(JOBS) --coverage \
-	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))") || rc=1; \
+	  --toggle-builds "$(TOGGLE_BUILDS)" $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))") || rc=1; \
 	python3 $(ROOT)/dv/coverage/report.py --data $(BUILD)/coverage --builds "$(BUILDS)" || rc=1; \
 	exit $$rc
 

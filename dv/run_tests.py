@@ -113,7 +113,7 @@ def applies(test, build_name, cfg):
     return build_name in test["builds"]
 
 
-def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1"):
+def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1", toggle=False):
     out = os.path.join(build_root, name, "tb")
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
@@ -123,10 +123,11 @@ def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1"):
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
     cmd += [os.path.join(TB, f) for f in TB_FILES]
-    if coverage:  # RTL lines, branches, toggles and cover points; dv/coverage/coverage.vlt leaves the testbench out
+    if coverage:  # RTL lines, branches and cover points; dv/coverage/coverage.vlt leaves the testbench out
         # counters on branches split always blocks that Verilator otherwise orders as one
-        cmd[1:1] = ["--coverage-line", "--coverage-user", "--coverage-toggle", "--coverage-max-width", "32",
-                    "-Wno-UNOPTFLAT", os.path.join(COVERAGE, "coverage.vlt")]
+        cmd[1:1] = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", os.path.join(COVERAGE, "coverage.vlt")]
+        if toggle:  # toggle points triple a run's CPU time, so only the builds named get them
+            cmd[1:1] = ["--coverage-toggle", "--coverage-max-width", "32"]
         cmd += ["-F", os.path.join(COVERAGE, "cover.f")]
     rc, cpu = run_timed(cmd, os.path.join(out, "build.log"), out)
     binary = os.path.join(out, "obj", "tb_top")
@@ -199,6 +200,7 @@ def main():
     ap.add_argument("--only", default="", help="comma-separated test names")
     ap.add_argument("--units", default="all", help="comma-separated dv/unit folders, 'all' or 'none'")
     ap.add_argument("--coverage", action="store_true", help="line, branch and cover-point counts per test run")
+    ap.add_argument("--toggle-builds", default="", help="comma-separated builds whose coverage build counts toggles")
     ap.add_argument("--opt", default="-O1", help="C++ optimisation of the testbench build (mutant runs use -O0)")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
@@ -248,7 +250,9 @@ def main():
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 4)) as build_pool:
         # largest builds first: their builds and runs are the longest, so they set the wall time
         order = sorted(builds, key=lambda b: -b[1]["CLIENTS"] * b[1]["BANKS"] * b[1]["WAYS"] * b[1]["KIB"])
-        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage, args.opt): (name, cfg)
+        toggles = args.toggle_builds.split(",")
+        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage, args.opt,
+                                  name in toggles): (name, cfg)
                 for name, cfg in order}
         for fut in cf.as_completed(futs):
             name, cfg = futs[fut]
