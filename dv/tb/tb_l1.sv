@@ -591,7 +591,7 @@ package tb_l1_pkg;
       e_msg_t m = '0;
       m.sink = d_cur_sink;
       m.line = r.line;
-      m.not_before = cycle + longint'($urandom_range(e_delay_max));
+      m.not_before = cycle + longint'(e_delay_min) + longint'($urandom_range(e_delay_max - e_delay_min));
       eq.push_back(m);
     end
     if (measure) grants++;

@@ -738,6 +738,7 @@ package tb_pkg;
   int d_stall_pct = 0;  // per cycle chance that d_ready goes low (for a short burst)
   int b_stall_pct = 0;
   int e_delay_max = 0;
+  int e_delay_min = 0;  // GrantAck held at least this many cycles after the grant
   int c_gap_pct = 0;
   int a_gap_pct = 0;
   u64 footprint[$];  // shared line pool of the random traffic

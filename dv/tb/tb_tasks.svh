@@ -35,6 +35,7 @@ function void init_knobs();
   d_stall_pct = 0;
   b_stall_pct = 0;
   e_delay_max = 0;
+  e_delay_min = 0;
   c_gap_pct = 0;
   a_gap_pct = 0;
   footprint = {};

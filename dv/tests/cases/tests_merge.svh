@@ -531,9 +531,11 @@ task t_merge_fill_errors();
 endtask
 
 // ---------------------------------------------------------------------------------------
-// Merges while grant-ack entries run out: E held back up to 300 cycles, many lines of one
+// Merges while grant-ack entries run out: E held back 600 to 900 cycles, many lines of one
 // bank each acquired by several clients, more grants than the bank has entries. Every grant
 // takes its own sink (model), one memory read per line; the first line's readers all join.
+// The hold floor is above the spread of the first entries' grants: every entry is in use
+// at the ports before the first E frees one.
 // ---------------------------------------------------------------------------------------
 task t_merge_gack_short();
   int ncl = (NCL < 8) ? NCL : 8;
@@ -545,7 +547,8 @@ task t_merge_gack_short();
   merge_setup(400);
   order_check = 1'b0;  // requests waiting for an MSHR enter the bank in the fabric's order
   if (nlines > 12) nlines = 12;
-  e_delay_max = 300;
+  e_delay_min = 600;
+  e_delay_max = 900;
   for (int k = 0; k < nlines; k++) lines.push_back(line_in_set(0, (120 + k) % NSETS, 0));
   t0 = cycle;
   foreach (lines[k])
@@ -561,6 +564,7 @@ task t_merge_gack_short();
   if (sink_peak < NMSHRS)
     tb_error($sformatf("case not formed: at most %0d grants unacknowledged, the bank has %0d entries", sink_peak, NMSHRS));
   details = {details, $sformatf("grants=%0d peak_unacked=%0d ", ids.size(), sink_peak)};
+  e_delay_min = 0;
   e_delay_max = 0;
   expect_acks("grant-ack entries short");
   end_check();
