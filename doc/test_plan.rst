@@ -527,7 +527,7 @@ shown that it fails on a D return that blocks a bank.
      - ``merge_fill_errors``
      - spec secondary misses ("same corrupt beats"); errors, RRESP and poison
    * - Up to twelve lines of one bank each acquired by up to eight clients at
-       once, E held back up to 300 cycles: more grants than the bank's
+       once, E held back 600 to 900 cycles: more grants than the bank's
        grant-ack entries; unique sinks, one read per line, the first line's
        readers all S with no ProbeS, at least MSHRS grants unacknowledged at
        once
