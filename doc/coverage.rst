@@ -9,8 +9,9 @@ Coverage
 
 ``make coverage`` is ``make test`` on coverage builds: the top-level
 testbench of every test-target build is verilated once with
-``--coverage-line --coverage-user --coverage-toggle --coverage-max-width 32``
-(``dv/run_tests.py --coverage``), and the same runs give the tests' verdicts
+``--coverage-line --coverage-user`` (``dv/run_tests.py --coverage``), the
+builds named in ``TOGGLE_BUILDS`` (``min``) also with ``--coverage-toggle
+--coverage-max-width 32``, and the same runs give the tests' verdicts
 (the runner's ``N passed, N failed`` line, known failures matched as in
 ``make test``) and the coverage data. The unit benches run as in ``make
 test``; their data is not merged. The report (``dv/coverage/report.py``)
@@ -89,7 +90,10 @@ FSM state, valid or occupancy bit, or counter or pointer: a name ending in
 ``left``, ``age`` or ``budget``, then ``_q`` (``CONTROL`` in
 ``dv/coverage/report.py``). Verilator's toggle points of those signals up to
 32 bits wide (wider ones carry no toggle point in the coverage build) are
-merged over all builds and instances; a bit counts as toggled when it went
+merged over the ``TOGGLE_BUILDS`` (``min`` in CI) and their instances: toggle
+points made a min coverage run about three times slower (rand_mix 1.39 s
+against 0.48 s of CPU without them, ``cmo_all_traffic`` 2.16 s against
+1.18 s), and the big builds' runs are most of the coverage stage's CPU time; a bit counts as toggled when it went
 both 0 to 1 and 1 to 0. The report gives per unit the bits toggled, the
 registers and the registers with no bit toggled, and lists the latter. There
 is no target.
