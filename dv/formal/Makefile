@@ -7,22 +7,25 @@ BUILD ?= $(ROOT)/build/formal
 # make formal (CI): the proofs that close within minutes
 PROVE ?= lock.lock2 dir.prove dir.cover  # file.task of the k-induction proofs and their covers
 TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
-# make formal-deep (not in CI): the long proofs (README.rst); the completion attempts and the
-# eviction covers (bank.sby progress_ind, progress_pdr, cover_evict) do not end and are run by hand
+# make formal-deep (not in CI): the long proofs (README.rst) and the random walk that finds the
+# evict-refill cover traces; the completion attempts and the eviction covers (bank.sby
+# progress_ind, progress_pdr, progress_deep, progress3, cover_evict, reach_one, reach_two) do not
+# end or fail by design and are run by hand
 DEEP_PROVE ?= lock.lock4 lock.cover
 DEEP_TASKS ?=
+WALK := $(BUILD)/walk
 SIM_TESTS ?= smoke release_cross evict_dirty upgrade park_race random:1 random_hot:1 random_stress:1
 # the checkers are bound through the units' sva lists, which the bank testbench reads
 SVA := $(addprefix $(ROOT)/rtl/,arrays/pyl2_dir_sva.sv mshr/pyl2_mshr_line_sva.sv \
   bank/pyl2_bank_progress_sva.sv mshr/pyl2_mshr_file_sva.sv pipe/pyl2_decide_sva.sv)
 MAKEFLAGS += -j2  # two solvers or builds at a time
 
-.PHONY: all deep proofs sva sva-selftest clean
+.PHONY: all deep proofs sva sva-selftest walk clean
 all: sva-selftest proofs  # the longest jobs first: the testbench build, then progress
 
 proofs: $(addprefix proof-,$(TASKS)) $(addprefix prove-,$(PROVE))
 
-deep: $(addprefix prove-,$(DEEP_PROVE)) $(addprefix proof-,$(DEEP_TASKS))
+deep: $(addprefix prove-,$(DEEP_PROVE)) $(addprefix proof-,$(DEEP_TASKS)) walk
 
 # sby exits non-zero on FAIL, UNKNOWN, TIMEOUT or ERROR; the summary names each property
 prove-%:
@@ -54,6 +57,28 @@ sva-selftest: sva
 	! $(BUILD)/bank_tb/rtl-min/Vbank_tb +test=random +seed=1 +sva_incl_no_fill \
 	  > $(BUILD)/sva_selftest_incl.log 2>&1
 	grep -q 'directory_includes_holders' $(BUILD)/sva_selftest_incl.log
+
+# Random walk of the bank harness (pyl2_formal_bank_rand.sv, 3 lines): the shortest trace found
+# of two evict-refill sequences (seed and rates fixed), the longest waits over 480 walks of 3,000
+# cycles, and a selftest: probes left unanswered must trip the harness's assumptions
+WALK_COVER ?= +seed=23 +a=50 +m=100 +rel=20 +silent=0 +active=2 +outstanding=1
+walk:
+	@mkdir -p $(WALK)
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module pyl2_formal_bank_rand -F build.f pyl2_formal_bank_rand.sv -DPYL2_MSHRS=2 \
+	  -Mdir $(WALK)/obj > $(WALK)/build.log 2>&1 || { tail -20 $(WALK)/build.log; exit 1; }
+	$(WALK)/obj/Vpyl2_formal_bank_rand $(WALK_COVER) > $(WALK)/cover.log 2>&1
+	grep 'evict-refill 2 at step 84$$' $(WALK)/cover.log
+	! $(WALK)/obj/Vpyl2_formal_bank_rand $(WALK_COVER) +skip_probe > $(WALK)/selftest.log 2>&1
+	grep -q 'Assertion failed' $(WALK)/selftest.log
+	@rm -f $(WALK)/waits.log; for a in 10 30 60 100; do for rel in 0 10 30; do \
+	  for seed in $$(seq 1 40); do \
+	    $(WALK)/obj/Vpyl2_formal_bank_rand +seed=$$seed +a=$$a +m=50 +rel=$$rel +silent=5 \
+	      +cycles=3000 +to_end > $(WALK)/one.log 2>&1 || { cat $(WALK)/one.log; exit 1; }; \
+	    grep 'longest wait' $(WALK)/one.log >> $(WALK)/waits.log || exit 1; \
+	  done; done; done
+	@test $$(grep -c 'longest wait' $(WALK)/waits.log) -eq 480
+	@echo "longest wait over 480 walks: $$(awk '{print $$NF}' $(WALK)/waits.log | sort -n | tail -1)"
 
 clean:
 	rm -rf $(BUILD)

@@ -10,10 +10,13 @@ module pyl2_formal_bank
     parameter int unsigned DONE_BOUND = 48,  // every accepted A gets its D, every Release its ReleaseAck
     parameter int unsigned A_BUDGET = 0,  // A messages per client in a trace, 1..7 (0: no limit)
     parameter int unsigned C_BUDGET = 0,  // voluntary releases per client in a trace (0: no limit)
+    // cut for deep BMC: from this cycle on the last client sends no new A or Release (0: never)
+    parameter int unsigned QUIET_AFTER = 0,
     parameter int unsigned LINES_USED = 4,  // lines the clients may request, from line 0
     parameter bit ATOMICS = 1'b1,  // clients may send Atomic
     parameter bit COVER_DEEP = 1'b0,  // also the covers of flows past about 20 cycles
     parameter bit INCLUSION = 1'b1,  // check directory_includes_holders
+    parameter int unsigned REACH = 0,  // 1, 2: refill covers as an assertion (failure = cover hit)
     // four lines: three in set 0, so two ways must evict, and one in set 1
     localparam int unsigned LINES = 4,
     localparam int unsigned LINE_ID_W = 2,
@@ -50,7 +53,7 @@ module pyl2_formal_bank
     input logic [MEM_PORTS-1:0] r_pick,    // the port presents its first waiting beat now
     input logic [MEM_PORTS-1:0] b_pick     // the port answers its first finished write now
 );
-  localparam int unsigned AGE_W = 6;
+  localparam int unsigned AGE_W = 8;  // DONE_BOUND up to 255
   typedef logic [LINE_ID_W-1:0] line_id_t;
   typedef logic [AGE_W-1:0] age_t;
 
@@ -88,6 +91,15 @@ module pyl2_formal_bank
   logic rst_ni;
   always_ff @(posedge clk_i) out_of_reset_q <= 1'b1;
   assign rst_ni = out_of_reset_q;
+
+  localparam int unsigned CYCLE_W = 7;
+  logic [CYCLE_W-1:0] cycle_q;  // cycles since reset, saturating
+  logic quiet;  // the last client sends no new A or Release
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) cycle_q <= '0;
+    else if (cycle_q != '1) cycle_q <= cycle_q + 1'b1;
+  end
+  assign quiet = (QUIET_AFTER != 0) && (32'(cycle_q) >= QUIET_AFTER);
 
   // ---------------------------------------------------------------------------
   // Bank
@@ -168,7 +180,8 @@ module pyl2_formal_bank
         default: state_ok = (state_q[c][l] == MESI_I);
       endcase
       a_send[c] = a_new[c] && (32'(l) < LINES_USED) && (ATOMICS || a_new_kind[c] != ACQ_AMO) &&
-          (A_BUDGET == 0 || 32'(a_count_q[c]) < A_BUDGET) && !head_q[c] && !a_out_q[c][l] &&
+          (A_BUDGET == 0 || 32'(a_count_q[c]) < A_BUDGET) && !(quiet && c == CLIENTS - 1) &&
+          !head_q[c] && !a_out_q[c][l] &&
           !e_owed_q[c][l] && !(rel_q[c] && rel_line_q[c] == l) && state_ok;
     end
   end
@@ -220,7 +233,8 @@ module pyl2_formal_bank
     c_release_start = !c_busy_q && c_pick && c_pick_release && (32'(c_pick_client) < CLIENTS) &&
         (held != MESI_I) && !a_out_q[c_pick_client][c_pick_line] && !rel_q[c_pick_client] &&
         !(a_send[c_pick_client] && a_new_line[c_pick_client] == c_pick_line) &&  // nor as its A goes
-        (C_BUDGET == 0 || 32'(rel_count_q[c_pick_client]) < C_BUDGET);
+        (C_BUDGET == 0 || 32'(rel_count_q[c_pick_client]) < C_BUDGET) &&
+        !(quiet && 32'(c_pick_client) == CLIENTS - 1);
     c_start = c_probe_start || c_release_start;
     c_start_hdr = '0;
     c_start_hdr.client = client_t'(c_pick_client);
@@ -871,28 +885,44 @@ module pyl2_formal_bank
       always_ff @(posedge clk_i) if (rst_ni) cover_atomic_ack : cover (atomic_seen);
     end
     if (LINES_USED >= 3) begin : g_evict
-      // Miss, eviction, writeback and refill sequences: writebacks answered on B, and GrantData of
-      // a line read from memory a second time (it was evicted in between)
-      logic [LINES-1:0][1:0] line_reads_q;
+      // Miss, eviction, writeback and refill sequences: a line written back (memory B), read
+      // again, and granted from that read; the first GrantData after the reread closes one
+      logic [LINES-1:0] written_back_q;  // line written back, not yet read again
+      logic [LINES-1:0] reread_q;  // line read again after its writeback, not yet granted
       logic [2:0] writebacks_q;
       logic [2:0] refills_q;
       logic [CLIENTS-1:0] refill_done;
+      logic [LINES-1:0] wb_line_done;
       always_comb begin
+        wb_line_done = '0;
+        for (int p = 0; p < MEM_PORTS; p++)
+        if (b_send[p]) wb_line_done[line_id(wr_line_q[b_pick_entry[p]])] = 1'b1;
         for (int c = 0; c < CLIENTS; c++) begin
           refill_done[c] = d_last_go[c] && (d_hdr_q[c].opcode == D_GRANT_DATA) &&
-              (line_reads_q[line_id_t'(d_hdr_q[c].source)] >= 2'd2);
+              reread_q[line_id_t'(d_hdr_q[c].source)];
         end
       end
       always_ff @(posedge clk_i) begin
         if (!rst_ni) begin
-          line_reads_q <= '0;
+          written_back_q <= '0;
+          reread_q <= '0;
           writebacks_q <= '0;
           refills_q <= '0;
         end else begin
-          if (rd_take && line_reads_q[line_id(mem.rd_line)] != 2'd3)
-            line_reads_q[line_id(mem.rd_line)] <= line_reads_q[line_id(mem.rd_line)] + 1'b1;
+          for (int l = 0; l < LINES; l++) begin
+            // a grant that ends as its line is read again was served before the read
+            for (int c = 0; c < CLIENTS; c++)
+            if (refill_done[c] && line_id_t'(d_hdr_q[c].source) == line_id_t'(l))
+              reread_q[l] <= 1'b0;
+            if (wb_line_done[l]) written_back_q[l] <= 1'b1;
+            if (rd_take && line_id(mem.rd_line) == line_id_t'(l) && written_back_q[l]) begin
+              written_back_q[l] <= wb_line_done[l];
+              reread_q[l] <= 1'b1;
+            end
+          end
           if ((b_send != '0) && writebacks_q != 3'd7)
             writebacks_q <= writebacks_q + 3'(b_send[0]) + 3'(b_send[1]);
+          // both clients may finish grants of the two reread lines in one cycle
           if ((refill_done != '0) && refills_q != 3'd7)
             refills_q <= refills_q + 3'(refill_done[0]) + 3'(refill_done[1]);
         end
@@ -901,8 +931,15 @@ module pyl2_formal_bank
       always_ff @(posedge clk_i) begin
         if (rst_ni) begin
           cover_writeback : cover (wr_take);
-          cover_one_evict_refill : cover (writebacks_q >= 3'd1 && refills_q >= 3'd1);
-          cover_two_evict_refills : cover (writebacks_q >= 3'd2 && refills_q >= 3'd2);
+          cover_one_evict_refill : cover (refills_q >= 3'd1);
+          cover_two_evict_refills : cover (refills_q >= 3'd2);
+        end
+      end
+      // the same as an assertion that a trace breaks, for abc bmc3, which has no cover mode: the
+      // step of the failure is the cover's depth
+      if (REACH != 0) begin : g_reach
+        always_ff @(posedge clk_i) begin
+          if (rst_ni) reach_evict_refills : assert (!(refills_q >= 3'(REACH)));
         end
       end
     end
