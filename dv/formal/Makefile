@@ -10,7 +10,7 @@ TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
 # make formal-deep (not in CI): the long proofs (README.rst) and the random walk that finds the
 # evict-refill cover traces; the completion attempts and the eviction covers (bank.sby
 # progress_ind, progress_pdr, progress_deep, progress3, cover_evict, reach_one, reach_two) do not
-# end or fail by design and are run by hand
+# end within their timeouts and are run by hand
 DEEP_PROVE ?= lock.lock4 lock.cover
 DEEP_TASKS ?=
 WALK := $(BUILD)/walk
@@ -60,17 +60,19 @@ sva-selftest: sva
 
 # Random walk of the bank harness (pyl2_formal_bank_rand.sv, 3 lines): the shortest trace found
 # of two evict-refill sequences (seed and rates fixed), the longest waits over 480 walks of 3,000
-# cycles, and a selftest: probes left unanswered must trip the harness's assumptions
-WALK_COVER ?= +seed=23 +a=50 +m=100 +rel=20 +silent=0 +active=2 +outstanding=1
+# cycles, and a selftest: probes left unanswered must trip the harness's probe-answer assumption
+WALK_COVER ?= +seed=200 +a=30 +m=100 +rel=80 +silent=0 +active=1 +outstanding=2
+# the harness's probe-answer assumption (both clients at the default rates get probed)
+PROBE_WAIT_LINE = $(shell grep -n 'assume .probe_wait_q' pyl2_formal_bank.sv | cut -d: -f1)
 walk:
 	@mkdir -p $(WALK)
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module pyl2_formal_bank_rand -F build.f pyl2_formal_bank_rand.sv -DPYL2_MSHRS=2 \
 	  -Mdir $(WALK)/obj > $(WALK)/build.log 2>&1 || { tail -20 $(WALK)/build.log; exit 1; }
 	$(WALK)/obj/Vpyl2_formal_bank_rand $(WALK_COVER) > $(WALK)/cover.log 2>&1
-	grep 'evict-refill 2 at step 84$$' $(WALK)/cover.log
-	! $(WALK)/obj/Vpyl2_formal_bank_rand $(WALK_COVER) +skip_probe > $(WALK)/selftest.log 2>&1
-	grep -q 'Assertion failed' $(WALK)/selftest.log
+	grep 'evict-refill 2 at step 69$$' $(WALK)/cover.log
+	! $(WALK)/obj/Vpyl2_formal_bank_rand +seed=1 +skip_probe > $(WALK)/selftest.log 2>&1
+	grep -q 'pyl2_formal_bank.sv:$(PROBE_WAIT_LINE): Assertion failed' $(WALK)/selftest.log
 	@rm -f $(WALK)/waits.log; for a in 10 30 60 100; do for rel in 0 10 30; do \
 	  for seed in $$(seq 1 40); do \
 	    $(WALK)/obj/Vpyl2_formal_bank_rand +seed=$$seed +a=$$a +m=50 +rel=$$rel +silent=5 \
