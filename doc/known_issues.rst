@@ -40,21 +40,28 @@ Failing tests
 Missed targets and unfinished checks
 ------------------------------------
 
-- ``formal-progress``: bounded completion is proved for the early acquires
+- ``formal-progress``: bounded completion is proved for the first acquires
   only: the ``progress`` task (one line, no atomics, MSHRS 2, memory and
-  clients answering at once, every accepted A answered within 22 cycles)
-  passes to depth 28, so it covers the acquires accepted by cycle 6. The
-  requirement's completion of every acquire, whenever accepted, is not met
-  after two attempts: k-induction (smtbmc, bitwuzla, depth 24, with an age
-  counter per request) was undecided after 20 minutes, and abc pdr with the
-  MSHR-file invariants after 28 minutes at frame 16; BMC deep enough for two
-  complete miss, eviction, writeback and refill sequences from reset was not
-  reached (yices at step 22 after 25 minutes, btormc at step 20 after 11).
-  Completion of later acquires, four lines and evictions is checked in
-  simulation only (``acquire_done_in_bound``, 20,000 cycles, in every test:
-  a hang bound; the hot-line and one-set tests of the default build wait past
-  2,000 cycles by design, and the min build's 2,000-cycle target is measured
-  by ``bench_worst_wait``).
+  clients answering at once, bound 22 cycles) passes to depth 28, which covers
+  the As accepted by cycle 3 (not by 6, as stated before: an A's age counts
+  from the cycle after acceptance and the clocked assertion reports a step
+  late). 22 is no bound of the design: one step deeper a legal trace breaks it
+  (an AcquireM accepted in cycle 4 behind the other client's AcquireS miss,
+  still open at 27), also with one A per client. The harness's random walks
+  measure waits up to 52 cycles on one line and 88 on three, so N is 53 and
+  90 (measured, not derived). Two complete miss, eviction, writeback and
+  refill sequences appear by step 69 in the shortest walk found (``make
+  walk``); BMC finds none within 24 steps, and shorter traces than 69 are not
+  ruled out. BMC (``bmc3`` after ``scorr``) reaches depth 35 on one line (1,360 s)
+  and 24 on three (572 s), each step 1.4 to 1.7 times the last, against the
+  69 + 90 cycles a proof of those sequences with N 90 needs; at these depths
+  the N 53 and N 90 checks cover no acquire. The unbounded attempts
+  (k-induction with an age counter; abc pdr with the MSHR-file invariants)
+  stayed undecided. Completion of later acquires, three and four lines and
+  evictions is checked in simulation only (``acquire_done_in_bound``, 20,000
+  cycles, in every test: a hang bound; the hot-line and one-set tests of the
+  default build wait past 2,000 cycles by design, and the min build's
+  2,000-cycle target is measured by ``bench_worst_wait``).
 - ``formal``: ``make formal`` (dv/formal/README.rst) proves by k-induction,
   unbounded, one MSHR per line for request and victim lines on the MSHR file,
   work issue and line-lock cam, with the pipe reduced to its lock rule and its

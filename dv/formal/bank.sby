@@ -57,8 +57,8 @@ reach_one: timeout 7200
 reach_two: timeout 7200
 
 [engines]
-safety: abc bmc3
-mshr4: abc bmc3
+safety: abc scleanup; dc2; scorr; dc2; bmc3
+mshr4: abc scleanup; dc2; scorr; dc2; bmc3
 owner: abc bmc3
 progress: abc scleanup; dc2; scorr; dc2; bmc3
 progress_deep: abc scleanup; dc2; scorr; dc2; bmc3

@@ -114,7 +114,7 @@ build unless noted); the figures below were taken with its runner
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 8,304 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 39.4 million states without a violation after 8,210 s on 2 threads, then stopped (known issue); `make protocol`: races (153,269 states) and io (508,192 states) pass, 1 line only (dv/protocol/README.rst) |
-| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for acquires accepted by cycle 6 only, every acquire not proved (known issue); each task run on this RTL after the harness fixes of this landing (lock2 k-induction 81 s; dir; bank progress, safety, mshr4 and cover; the SVA selftests): all pass; not yet timed as one `make formal` |
+| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for the acquires accepted by cycle 3 only (22 is no bound of the design: waits of 52 and 88 cycles on one and three lines in the harness's random walks), every acquire not proved (known issue); each task run on this RTL after the harness fixes of this landing (lock2 k-induction 81 s; dir; bank progress, safety, mshr4 and cover; the SVA selftests): all pass; not yet timed as one `make formal` |
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | not completed over all seven builds on this RTL (known issue `coverage`); default, min, odd and pnr merged: 98.8% lines, 98.0% branches, 15 of 15 cover points |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (28 rows in the `.ci/run` of this RTL, 13.1 minutes wall and 37.3 CPU minutes; `m03` and `m24` rerun after their table fixes, doc/coverage.rst) |
 | CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not measured end to end on this RTL (known issue `ci-time`): lint 4.7, elab 51.9 (29 minutes wall), protocol 4.8, formal 15.2, mutants 37.3 CPU minutes; coverage stage not completed |
