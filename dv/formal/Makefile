@@ -20,7 +20,7 @@ SVA := $(addprefix $(ROOT)/rtl/,arrays/pyl2_dir_sva.sv mshr/pyl2_mshr_line_sva.s
   bank/pyl2_bank_progress_sva.sv mshr/pyl2_mshr_file_sva.sv pipe/pyl2_decide_sva.sv)
 MAKEFLAGS += -j2  # two solvers or builds at a time
 
-.PHONY: all deep proofs sva sva-selftest walk clean
+.PHONY: all deep proofs sva sva-selftest walk walk-soak clean
 all: sva-selftest proofs  # the longest jobs first: the testbench build, then progress
 
 proofs: $(addprefix proof-,$(TASKS)) $(addprefix prove-,$(PROVE))
@@ -81,6 +81,26 @@ walk:
 	  done; done; done
 	@test $$(grep -c 'longest wait' $(WALK)/waits.log) -eq 480
 	@echo "longest wait over 480 walks: $$(awk '{print $$NF}' $(WALK)/waits.log | sort -n | tail -1)"
+
+# By hand: 960 walks of 3,000 cycles on four lines with MSHRS 2 and 4, every harness assertion
+# on (acquire bound 255); prints the longest wait of each
+walk-soak: $(addprefix walk-soak-,2 4)
+walk-soak-%:
+	@mkdir -p $(WALK)/soak$*
+	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module pyl2_formal_bank_rand -GLINES_USED=4 -F build.f pyl2_formal_bank_rand.sv \
+	  -DPYL2_MSHRS=$* -Mdir $(WALK)/soak$*/obj > $(WALK)/soak$*/build.log 2>&1 || \
+	  { tail -20 $(WALK)/soak$*/build.log; exit 1; }
+	@rm -f $(WALK)/soak$*/waits.log; for a in 10 30 60 100; do for rel in 0 10 30; do \
+	  for m in 20 80; do for seed in $$(seq 1 40); do \
+	    $(WALK)/soak$*/obj/Vpyl2_formal_bank_rand +seed=$$seed +a=$$a +m=$$m +rel=$$rel \
+	      +silent=5 +cycles=3000 +to_end > $(WALK)/soak$*/one.log 2>&1 || \
+	      { cat $(WALK)/soak$*/one.log; exit 1; }; \
+	    grep 'longest wait' $(WALK)/soak$*/one.log >> $(WALK)/soak$*/waits.log || exit 1; \
+	  done; done; done; done
+	@test $$(grep -c 'longest wait' $(WALK)/soak$*/waits.log) -eq 960
+	@echo "MSHRS $*, 4 lines: longest wait over 960 walks: \
+	  $$(awk '{print $$NF}' $(WALK)/soak$*/waits.log | sort -n | tail -1)"
 
 clean:
 	rm -rf $(BUILD)
