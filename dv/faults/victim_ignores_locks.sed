@@ -2,4 +2,4 @@
 # file: rtl/pipe/pyl2_pipe_decide.sv
 # run: unit bank min
 # expect: one_mshr_per_line
-146s/candidates = part_ways & ~cam_i.set_locked_ways & ~ahead_ways;/candidates = part_ways \& ~ahead_ways;/
+169s/candidates = part_ways & ~cam_i.set_locked_ways & ~ahead_ways;/candidates = part_ways \& ~ahead_ways;/

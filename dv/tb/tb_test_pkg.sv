@@ -19,6 +19,7 @@ package tb_test_pkg;
 `include "tests_races.svh"
 `include "tests_faults.svh"
 `include "tests_merge.svh"
+`include "tests_faults2.svh"
   endclass
 
 endpackage

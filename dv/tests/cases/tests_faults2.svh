@@ -1,0 +1,190 @@
+// Top-level tests for deliberate checker bugs of dv/faults: same-set misses back to back
+// into free ways, so victim choice meets same-set misses one and two stages ahead.
+
+// ---------------------------------------------------------------------------------------
+// Same-set misses into free ways: every client misses new tags of one set in the same
+// cycles while the set has free ways: in even rounds a set no request has used since reset
+// (every way invalid), in odd rounds a set of Clean lines with no sharers (filled, then
+// released by their holder), whose victims are dropped without eviction. Invalid ways are
+// taken first (architecture, victim choice), so two misses close together in the pipe want
+// the same way unless the later one sees the way the earlier one took. The misses outnumber
+// the ways, so later ones evict lines granted in the same burst. Checked: golden data of
+// every grant, one grant and one E per acquire, one memory read per missed line, inclusion,
+// no tag in two ways of a row (directory monitor), every line read back golden.
+// ---------------------------------------------------------------------------------------
+task t_victim_ahead_free_ways();
+  int rounds = (len > 0) ? len : 16;
+  int per_client = (NWAYS + 2 + NCL - 1) / NCL;
+  int close_ars = 0;
+  l1_capacity = 64;
+  silent_pct = 0;
+  if (per_client < 2) per_client = 2;
+  if (per_client > 8) per_client = 8;
+  for (int round = 0; round < rounds; round++) begin
+    int bank = round % NBANKS, set = (200 + 9 * round) % NSETS;
+    logic clean_set = round % 2 == 1;
+    u64 fill[$], burst[$];
+    int ids[$];
+    longint ar_at[$];
+    longint t0, grants0 = 0, acks0 = 0, grants1 = 0, acks1 = 0;
+    string what = $sformatf("round %0d (bank %0d set %0d, %s)", round, bank, set,
+                            clean_set ? "Clean lines, no sharers" : "no valid way");
+    if (clean_set) begin
+      op_result_t r;
+      for (int w = 0; w < NWAYS; w++) begin
+        logic [63:0] v;
+        fill.push_back(line_in_set(bank, set, 64 * round + w));
+        load(round % NCL, fill[w], 0, v, r);
+      end
+      foreach (fill[w]) do_op(round % NCL, OP_RELEASE, fill[w], r);
+      wait_all_idle();
+      tick(50);
+    end
+    for (int c = 0; c < NCL; c++) begin
+      grants0 += mon_grants[c];
+      acks0 += mon_e_count[c];
+    end
+    t0 = cycle;
+    // all pushed in one cycle: each client's acquires leave back to back
+    for (int i = 0; i < per_client; i++)
+      for (int c = 0; c < NCL; c++) begin
+        u64 line = line_in_set(bank, set, 64 * round + NWAYS + i * NCL + c);
+        burst.push_back(line);
+        if ((i + c + round) % 2 == 0) ids.push_back(push(c, OP_STORE, line, 8 * (i % 8), 8, ~u64'(line)));
+        else ids.push_back(push(c, OP_LOAD, line, 8 * (i % 8)));
+      end
+    foreach (ids[i]) begin
+      wait_op(ids[i], 50000);
+      if (results[ids[i]].denied) tb_error($sformatf("%s: miss of line %h denied", what, burst[i]));
+    end
+    wait_all_idle();
+    tick(50);
+    for (int c = 0; c < NCL; c++) begin
+      grants1 += mon_grants[c];
+      acks1 += mon_e_count[c];
+    end
+    if (grants1 - grants0 != longint'(burst.size()))
+      tb_error($sformatf("%s: %0d grants for %0d acquires", what, grants1 - grants0, burst.size()));
+    if (acks1 - acks0 != longint'(burst.size()))
+      tb_error($sformatf("%s: %0d GrantAcks sunk for %0d grants", what, acks1 - acks0, burst.size()));
+    foreach (burst[i]) begin
+      if (mem_count(MEV_AR, burst[i], t0) != 1)
+        tb_error($sformatf("%s: line %h read from memory %0d times, expected once", what, burst[i],
+                           mem_count(MEV_AR, burst[i], t0)));
+      if (mem_first(MEV_AR, burst[i], t0) >= 0) ar_at.push_back(mem_first(MEV_AR, burst[i], t0));
+    end
+    ar_at.sort();
+    for (int i = 1; i < ar_at.size(); i++) if (ar_at[i] - ar_at[i-1] <= 2) close_ars++;
+    ref_check_inclusion(1'b1, 0);
+    // every line of the round reads back golden from another client
+    ids = {};
+    foreach (fill[i]) ids.push_back(push((round + 1) % NCL, OP_CHECK, fill[i]));
+    foreach (burst[i]) ids.push_back(push((i + 1) % NCL, OP_CHECK, burst[i]));
+    foreach (ids[i]) wait_op(ids[i], 50000);
+    wait_all_idle();
+    ref_check_inclusion(1'b1, 0);
+  end
+  if (close_ars == 0) tb_error("case not formed: no two memory reads of a burst within 2 cycles");
+  details = {details, $sformatf("per_client=%0d close_ars=%0d ", per_client, close_ars)};
+  end_check();
+endtask
+
+// ---------------------------------------------------------------------------------------
+// A prefetch between same-set acquires of a free set: client 0's demand misses at stride one
+// (bank-local lines) confirm its stream on the third, which sends prefetches of the next lines
+// (architecture, prefetcher); a few cycles after that third miss (0 to 9 over the rounds)
+// another client misses new tags of the set of the first prefetched line. A prefetch takes
+// S0 only when no A candidate goes and books no data cycles, so it can pass between two
+// same-set acquires, which the data booking keeps apart; every way of the set is invalid, so
+// prefetch and acquire want the same way unless each sees the other's. Every round uses sets
+// of its own, in a page of its own stream. Checked: inclusion after every round (an acquire's
+// line overwritten by the prefetch's fill loses its holder), one memory read per missed
+// line, one grant and one E per acquire, every line read back golden at the end.
+// ---------------------------------------------------------------------------------------
+task t_victim_ahead_prefetch();
+  int bank = NBANKS - 1;
+  int rounds = (len > 0) ? len : 40;
+  int burster = (NCL > 1) ? 1 : 0;
+  int nburst = (NMSHRS >= 6) ? 3 : 2;  // the stream's miss, the burst and one prefetch fit the MSHRs
+  int close1 = 0;
+  int acquires = 0;
+  longint grants0 = 0, acks0 = 0, grants1 = 0, acks1 = 0;
+  logic [31:0] pf_issued;
+  if (rounds > NSETS / 8 - 1) rounds = NSETS / 8 - 1;
+  l1_capacity = 64;
+  silent_pct = 0;
+  apb_write_ok(12'h014, 32'd0, "PF_THRESHOLD");
+  for (int c = 0; c < NCL; c++) begin
+    grants0 += mon_grants[c];
+    acks0 += mon_e_count[c];
+  end
+  for (int r = 0; r < rounds; r++) begin
+    int gap = r % 10;
+    u64 stream[$], burst[$];
+    int ids[$];
+    int set;
+    longint t0, pf_ar;
+    string what;
+    // eight bank-local lines from 8r: one page, sets no other round uses
+    for (int k = 0; k < 8; k++) begin
+      u64 idx = (u64'(16'h100) << SET_BITS) + u64'(8 * r + k);
+      stream.push_back(line_at(bank, int'(idx & u64'(NSETS - 1)), idx >> SET_BITS));
+    end
+    set = set_of(stream[3]);
+    what = $sformatf("round %0d (set %0d, gap %0d)", r, set, gap);
+    apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
+    for (int k = 0; k < 2; k++) begin
+      int id = push(0, OP_LOAD, stream[k]);
+      wait_op(id);
+    end
+    t0 = cycle;
+    ids.push_back(push(0, OP_LOAD, stream[2]));
+    tick(gap);
+    for (int j = 0; j < nburst; j++) begin
+      u64 line = line_at(bank, set, u64'(16'h800 + 4 * r + j));
+      burst.push_back(line);
+      ids.push_back(push(burster, (j % 2 == 0) ? OP_LOAD : OP_STORE, line, 8 * j, 8, ~u64'(line)));
+    end
+    acquires += ids.size() + 2;  // with the two demands waited for above
+    foreach (ids[i]) begin
+      wait_op(ids[i], 50000);
+      if (results[ids[i]].denied) tb_error($sformatf("%s: acquire %0d denied", what, i));
+    end
+    wait_all_idle();
+    tick(150);  // prefetches still in flight land
+    apb_write_ok(12'h010, 32'h0, "CTRL off");  // rereads below train no stream
+    tick(20);
+    foreach (burst[i])
+      if (mem_count(MEV_AR, burst[i], t0) != 1)
+        tb_error($sformatf("%s: line %h read from memory %0d times, expected once", what, burst[i],
+                           mem_count(MEV_AR, burst[i], t0)));
+    pf_ar = mem_first(MEV_AR, stream[3], t0);
+    if (pf_ar >= 0)
+      foreach (burst[i]) begin
+        longint a = mem_first(MEV_AR, burst[i], t0);
+        if (a >= 0 && ((a > pf_ar) ? a - pf_ar : pf_ar - a) <= 1) close1++;
+      end
+    ref_check_inclusion(1'b1, 0);
+  end
+  counter_read(CNT_PF_ISSUED, pf_issued);
+  for (int c = 0; c < NCL; c++) begin
+    grants1 += mon_grants[c];
+    acks1 += mon_e_count[c];
+  end
+  if (grants1 - grants0 != longint'(acquires))
+    tb_error($sformatf("%0d grants for %0d acquires", grants1 - grants0, acquires));
+  if (acks1 - acks0 != longint'(acquires)) tb_error($sformatf("%0d GrantAcks sunk for %0d grants", acks1 - acks0, acquires));
+  if (pf_issued == 0) tb_error("case not formed: PF_ISSUED is 0");
+  if (close1 == 0) tb_error("case not formed: no acquire's memory read within 1 cycle of the prefetch's");
+  details = {details, $sformatf("rounds=%0d pf_issued=%0d close_reads_1=%0d ", rounds, pf_issued, close1)};
+  end_check();
+endtask
+
+task run_fault2_test(input string name, output logic found);
+  found = 1'b1;
+  case (name)
+    "victim_ahead_free_ways": t_victim_ahead_free_ways();
+    "victim_ahead_prefetch": t_victim_ahead_prefetch();
+    default: found = 1'b0;
+  endcase
+endtask
