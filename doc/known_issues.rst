@@ -276,21 +276,28 @@ Implementation and test weaknesses
   retry waiters have no order check.
 - ``checkers-unproven``: bound assertions not yet shown firing by a deliberate
   test bug (``dv/faults`` has those that are): ``one_evictor_per_victim``, the
-  bank D-slot rules other than ``grant_holds_its_entry``, the D-lane rules,
-  the merge rules of the fill-queue and MSHR checkers, the memory R, port,
-  lane and one-burst rules, the A/C/E and DMA handshakes, the FIFO valid/ready
-  rules. ``victim_ignores_ahead`` (victim choice blind to the ops one and two
-  stages ahead) survives both ``miss_same_set_b2b`` and
-  ``victim_choice_ahead`` (prefetches between same-set acquires, one- and
-  two-way masks; same cycle count with and without the bug on min), so
-  ``make -C dv/faults`` fails; whether the state is reachable from the ports
-  is not decided (dv/faults/README.rst). ``make -C dv/faults`` was not run
-  whole on this RTL: a run on the previous RTL caught 8 of the 12 with their
-  named assertion, ``gack_reuses_taken``'s assertion fired but the script
-  missed it (fixed in ``run_fault.sh``, not rerun), and the run was stopped
-  before ``victim_ignores_locks`` and ``wake_youngest``. The planted fault
-  that issued AR for a line being forwarded from the writeback buffer was
-  never committed and needs writing again.
+  bank D-slot rules other than ``grant_holds_its_entry``, the D-lane rules
+  other than ``lane_one_client``, ``message_whole`` and
+  ``lane_beat_in_order``, the fabric's D-return rules, the merge rules of the
+  fill-queue and MSHR checkers other than ``one_memory_read_per_line``,
+  ``joined_mshr_owed_one_grant``, ``joins_only_under_an_s_lead`` and
+  ``fill_sharers_cover_requesters``, the maintenance engine's row rules (the
+  walk bug is caught by its test's DONE check), the memory R, port, lane and
+  one-burst rules, the A/C/E and DMA handshakes, the FIFO valid/ready rules.
+  ``one_mshr_per_line`` is no longer the first to fire for
+  ``victim_ignores_locks`` (``directory_includes_holders`` is). The planted
+  fault that issued AR for a line being forwarded from the writeback buffer
+  was never committed and needs writing again.
+- ``victim-ahead``: the deliberate bug ``victim_ignores_ahead`` (victim
+  choice blind to the ways of the ops in S3 and S4) is not caught, so
+  ``make -C dv/faults`` prints it as KNOWN. Three top-level tests written
+  for it (``victim_ahead_free_ways``, ``victim_ahead_prefetch``,
+  ``victim_ahead_clean_hit``) and the older ``miss_same_set_b2b`` and
+  ``victim_choice_ahead`` reach victim choice with same-set ops one and two
+  stages ahead, but in a scratch copy with a display beside the decision every
+  such miss (252 on min) already found those ways in the lock cam, so the bug
+  changes no decision in the cases run (dv/faults/README.rst). It may be
+  unreachable for victim choice; not proved (no equivalence check run).
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; no cover point
   counts two live writeback entries of one line (R19).

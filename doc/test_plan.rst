@@ -396,6 +396,29 @@ the mutants table. Status as run on the builds named.
        does not catch ``victim_ignores_ahead`` on min (dv/faults/README.rst);
        failed on default (testbench fault: burst tags overlapped between
        rounds with eight clients; fixed, not rerun); solo, crowd, max not run
+   * - Same-set misses into free ways: every client misses new tags of one
+       set at once while the set has invalid ways (never used, or Clean lines
+       released by their holder); golden data, one grant and one E per
+       acquire, one memory read per missed line, inclusion, reread golden;
+       formed: memory reads of the burst within 2 cycles
+     - ``victim_ahead_free_ways``
+     - passed on min with ``victim_ignores_ahead`` planted (seed 58817,
+       close reads 54); not yet run without it
+   * - A prefetch between same-set acquires of a free set: client 0's third
+       stride-one miss confirms its stream, another client misses new tags of
+       the first prefetched line's set 0 to 9 cycles later; inclusion each
+       round, one read per line, one grant and one E per acquire; formed:
+       PF_ISSUED and an acquire's read within 1 cycle of the prefetch's
+     - ``victim_ahead_prefetch``
+     - passed on min with ``victim_ignores_ahead`` planted (seed 6365, 160
+       prefetches, 19 reads within 1 cycle); not yet run without it
+   * - A miss right behind a clean hit of its set, its one allowed way
+       holding the hit's unacknowledged grant (0 to 3 cycles behind, AcquireS
+       and AcquireM hits); no probe against an open grant, inclusion, one
+       grant and one E per acquire; formed: hit with no read, miss read once
+     - ``victim_ahead_clean_hit``
+     - passed on min with ``victim_ignores_ahead`` planted (seed 48411,
+       formed 32 of 32); not yet run without it
    * - One client holds D ready low while it sends two or three Releases to
        one bank; ReleaseAck count, sink and per-bank order after the hold
      - ``release_ack_order``

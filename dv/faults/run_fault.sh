@@ -39,7 +39,7 @@ if [ "$kind" = unit ]; then
   logs="$copy/run.log $copy/build"
 else
   # -O0 as for the mutants: the build, not the short run, is most of the time
-  python3 -u "$copy/dv/run_tests.py" --build-root "$copy/build/t" --jobs 1 --units none --opt -O0 \
+  python3 -u "$copy/dv/run_tests.py" --build-root "$copy/build/t" --jobs 1 --units none --opt=-O0 \
     --build "$build_name:$spec" --only "$test" > "$copy/run.log" 2>&1
   status=$?
   logs="$copy/run.log $copy/build/t/$build_name/tb/logs"

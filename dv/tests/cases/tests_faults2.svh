@@ -180,11 +180,81 @@ task t_victim_ahead_prefetch();
   end_check();
 endtask
 
+// ---------------------------------------------------------------------------------------
+// A miss right behind a clean hit of the same set: the misser's partition mask allows one way,
+// so its first miss puts line L there; it releases L (Clean in L2, no holder); then another
+// client acquires L (a clean hit, granted from the pipe, and no victim until its E:
+// interface specification, grant acknowledgments) while the misser misses a new tag of the set
+// 0 to 3 cycles later. Its only candidate way holds the unacknowledged grant, so it must wait
+// on the set; taking L as its victim would probe the grantee before its E. The hitter alternates
+// between AcquireS and AcquireM. Checked: golden data, one grant and one E per acquire, no
+// probe against an open grant (client-port checker), inclusion each round, every line read back.
+// ---------------------------------------------------------------------------------------
+task t_victim_ahead_clean_hit();
+  int rounds = (len > 0) ? len : 32;
+  int misser = 0;
+  int hitter = (NCL > 1) ? 1 : 0;
+  int formed = 0;
+  int acquires = 0;
+  longint grants0 = 0, acks0 = 0, grants1 = 0, acks1 = 0;
+  l1_capacity = 64;
+  silent_pct = 0;
+  if (rounds > NSETS - 300) rounds = NSETS - 300;
+  for (int c = 0; c < NCL; c++) begin
+    grants0 += mon_grants[c];
+    acks0 += mon_e_count[c];
+  end
+  for (int r = 0; r < rounds; r++) begin
+    int bank = r % NBANKS, set = (300 + r) % NSETS;
+    int way = r % NWAYS;
+    int gap = (r / 2) % 4;
+    u64 line_l = line_in_set(bank, set, 8 * r);
+    u64 line_m = line_in_set(bank, set, 8 * r + 1);
+    int ids[$];
+    longint t0;
+    op_result_t res;
+    logic [63:0] v;
+    string what = $sformatf("round %0d (bank %0d set %0d way %0d, gap %0d)", r, bank, set, way, gap);
+    write_mask(misser, 32'(1) << way);
+    load(misser, line_l, 0, v, res);
+    do_op(misser, OP_RELEASE, line_l, res);
+    acquires++;
+    wait_all_idle();
+    tick(20);
+    t0 = cycle;
+    if (r % 2 == 0) ids.push_back(push(hitter, OP_LOAD, line_l, 8));
+    else ids.push_back(push(hitter, OP_STORE, line_l, 8, 8, ~u64'(line_l)));
+    tick(gap);
+    ids.push_back(push(misser, OP_LOAD, line_m, 16));
+    acquires += 2;
+    foreach (ids[i]) begin
+      wait_op(ids[i], 50000);
+      if (results[ids[i]].denied) tb_error($sformatf("%s: acquire %0d denied", what, i));
+    end
+    wait_all_idle();
+    tick(20);
+    if (mem_count(MEV_AR, line_l, t0) == 0 && mem_count(MEV_AR, line_m, t0) == 1) formed++;
+    ref_check_inclusion(1'b1, 0);
+    write_mask(misser, 32'((1 << NWAYS) - 1));
+  end
+  for (int c = 0; c < NCL; c++) begin
+    grants1 += mon_grants[c];
+    acks1 += mon_e_count[c];
+  end
+  if (grants1 - grants0 != longint'(acquires))
+    tb_error($sformatf("%0d grants for %0d acquires", grants1 - grants0, acquires));
+  if (acks1 - acks0 != longint'(acquires)) tb_error($sformatf("%0d GrantAcks sunk for %0d grants", acks1 - acks0, acquires));
+  if (formed == 0) tb_error("case not formed: no round served L as a hit and read M once");
+  details = {details, $sformatf("rounds=%0d formed=%0d ", rounds, formed)};
+  end_check();
+endtask
+
 task run_fault2_test(input string name, output logic found);
   found = 1'b1;
   case (name)
     "victim_ahead_free_ways": t_victim_ahead_free_ways();
     "victim_ahead_prefetch": t_victim_ahead_prefetch();
+    "victim_ahead_clean_hit": t_victim_ahead_clean_hit();
     default: found = 1'b0;
   endcase
 endtask
