@@ -2,5 +2,5 @@
 # file: rtl/pipe/pyl2_pipe_decide.sv
 # run: top min victim_ahead_prefetch
 # expect: inclusion
-# known: doc/known_issues.rst checkers-unproven: the lock cam already holds those ways
+# known: doc/known_issues.rst victim-ahead: the lock cam already holds those ways
 169s/candidates = part_ways & ~cam_i.set_locked_ways & ~ahead_ways;/candidates = part_ways \& ~cam_i.set_locked_ways;/

@@ -1,5 +1,5 @@
 // Top-level tests for deliberate checker bugs of dv/faults: same-set misses back to back
-// into free ways, so victim choice meets same-set misses one and two stages ahead.
+// (into free ways, behind a prefetch or a clean hit), and ReleaseAcks waiting deep in a bank.
 
 // ---------------------------------------------------------------------------------------
 // Same-set misses into free ways: every client misses new tags of one set in the same
@@ -249,12 +249,68 @@ task t_victim_ahead_clean_hit();
   end_check();
 endtask
 
+// ---------------------------------------------------------------------------------------
+// ReleaseAcks of one client waiting deep in one bank (interface specification, source and
+// sink): as release_ack_order, but with four to six Releases and ReleaseDatas to one bank
+// while the client holds d_ready low, so more acks wait than the client's D return can hold
+// and the bank must send the rest oldest first. Checked: no ack taken during the hold, every
+// ack after it, one per Release, matched per bank in release order by the client model and
+// the ReleaseAck-order checker; released data reads back golden.
+// ---------------------------------------------------------------------------------------
+task t_release_ack_order_deep();
+  int rounds = (len > 0) ? len : 6;
+  int formed = 0;
+  l1_capacity = 64;
+  for (int round = 0; round < rounds; round++) begin
+    int client = round % NCL;
+    int bank = round % NBANKS;
+    int n = 4 + round % 3;
+    u64 lines[$];
+    int ids[$];
+    longint t_free;
+    string what = $sformatf("round %0d (client %0d bank %0d, %0d releases)", round, client, bank, n);
+    for (int i = 0; i < n; i++) lines.push_back(line_in_set(bank, (120 + 7 * round + i) % NSETS, 700 + round));
+    foreach (lines[i]) begin
+      if (i % 2 == 0) store(client, lines[i], 8 * (i % 8), 64'hAD00_0000_0000_0000 + u64'(round << 8) + u64'(i));
+      else begin
+        logic [63:0] v;
+        op_result_t r;
+        load(client, lines[i], 0, v, r);
+      end
+    end
+    wait_all_idle();
+    tick(20);
+    tb_runner::d_hold[client] = 1'b1;
+    foreach (lines[i]) ids.push_back(push(client, OP_RELEASE, lines[i]));
+    tick(300);  // C is always sunk: every Release is in the bank by now, its ReleaseAck waiting
+    foreach (ids[i]) if (results[ids[i]].done) tb_error($sformatf("%s: ReleaseAck %0d taken while d_ready was low", what, i));
+    t_free = cycle;
+    tb_runner::d_hold[client] = 1'b0;
+    foreach (ids[i]) wait_op(ids[i], 5000);
+    begin
+      logic all_waiting = 1'b1;
+      foreach (ids[i]) if (results[ids[i]].done_cycle - t_free > longint'(4 * (n + 1) + 8)) all_waiting = 1'b0;
+      if (all_waiting) formed++;
+    end
+    wait_all_idle();
+    foreach (lines[i]) begin
+      int id = push((client + 1) % NCL, OP_CHECK, lines[i]);
+      wait_op(id);
+    end
+    wait_all_idle();
+  end
+  if (formed == 0) tb_error("case not formed: no round had all its ReleaseAcks waiting until D was free");
+  details = {details, $sformatf("rounds=%0d formed=%0d ", rounds, formed)};
+  end_check();
+endtask
+
 task run_fault2_test(input string name, output logic found);
   found = 1'b1;
   case (name)
     "victim_ahead_free_ways": t_victim_ahead_free_ways();
     "victim_ahead_prefetch": t_victim_ahead_prefetch();
     "victim_ahead_clean_hit": t_victim_ahead_clean_hit();
+    "release_ack_order_deep": t_release_ack_order_deep();
     default: found = 1'b0;
   endcase
 endtask
