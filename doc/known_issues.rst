@@ -275,19 +275,23 @@ Implementation and test weaknesses
   park decided in the pipe after its holder freed replays at once, and set and
   retry waiters have no order check.
 - ``checkers-unproven``: bound assertions not yet shown firing by a deliberate
-  test bug (``dv/faults`` has those that are): ``one_evictor_per_victim``, the
-  bank D-slot rules other than ``grant_holds_its_entry``, the D-lane rules
-  other than ``lane_one_client``, ``message_whole`` and
-  ``lane_beat_in_order``, the fabric's D-return rules, the merge rules of the
-  fill-queue and MSHR checkers other than ``one_memory_read_per_line``,
-  ``joined_mshr_owed_one_grant``, ``joins_only_under_an_s_lead`` and
-  ``fill_sharers_cover_requesters``, the maintenance engine's row rules (the
-  walk bug is caught by its test's DONE check), the memory R, port, lane and
-  one-burst rules, the A/C/E and DMA handshakes, the FIFO valid/ready rules.
-  ``one_mshr_per_line`` is no longer the first to fire for
-  ``victim_ignores_locks`` (``directory_includes_holders`` is). The planted
-  fault that issued AR for a line being forwarded from the writeback buffer
-  was never committed and needs writing again.
+  test bug (``dv/faults`` has those that are): ``one_evictor_per_victim``,
+  ``one_mshr_per_line`` (``victim_ignores_locks`` now trips
+  ``directory_includes_holders`` first), the bank D-slot rules other than
+  ``grant_holds_its_entry``, the D-lane rules other than ``lane_one_client``,
+  ``message_whole`` and ``lane_beat_in_order``, the fabric's D-return rules,
+  the merge rules of the fill-queue and MSHR checkers other than
+  ``one_memory_read_per_line``, ``joined_mshr_owed_one_grant``,
+  ``joins_only_under_an_s_lead`` and ``fill_sharers_cover_requesters``, the
+  maintenance engine's row rules, the memory R, port, lane and one-burst
+  rules, the A/C/E and DMA handshakes, the FIFO valid/ready rules. The walk
+  bug (a row op leaving out held ways) is caught by the pipe bench's
+  ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
+  passes with it, as its held way is valid and named anyway; no top-level
+  test holds an invalid way across a walk's row op. The planted fault that
+  issued AR for a line being forwarded from the writeback buffer was never
+  committed and needs writing again. ``make -C dv/faults`` has not run as one
+  invocation on this RTL (dv/faults/README.rst: four, every script run).
 - ``victim-ahead``: the deliberate bug ``victim_ignores_ahead`` (victim
   choice blind to the ways of the ops in S3 and S4) is not caught, so
   ``make -C dv/faults`` prints it as KNOWN. Three top-level tests written
@@ -296,8 +300,9 @@ Implementation and test weaknesses
   ``victim_choice_ahead`` reach victim choice with same-set ops one and two
   stages ahead, but in a scratch copy with a display beside the decision every
   such miss (252 on min) already found those ways in the lock cam, so the bug
-  changes no decision in the cases run (dv/faults/README.rst). It may be
-  unreachable for victim choice; not proved (no equivalence check run).
+  changes no decision in the cases run (dv/faults/README.rst); the three new
+  tests take the same cycle counts with and without it on min and on pnr. It
+  may be unreachable for victim choice; not proved (no equivalence check run).
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; no cover point
   counts two live writeback entries of one line (R19).
