@@ -199,7 +199,7 @@ task t_victim_ahead_clean_hit();
   longint grants0 = 0, acks0 = 0, grants1 = 0, acks1 = 0;
   l1_capacity = 64;
   silent_pct = 0;
-  if (rounds > NSETS - 300) rounds = NSETS - 300;
+  if (rounds > NSETS) rounds = NSETS;  // sets of their own: (300 + r) mod NSETS
   for (int c = 0; c < NCL; c++) begin
     grants0 += mon_grants[c];
     acks0 += mon_e_count[c];
