@@ -5,7 +5,10 @@
 THREADS ?= 1
 JOBS ?= 3
 FULL_THREADS ?= 2
-FULL_MEMORY_MB ?= 6144
+FULL_MEMORY_MB ?= 8192
+# the seen set's 2^27 slots (1 GiB) up front, never migrated: rumur takes this figure over 8 bytes
+# a slot and 64 a state; 75 % full at 100 million states, more than 8 GB holds anyway
+FULL_RUMUR_OPTS ?= --set-capacity 68719476736
 BUILD ?= ../../build/protocol
 MODEL := pyl2_coherence.m
 CHECK := ./check.sh
@@ -35,7 +38,8 @@ $(CONFIGS) $(LONG_CONFIGS):
 full_CONFIG := NUM_CLIENTS=3 NUM_LINES=2 NUM_MSHRS=2 NUM_FILLQ=1 NUM_GRANTACK=2 NUM_WB=2 \
   DMA_ON=false AMO_ON=false PF_ON=true MAX_REQUESTS=6
 full:
-	@THREADS=$(FULL_THREADS) MEMORY_MB=$(FULL_MEMORY_MB) OPT=-O2 $(CHECK) pass $(MODEL) $(BUILD) $@ -- \
+	@THREADS=$(FULL_THREADS) MEMORY_MB=$(FULL_MEMORY_MB) RUMUR_OPTS='$(FULL_RUMUR_OPTS)' OPT=-O2 \
+	  $(CHECK) pass $(MODEL) $(BUILD) $@ -- \
 	  $($@_CONFIG)
 
 mutants: $(addprefix mutant-,$(MUTANTS))

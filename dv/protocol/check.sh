@@ -34,6 +34,11 @@ if [ -n "$mutant" ]; then
   cmp -s "$src" "$src.orig" && die "$mutant does not apply to the model"
 fi
 
+# 48-bit pointers where the CPU has no 5-level paging: the stored back-pointer of each state
+# then fits with the rule number and the symmetry schedule in 8 bytes (64 bytes a state, not 72)
+if [ "$(uname -m)" = x86_64 ] && ! grep -qw la57 /proc/cpuinfo; then
+  rumur_opts="--pointer-bits 48 $rumur_opts"
+fi
 cflags="-std=c11 ${OPT:--O1}"  # -O1: the generated checker compiles in half the time of -O2
 [ "$(uname -m)" = x86_64 ] && cflags="$cflags -mcx16"  # 16-byte compare-and-swap for the seen set
 # shellcheck disable=SC2086

@@ -253,6 +253,66 @@ begin
 end;
 
 ------------------------------------------------------------------------------------------------
+-- data values relative to the line's latest one: the protocol only copies and compares data, so
+-- flipping every copy of one line gives an equivalent state; after each write of latest[l] all
+-- copies of l are flipped when latest[l] is 1 (latest is then always 0)
+
+procedure flip(var v: value_t);
+begin
+  if !isundefined(v) then v := 1 - v; end;
+end;
+
+-- a value that is never read again before it is overwritten is left undefined, so states that
+-- differ only in it are one: memory's copy once a newer value exists in a cache (it is written
+-- back before any read of memory), and the L2's copies once an L1 has stored into its M copy (M
+-- is never dropped silently, so the data comes back before the L2 copy is read); a read of such a
+-- value would be a stale read and is reported by rumur as a read of an undefined value
+procedure memory_stale(l: line_t);
+begin
+  undefine mem[l];
+end;
+
+procedure l2_stale(l: line_t);
+begin
+  memory_stale(l);
+  if way.valid & way.line = l then undefine way.data; end;
+  for f: fill_t do
+    if fillq[f].valid & fillq[f].line = l then undefine fillq[f].data; end;
+  end;
+end;
+
+procedure normalise(l: line_t);
+begin
+  if latest[l] = 1 then
+    for c: client_t do
+      flip(cl[c].line[l].data);
+      for i: 0..C_DEPTH-1 do
+        if i < cl[c].c.count & cl[c].c.entry[i].line = l then flip(cl[c].c.entry[i].data); end;
+      end;
+      for i: 0..D_DEPTH-1 do
+        if i < cl[c].d.count & cl[c].d.entry[i].line = l then flip(cl[c].d.entry[i].data); end;
+      end;
+    end;
+    if way.valid & way.line = l then flip(way.data); end;
+    for f: fill_t do
+      if fillq[f].valid & fillq[f].line = l then flip(fillq[f].data); end;
+    end;
+    for w: wb_t do
+      if wb[w].valid & wb[w].line = l then flip(wb[w].data); end;
+    end;
+    for m: mshr_t do
+      if mshr[m].kind != M_FREE & mshr[m].line = l then
+        flip(mshr[m].read_data);
+        flip(mshr[m].dma_data);
+      end;
+    end;
+    if dma_state != DMA_IDLE & dma_line = l then flip(dma_data); end;
+    flip(mem[l]);
+    latest[l] := 0;
+  end;
+end;
+
+------------------------------------------------------------------------------------------------
 -- bank helpers
 
 function way_holds(l: line_t): boolean;
@@ -611,6 +671,8 @@ begin
       way.dirty := true;
       way.owned := false;
       latest[l] := way.data;
+      memory_stale(l);
+      normalise(l);
     elsif r.kind = M_DMA_RD then
       assert way.data = latest[l] "DMA read returned a stale value";
       dma_done();
@@ -624,6 +686,8 @@ begin
       end;
       way.dirty := true;
       latest[l] := way.data;
+      memory_stale(l);
+      normalise(l);
       dma_done();
     end;
     clear_mshr(m);
@@ -680,6 +744,7 @@ begin
         mem[r.line] := r.dma_data;
       end;
       latest[r.line] := mem[r.line];
+      normalise(r.line);
       r.phase := PH_MEM_WR;
     else
       start_miss(m);
@@ -807,7 +872,7 @@ begin
     if e.primary_due & e.primary = FP_S & e.count = 1 then e.e_fixed := true; end;
     way.valid := true;
     way.line := l;
-    way.data := e.data;
+    if isundefined(e.data) then undefine way.data; else way.data := e.data; end;  -- stale copy
     way.dirty := e.dirty;
     for t: client_t do way.sharer[t] := e.sharer[t]; end;
     for i: 0..NUM_CLIENTS-1 do
@@ -911,6 +976,8 @@ ruleset c: client_t; l: line_t do
     ln.state := L1_M;  -- E to M is silent
     ln.data := 1 - ln.data;
     latest[l] := ln.data;
+    l2_stale(l);
+    normalise(l);
   end;
 
   rule "client drops clean line"
