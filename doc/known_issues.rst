@@ -70,22 +70,25 @@ Missed targets and unfinished checks
   arrays are a stand-in with zero data.
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines, 2
   data values, with secondary-miss merging and the prefetcher; AMO and DMA
-  off) runs as ``make protocol-full`` (2 threads, 6 GB) and has not finished:
-  39.4 million states explored, about 6 million queued and growing, 97.6 and
-  99.0 million rules fired on its two threads, no violation, after 8,210 s,
-  when it was stopped to free the machine. Rumur has no hash compaction and
-  stores each state whole (about 95 bytes with the seen set), so 6 GB holds
-  about 65 million states. CI runs ``make protocol``: two reduced
-  configurations of 3 clients and 1 line (``io`` with at most 2 requests
-  outstanding). The two-line run (``make -C dv/protocol eviction``, 2 clients,
-  one MSHR, 2 requests outstanding), in CI before merging entered the model,
-  left CI: with merging it exceeds CI's CPU budget (stopped unfinished at 5.76
-  million states); with 1 request outstanding its 1.83 million states pass
-  every invariant, but covers it cannot reach stop rumur before the liveness
-  pass. So no two-line configuration is checked to completion now. The model
-  admits joins until the FILL pass, a superset of the RTL's window (which
-  closes at the first R beat); the model merges some bank passes into single
-  steps (dv/protocol/README.rst).
+  off) runs as ``make protocol-full`` (2 threads, 8 GB) and has not finished.
+  With the model's two data reductions (values relative to each line's
+  latest, dead copies undefined; dv/protocol/README.rst) and 64 bytes a state
+  it explored 7.25 million states (15.9 million rules fired, 0.5 to 0.6
+  million queued, no violation) in 518 s, 14,000 states a second, and was
+  stopped there because the machine's available memory fell under 3 GB; it
+  was not started again, as the machine did not have 12 GB available again.
+  The run before the reductions stopped unfinished at 39.4 million states
+  after 8,210 s. Rumur has no hash compaction; 8 GB holds about 100 million
+  states. CI runs ``make protocol``: two reduced configurations of 3 clients
+  and 1 line (``io`` with at most 2 requests outstanding). No two-line
+  configuration is in CI: ``make -C dv/protocol eviction`` (2 clients, one
+  MSHR, 2 requests outstanding) now explores to the end (4,273,385 states, no
+  invariant, assertion or deadlock failure) but takes 488 CPU-seconds, past
+  the 3 CPU-minutes CI may add; in that run two covers out of its reach
+  stopped rumur before its liveness pass, and ``make eviction`` now drops
+  them. The model admits joins until the FILL pass, a superset of the RTL's
+  window (which closes at the first R beat); the model merges some bank
+  passes into single steps (dv/protocol/README.rst).
 - ``ci-time``: ``.ci/run`` on a clean clone of this RTL's predecessor (the same RTL
   but for the fixes of the formal harnesses, the mutants table, the fabric
   bench bound and the bank checker's bound) measured lint 4.7 CPU minutes

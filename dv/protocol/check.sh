@@ -27,6 +27,16 @@ for setting in "$@"; do
   sed -i "s/^  $const: [^;]*;/  $const: $value;/" "$src"
 done
 
+# covers this configuration cannot reach (its features are off), by a fragment of their text, each
+# matching exactly one cover; dropped before the run, as rumur skips liveness after an unhit cover
+old_ifs=$IFS IFS='|'
+for fragment in ${DROP_COVERS:-}; do
+  [ "$(grep -c "cover \"[^\"]*$fragment[^\"]*\"" "$src")" = 1 ] || die "cover '$fragment' not found once in $model"
+  sed -i "s/cover \"[^\"]*$fragment[^\"]*\" [^;]*;/assert true \"cover dropped here\";/" "$src"
+  echo "$name:   cover \"...$fragment...\": dropped, out of reach in this configuration"
+done
+IFS=$old_ifs
+
 # seeded bug: the sed script must change the model
 if [ -n "$mutant" ]; then
   cp "$src" "$src.orig"
