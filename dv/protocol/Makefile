@@ -20,6 +20,8 @@ eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 NUM_MSHRS=1 DMA_ON=false AMO_ON=fal
   MAX_REQUESTS=2 NUM_GRANTACK=1 NUM_WB=1
 # covers out of reach there (prefetch off; a join that meets a parked request needs 3 requests)
 eviction_DROP := adopts a prefetch|parks on an open fill
+# -O2 halves its run time (the compile takes twice as long as at -O1, which suits the short runs)
+eviction_OPT := -O2
 CONFIGS := races io
 # outside `make protocol` (CI): more than CI's CPU budget with merging (README.rst)
 LONG_CONFIGS := eviction
@@ -34,7 +36,8 @@ all protocol:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(CONFIGS)
 
 $(CONFIGS) $(LONG_CONFIGS):
-	@THREADS=$(THREADS) DROP_COVERS='$($@_DROP)' $(CHECK) pass $(MODEL) $(BUILD) $@ -- $($@_CONFIG)
+	@THREADS=$(THREADS) DROP_COVERS='$($@_DROP)' OPT='$(or $($@_OPT),$(OPT))' $(CHECK) pass $(MODEL) $(BUILD) $@ -- \
+	  $($@_CONFIG)
 
 # the requirements' configuration, 3 clients, 2 lines, 2 data values, in one run (README.rst)
 full_CONFIG := NUM_CLIENTS=3 NUM_LINES=2 NUM_MSHRS=2 NUM_FILLQ=1 NUM_GRANTACK=2 NUM_WB=2 \
