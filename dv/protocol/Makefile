@@ -5,7 +5,10 @@
 THREADS ?= 1
 JOBS ?= 3
 FULL_THREADS ?= 2
-FULL_MEMORY_MB ?= 6144
+FULL_MEMORY_MB ?= 8192
+# the seen set's 2^27 slots (1 GiB) up front, never migrated: rumur takes this figure over 8 bytes
+# a slot and 64 a state; 75 % full at 100 million states, more than 8 GB holds anyway
+FULL_RUMUR_OPTS ?= --set-capacity 68719476736
 BUILD ?= ../../build/protocol
 MODEL := pyl2_coherence.m
 CHECK := ./check.sh
@@ -15,6 +18,10 @@ races_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=false AMO_ON=true
 io_CONFIG := NUM_CLIENTS=3 NUM_LINES=1 DMA_ON=true AMO_ON=false MAX_REQUESTS=2
 eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 NUM_MSHRS=1 DMA_ON=false AMO_ON=false PF_ON=false \
   MAX_REQUESTS=2 NUM_GRANTACK=1 NUM_WB=1
+# covers out of reach there (prefetch off; a join that meets a parked request needs 3 requests)
+eviction_DROP := adopts a prefetch|parks on an open fill
+# -O2 halves its run time (the compile takes twice as long as at -O1, which suits the short runs)
+eviction_OPT := -O2
 CONFIGS := races io
 # outside `make protocol` (CI): more than CI's CPU budget with merging (README.rst)
 LONG_CONFIGS := eviction
@@ -29,13 +36,15 @@ all protocol:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(CONFIGS)
 
 $(CONFIGS) $(LONG_CONFIGS):
-	@THREADS=$(THREADS) $(CHECK) pass $(MODEL) $(BUILD) $@ -- $($@_CONFIG)
+	@THREADS=$(THREADS) DROP_COVERS='$($@_DROP)' OPT='$(or $($@_OPT),$(OPT))' $(CHECK) pass $(MODEL) $(BUILD) $@ -- \
+	  $($@_CONFIG)
 
 # the requirements' configuration, 3 clients, 2 lines, 2 data values, in one run (README.rst)
 full_CONFIG := NUM_CLIENTS=3 NUM_LINES=2 NUM_MSHRS=2 NUM_FILLQ=1 NUM_GRANTACK=2 NUM_WB=2 \
   DMA_ON=false AMO_ON=false PF_ON=true MAX_REQUESTS=6
 full:
-	@THREADS=$(FULL_THREADS) MEMORY_MB=$(FULL_MEMORY_MB) OPT=-O2 $(CHECK) pass $(MODEL) $(BUILD) $@ -- \
+	@THREADS=$(FULL_THREADS) MEMORY_MB=$(FULL_MEMORY_MB) RUMUR_OPTS='$(FULL_RUMUR_OPTS)' OPT=-O2 \
+	  $(CHECK) pass $(MODEL) $(BUILD) $@ -- \
 	  $($@_CONFIG)
 
 mutants: $(addprefix mutant-,$(MUTANTS))
