@@ -26,7 +26,12 @@ module pyl2_csr_flat
     input logic     [      BANKS-1:0]                    bank_injected_i,
 
     output cfg_t cfg_o,
-    output logic irq_o
+    output logic irq_o,
+
+    output logic     cmo_start_o,
+    output cmo_cmd_t cmo_cmd_o,
+    input  logic     cmo_finish_i,
+    input  logic     cmo_error_i
 );
   pyl2_csr #(
       .FABRIC_ERR_SRCS(CLIENTS),
@@ -51,6 +56,10 @@ module pyl2_csr_flat
       .dma_err_i      (dma_err_i),
       .bank_injected_i(bank_injected_i),
       .cfg_o          (cfg_o),
-      .irq_o          (irq_o)
+      .irq_o          (irq_o),
+      .cmo_start_o    (cmo_start_o),
+      .cmo_cmd_o      (cmo_cmd_o),
+      .cmo_finish_i   (cmo_finish_i),
+      .cmo_error_i    (cmo_error_i)
   );
 endmodule

@@ -26,6 +26,7 @@ module pyl2_data_flat
     output word_mask_t                   rd_ue_o,
     input  logic                         inject_arm_i,
     input  logic                         inject_double_i,
+    input  logic                         inject_tag_i,
     output logic                         injected_o
 );
   pyl2_data_if data_bus ();
@@ -54,6 +55,7 @@ module pyl2_data_flat
       .data(data_bus),
       .inject_arm_i(inject_arm_i),
       .inject_double_i(inject_double_i),
+      .inject_tag_i(inject_tag_i),
       .injected_o(injected_o)
   );
 endmodule

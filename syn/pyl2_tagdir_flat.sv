@@ -14,7 +14,11 @@ module pyl2_tagdir_flat
     input  logic      wr_valid_i,
     input  set_t      wr_set_i,
     input  tag_row_t  wr_row_i,
-    output logic      init_done_o
+    output logic      init_done_o,
+
+    input  logic       inject_arm_i,
+    input  logic [3:0] inject_way_i,
+    output logic       injected_o
 );
   pyl2_tagdir_if tagdir_bus ();
 
@@ -28,8 +32,11 @@ module pyl2_tagdir_flat
   assign init_done_o = tagdir_bus.init_done;
 
   pyl2_tagdir u_tagdir (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .tagdir(tagdir_bus)
+      .tagdir(tagdir_bus),
+      .inject_arm_i(inject_arm_i),
+      .inject_way_i(inject_way_i),
+      .injected_o(injected_o)
   );
 endmodule
