@@ -134,20 +134,25 @@ Missed targets and unfinished checks
   (R lane valid and tag against the primary's MSHR, then the decision) and
   the row answer of walks were not timed.
 - ``pnr``: the pnr build is 3.7 times the 40,000-cell line, so ``make pnr``
-  lays it out unit by unit (syn/README.rst). Two units are routed, each with
-  no router DRC violation and no unrouted net, on older RTL: csr (8,374 cells,
-  worst setup slack +1164.0 ps slow corner and +1672.9 ps fast, hold +52.9 ps
-  and +1.1 ps) and tagdir (4,060 cells with 20 macros, setup +698.4 ps and
-  +1430.3 ps, hold +55.9 ps and +3.2 ps); both units changed since (the
-  ERR_INJECT fields, the tag-parity injection). The data unit's detail
-  routing ran out of memory; pipe, mshr, fabric (with the I/O adapter), mem,
-  cmo and pf are not laid out. No layout was run in this session (memory
-  taken by the tests).
-- ``gatesim``: ``make pnr-gatesim`` (the pnr build's netlist in Icarus) was
-  not rerun on this RTL: its synthesis first stopped at the flow's
-  inferred-memory check (``synth``), and the rerun was stopped with the
-  default synthesis to free memory. Its last pass predates the DMA port,
-  maintenance engine, prefetcher, merging and D lanes.
+  lays it out unit by unit (syn/README.rst); every unit now has its layout
+  wrapper or flat ports. On this RTL the csr unit was started
+  (``make pnr-check PNR_UNIT=csr NUM_CORES=2``, 8,693 cells after
+  synthesis) and had not finished when this list was written: @CSR_STATE@
+  The machine ran at a load average of 15 to 28 on 8 cores with at times no
+  memory available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the
+  I/O adapter) and data are not laid out on this RTL. On older RTL csr
+  (8,374 cells, setup +1164.0 / +1672.9 ps, hold +52.9 / +1.1 ps at WC / BC)
+  and tagdir (4,060 cells with 20 macros, setup +698.4 / +1430.3 ps, hold
+  +55.9 / +3.2 ps) were routed with no DRC violation and no unrouted net;
+  their wrappers then left the maintenance engine's ports of csr and the
+  tag-parity injection of tagdir unconnected, so that logic was trimmed from
+  those layouts. The data unit's detail routing ran out of memory.
+  A unit laid out alone sees 30% of the cycle at each port, so a path that
+  crosses units with less logic than that in the real bank can still fail
+  here; none has been seen yet.
+- ``gatesim``: ``make pnr-gatesim`` was started on this RTL (its
+  ``pnr-synth`` of the whole pnr build first); @GATESIM_STATE@ Its last pass
+  predates the DMA port, maintenance engine, prefetcher, merging and D lanes.
 - ``release``: release 1.0 is not claimed: ``make synth``, ``make pnr`` and the
   gate-level test have not run on this RTL, and completion of every acquire
   is not proved.

@@ -122,6 +122,23 @@ build unless noted); the figures below were taken with its runner
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | on older RTL: csr unit 8,374 cells and tagdir unit 4,060 cells with 20 macros routed with 0 DRC violations and positive setup and hold slack at both corners (`make pnr-check PNR_UNIT=csr`, `PNR_UNIT=tagdir`); other units not routed (known issue `pnr`) |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | not run on this RTL (known issue `gatesim`) |
 
+Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
+ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
+and fast corner BC; syn/README.rst says why unit by unit):
+
+| unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
+|---|---|---|---|---|---|---|---|
+| csr | | | | | | | running |
+| pf | | | | | | | not run |
+| mem | | | | | | | not run |
+| tagdir | | | | | | | not run on this RTL |
+| cmo | | | | | | | not run |
+| evict | | | | | | | not run |
+| mshr | | | | | | | not run |
+| pipe | | | | | | | not run |
+| fabric with the I/O adapter | | | | | | | not run |
+| data | | | | | | | not run (detail route ran out of memory on older RTL) |
+
 ## Tools
 
 Verilator 5.052, slang, Yosys with `read_slang`, rumur, SymbiYosys,
