@@ -137,8 +137,10 @@ Missed targets and unfinished checks
   lays it out unit by unit (syn/README.rst); every unit now has its layout
   wrapper or flat ports. On this RTL the csr unit was started
   (``make pnr-check PNR_UNIT=csr NUM_CORES=2``, 8,693 cells after
-  synthesis) and had not finished when this list was written: @CSR_STATE@
-  The machine ran at a load average of 15 to 28 on 8 cores with at times no
+  synthesis) and had not finished when this list was written: floorplan,
+  placement, CTS and global route passed; detailed routing was at 131 DRC
+  violations after its fourth iteration (2,271 after the first), 65 minutes
+  in, so no routing or timing figure is final. The machine ran at a load average of 15 to 28 on 8 cores with at times no
   memory available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the
   I/O adapter) and data are not laid out on this RTL. On older RTL csr
   (8,374 cells, setup +1164.0 / +1672.9 ps, hold +52.9 / +1.1 ps at WC / BC)
@@ -149,10 +151,12 @@ Missed targets and unfinished checks
   those layouts. The data unit's detail routing ran out of memory.
   A unit laid out alone sees 30% of the cycle at each port, so a path that
   crosses units with less logic than that in the real bank can still fail
-  here; none has been seen yet.
-- ``gatesim``: ``make pnr-gatesim`` was started on this RTL (its
-  ``pnr-synth`` of the whole pnr build first); @GATESIM_STATE@ Its last pass
-  predates the DMA port, maintenance engine, prefetcher, merging and D lanes.
+  here.
+- ``gatesim``: ``make pnr-gatesim`` passes on this RTL (pnr build; no
+  unknown control output in the 2,000 cycles after reset from X, one AcquireS
+  miss with its four GrantData beats checked), but it covers reset and that
+  one miss only: no probe, writeback, DMA transfer, APB access or error, no
+  SDF timing, and no run of the default build's netlist (syn/README.rst).
 - ``release``: release 1.0 is not claimed: ``make synth``, ``make pnr`` and the
   gate-level test have not run on this RTL, and completion of every acquire
   is not proved.
