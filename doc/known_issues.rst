@@ -120,6 +120,10 @@ Missed targets and unfinished checks
   (1,181,992 cells, 424 macros, worst setup slack +860.8 ps slow corner) are
   of RTL without the DMA port, maintenance engine, prefetcher, merging and D
   lanes. The miss-path changes were timed per unit only (``timing-miss-path``).
+  A ``make synth NUM_CORES=2`` run on this RTL had not ended when this list
+  was written: after 2.5 hours the bank module's generic synthesis was done
+  and ``pyl2_top``'s was in Yosys's optimisation passes, before ABC mapping
+  (90 minutes on the previous RTL); no cell count or slack from it yet.
 - ``timing-miss-path``: three changed units were synthesized and timed alone
   (ORFS synthesis and netlist STA with ``PYL2_TOP`` set to the unit, default
   build, the SDC's port delays, pin loads only): ``pyl2_mem_rd`` +640.2 ps

@@ -118,7 +118,7 @@ build unless noted); the figures below were taken with its runner
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | not completed over all seven builds on this RTL (known issue `coverage`); default, min, odd and pnr merged: 98.8% lines, 98.0% branches, 15 of 15 cover points |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (28 rows in the `.ci/run` of this RTL, 13.1 minutes wall and 37.3 CPU minutes; `m03` and `m24` rerun after their table fixes, doc/coverage.rst) |
 | CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not measured end to end on this RTL (known issue `ci-time`): lint 4.7, elab 51.9 (29 minutes wall), protocol 4.8, formal 15.2, mutants 37.3 CPU minutes; coverage stage not completed |
-| synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not run on this RTL (known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
+| synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not finished on this RTL (in synthesis after 2.5 hours; known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: no unit routed on this RTL (table below, known issue `pnr`); on older RTL csr (8,374 cells) and tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive setup and hold slack at both corners |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 363,565 cells; reset and one miss only, known issue `gatesim`) |
 
