@@ -163,9 +163,10 @@ Implementation and test weaknesses
   is taken by the fill entry before the grant's first beat; a short table
   holds that grant back (no OUT_RETRY). Merged grants leave in MSHR
   allocation order, which is the order the requests reached the bank.
-- ``merge-tests``: ``merge_gack_short`` never has every grant-ack entry in use
-  at once (at most 4 to 8 unacknowledged grants against 4 to 16 entries), so
-  a fill waiting for a grant-ack entry is reached only by the MSHR unit bench.
+- ``merge-tests``: ``merge_gack_short`` holds E 600 to 900 cycles and has
+  every grant-ack entry of its bank in use at once on the builds it ran on
+  after that change (min 4 of 4, max 32 of 32 unacknowledged grants); that a
+  fill then waits for an entry is not seen at the ports.
   Adopt is reached at the top level by ``merge_adopt_prefetch`` (4 of 4 rounds
   met the prefetch in flight); ``bench_adopt_latency`` measured none on
   default. ``merge_join_fill_pass``'s sweep around the first R beat joined 0
