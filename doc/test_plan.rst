@@ -491,8 +491,9 @@ shown that it fails on a D return that blocks a bank.
        waits behind it (ProbeS to the writer)
      - ``merge_acquirem_parks``
      - spec secondary misses, "once a request waits, no later request joins"
-   * - PF_EN, trained stream; a demand (AcquireS, then AcquireM) of the line
-       whose prefetch is in flight (700-cycle memory): GrantData E or M, one
+   * - PF_EN, trained stream that walks on against a 700-cycle memory until a
+       prefetch read leaves; a demand (AcquireS, then AcquireM) of the line
+       whose prefetch is in flight: GrantData E or M, one
        memory read, PF_USEFUL +1, a later acquire of the line counts nothing
      - ``merge_adopt_prefetch``
      - spec secondary misses, adopt row; registers, PF_USEFUL
@@ -543,9 +544,11 @@ shown that it fails on a D return that blocks a bank.
        primaries and of secondaries accepted before the primary's grant
      - ``bench_merge_stream`` (default)
      - architecture changes, merging figures
-   * - One client streaming with two acquires in flight, PF_EN: mean
-       A-to-first-D cycles of demands that met their prefetch in flight,
-       against plain misses
+   * - One client walking fresh pages a line at a time, PF_EN, 64-cycle
+       memory, demanding each prefetch read seen at the memory port while it
+       is in flight: mean A-to-first-D cycles of demands that met their
+       prefetch in flight, against plain misses; fails if none met one or
+       PF_USEFUL rose by less than their number
      - ``bench_adopt_latency`` (default)
      - architecture changes, merging figures
    * - One client, then eight, streaming with two acquires in flight each,

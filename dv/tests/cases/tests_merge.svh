@@ -188,6 +188,7 @@ endtask
 // counts it once; a later hit on the line counts nothing (the line is not marked prefetched)
 // ---------------------------------------------------------------------------------------
 task t_merge_adopt_prefetch();
+  localparam int WALK_STEP = 40;  // cycles between the stream's demands after training
   int demander = (NCL > 1) ? 1 : 0;
   int formed = 0;
   apb_write_ok(REG_PF_THRESHOLD, 32'd0, "PF_THRESHOLD");
@@ -198,11 +199,12 @@ task t_merge_adopt_prefetch();
   for (int round = 0; round < 4; round++) begin
     u64 base = 64'h5A_0000 + 64'(round) * 64'h1000;  // a fresh 4 KiB page (64 lines) each round
     logic demanded[u64];
-    int train = 4 * NBANKS;
+    int train = 2 * NBANKS;  // two misses per bank set its stride; the next miss prefetches
     logic is_store = round % 2 == 1;
     string what = $sformatf("adopt round %0d (%s)", round, is_store ? "AcquireM" : "AcquireS");
     logic [31:0] useful0, useful1, useful2;
     longint t_slow, t_wait;
+    int next_line, seen_events;
     u64 target = 0;
     logic found = 1'b0;
     int id;
@@ -218,27 +220,37 @@ task t_merge_adopt_prefetch();
     end
     wait_all_idle();
     tick(300);  // prefetches of the training land
-    // the next demand trains again; its prefetches meet a slow memory
+    // the stream goes on against a slow memory, a line every WALK_STEP cycles to the end of
+    // the page, until a prefetch read (a line no client asked for) leaves for memory
     mem_lat_min = 700;
     mem_lat_max = 700;
     t_slow = cycle;
-    demanded[base + u64'(train)] = 1'b1;
-    id = push(0, OP_LOAD, base + u64'(train));
-    t_wait = cycle;
+    next_line = train;
+    seen_events = mem_events.size();
+    t_wait = cycle - longint'(WALK_STEP);
     while (!found && cycle - t_wait < 3000) begin
+      if (next_line < 64 && cycle - t_wait >= longint'(WALK_STEP)) begin
+        demanded[base + u64'(next_line)] = 1'b1;
+        void'(push(0, OP_LOAD, base + u64'(next_line)));
+        next_line++;
+        t_wait = cycle;
+      end
       tick(1);
-      foreach (mem_events[i])
+      for (int i = seen_events; i < mem_events.size(); i++)
         if (mem_events[i].kind == MEV_AR && mem_events[i].at >= t_slow && !demanded.exists(mem_events[i].line)) begin
           target = mem_events[i].line;
           found = 1'b1;
           break;
         end
+      seen_events = mem_events.size();
     end
     if (!found) begin
-      tb_error($sformatf("%s: case not formed: no prefetch read in 3000 cycles", what));
-      wait_op(id, 5000);
+      tb_error($sformatf("%s: case not formed: no prefetch read while the stream walked lines %0d to %0d of its page",
+                         what, train, next_line - 1));
+      wait_all_idle();
       continue;
     end
+    tick(100);  // walk demands that hit lines the training prefetched count PF_USEFUL first
     counter_read(CNT_PF_USEFUL, useful0);
     id = push(demander, is_store ? OP_STORE : OP_LOAD, target, 8, 8, 64'hAD09_0000_0000_0000 + 64'(round));
     wait_op(id, 5000);
@@ -650,31 +662,50 @@ task b_merge_stream();
   details = {details, $sformatf("lines=%0d reads=%0d secondaries=%0d ", distinct, reads, sec_n)};
 endtask
 
-// One client streams with two acquires in flight, PF_EN: mean A-to-first-D latency of
-// demands that met their line's prefetch in flight (read before the demand, data after it)
-// against demands that missed (read after the demand)
+// One client walks fresh 4 KiB pages a line at a time, PF_EN, 64-cycle memory: its misses
+// train each bank's stride, and every prefetch read seen at the memory port (a read of a line
+// no client asked for) is demanded by the same client at once, while the read is in flight.
+// Mean A-to-first-D latency of demands that met their line's prefetch in flight (read before
+// the demand, data after it) against demands that missed (read after the demand)
 task b_adopt_latency();
-  int window = 6000 + len;
+  int pages = 6 + len / 64;
   longint adopt_sum = 0, adopt_n = 0, miss_sum = 0, miss_n = 0;
+  logic asked[u64];
+  int seen_events = 0;
+  logic [31:0] useful0, useful1;
   mem_fixed = 1'b1;
-  stream_mode = 1'b1;
-  l1_capacity = 8;
+  l1_capacity = 64;
   silent_pct = 100;
-  max_outstanding = 2;  // MSHRs stay free for prefetches (PF_THRESHOLD 0)
-  stream_base[0] = 64'h240_0000;
-  rnd_issue_pct[0] = 100;
+  fill_read_check = 1'b1;
   apb_write_ok(REG_PF_THRESHOLD, 32'd0, "PF_THRESHOLD");
   apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
+  counter_read(CNT_PF_USEFUL, useful0);
   grant_log_on = 1'b1;
-  rnd_ops[0] = 100000000;
-  tick(window);
-  rnd_ops[0] = 0;
+  for (int p = 0; p < pages; p++)
+    for (int k = 0; k < 64; k++) begin
+      u64 line = 64'h240_0000 + 64'(p) * 64'h40 + u64'(k);
+      int id;
+      if (asked.exists(line)) continue;  // demanded already as a prefetch in flight
+      asked[line] = 1'b1;
+      id = push(0, OP_LOAD, line);
+      while (!results[id].done) begin
+        tick(1);
+        for (int i = seen_events; i < mem_events.size(); i++)
+          if (mem_events[i].kind == MEV_AR && !asked.exists(mem_events[i].line)) begin
+            asked[mem_events[i].line] = 1'b1;
+            void'(push(0, OP_LOAD, mem_events[i].line));
+          end
+        seen_events = mem_events.size();
+      end
+    end
   wait_all_idle();
   grant_log_on = 1'b0;
+  tick(30);
+  counter_read(CNT_PF_USEFUL, useful1);
   apb_write_ok(12'h010, 32'h0, "CTRL off");
   foreach (grant_log[i]) begin
     grant_rec_t g = grant_log[i];
-    longint ar = -1, r_first = -1;
+    longint ar = -1;
     foreach (mem_events[j])
       if (mem_events[j].kind == MEV_AR && mem_events[j].line == g.line) begin
         ar = mem_events[j].at;
@@ -689,14 +720,17 @@ task b_adopt_latency();
       adopt_n++;
     end
   end
+  // each adopting demand is the first served from its prefetched line (interface, counters)
+  if (useful1 - useful0 < 32'(adopt_n))
+    tb_error($sformatf("PF_USEFUL went up by %0d for %0d demands that met their prefetch in flight", useful1 - useful0,
+                       adopt_n));
   if (adopt_n == 0 || miss_n == 0)
     tb_error($sformatf("adopt latency measured nothing: %0d demands met a prefetch in flight, %0d missed", adopt_n, miss_n));
   else begin
     figure("adopt_latency_cycles", real'(adopt_sum) / real'(adopt_n), "none", 1'b1);
     figure("plain_miss_latency_cycles", real'(miss_sum) / real'(miss_n), "none", 1'b1);
   end
-  details = {details, $sformatf("adopts=%0d misses=%0d ", adopt_n, miss_n)};
-  max_outstanding = NSRC;
+  details = {details, $sformatf("adopts=%0d misses=%0d pf_useful=%0d ", adopt_n, miss_n, useful1 - useful0)};
 endtask
 
 // Streams with two acquires in flight per client, one client and then every client, PF_EN
