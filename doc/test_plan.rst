@@ -402,7 +402,7 @@ the mutants table. Status as run on the builds named.
        acquire, one memory read per missed line, inclusion, reread golden;
        formed: memory reads of the burst within 2 cycles
      - ``victim_ahead_free_ways``
-     - pass on min (54 close reads), pnr (132) and odd (123); with
+     - pass on min (54 close reads), pnr (132), odd (123) and solo (52); with
        ``victim_ignores_ahead`` planted, min and pnr take the same cycle
        counts: not caught
    * - A prefetch between same-set acquires of a free set: client 0's third
@@ -411,15 +411,15 @@ the mutants table. Status as run on the builds named.
        round, one read per line, one grant and one E per acquire; formed:
        PF_ISSUED and an acquire's read within 1 cycle of the prefetch's
      - ``victim_ahead_prefetch``
-     - pass on min (160 prefetches, 19 reads within 1 cycle), pnr (160, 26)
-       and odd (160, 18); with ``victim_ignores_ahead`` planted, min and pnr
+     - pass on min (160 prefetches, 19 reads within 1 cycle), pnr (160, 26),
+       odd (160, 18) and solo (7 rounds: 11, 5); with ``victim_ignores_ahead`` planted, min and pnr
        take the same cycle counts: not caught
    * - A miss right behind a clean hit of its set, its one allowed way
        holding the hit's unacknowledged grant (0 to 3 cycles behind, AcquireS
        and AcquireM hits); no probe against an open grant, inclusion, one
        grant and one E per acquire; formed: hit with no read, miss read once
      - ``victim_ahead_clean_hit``
-     - pass on min, pnr and odd (32 of 32 formed); with
+     - pass on min, pnr, odd and solo (32 of 32 formed); with
        ``victim_ignores_ahead`` planted, min and pnr take the same cycle
        counts: not caught
    * - One client holds D ready low while it sends two or three Releases to
@@ -430,7 +430,7 @@ the mutants table. Status as run on the builds named.
        ReleaseDatas waiting while D is held, more than the client's D return
        holds, so the bank picks the order of the rest
      - ``release_ack_order_deep``
-     - pass on min, pnr and odd (6 of 6 rounds formed); catches
+     - pass on min, pnr, odd and solo (6 of 6 rounds formed); catches
        ``d_return_youngest`` on min
    * - Three atomics miss into one set where each client may use one way;
        each completes, its line read once
