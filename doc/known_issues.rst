@@ -73,22 +73,23 @@ Missed targets and unfinished checks
   off) runs as ``make protocol-full`` (2 threads, 8 GB) and has not finished.
   With the model's two data reductions (values relative to each line's
   latest, dead copies undefined; dv/protocol/README.rst) and 64 bytes a state
-  it explored 7.25 million states (15.9 million rules fired, 0.5 to 0.6
-  million queued, no violation) in 518 s, 14,000 states a second, and was
-  stopped there because the machine's available memory fell under 3 GB; it
-  was not started again, as the machine did not have 12 GB available again.
-  The run before the reductions stopped unfinished at 39.4 million states
-  after 8,210 s. Rumur has no hash compaction; 8 GB holds about 100 million
-  states. CI runs ``make protocol``: two reduced configurations of 3 clients
-  and 1 line (``io`` with at most 2 requests outstanding). No two-line
+  it was stopped at 05:00 UTC after 3,659 s (5,687 CPU-seconds): 39,330,000
+  states explored, 197.8 million rules fired, 11.0 million states queued and
+  growing, 3.52 GB peak resident, no violation. Its liveness pass (progress:
+  every acquire gets its grant, no deadlock) was never reached. The run
+  before the reductions stopped unfinished at 39.4 million states after
+  8,210 s. Rumur has no hash compaction; 8 GB holds about 100 million states.
+  CI runs ``make protocol``: two reduced configurations of 3 clients and 1
+  line (``io`` with at most 2 requests outstanding). No two-line
   configuration is in CI: ``make -C dv/protocol eviction`` (2 clients, one
-  MSHR, 2 requests outstanding) now explores to the end (4,273,385 states, no
-  invariant, assertion or deadlock failure) but takes 488 CPU-seconds, past
-  the 3 CPU-minutes CI may add; in that run two covers out of its reach
-  stopped rumur before its liveness pass, and ``make eviction`` now drops
-  them. The model admits joins until the FILL pass, a superset of the RTL's
-  window (which closes at the first R beat); the model merges some bank
-  passes into single steps (dv/protocol/README.rst).
+  MSHR, 2 requests outstanding) explores to the end (4,273,385 states, no
+  invariant, assertion or deadlock failure) but takes 488 CPU-seconds at
+  ``-O1`` before its liveness pass, past the 3 CPU-minutes CI may add; its
+  liveness pass was started and stopped unfinished (4,041,542 of 4,139,023
+  states still unproved, no failure). The model admits joins until the FILL
+  pass, a superset of the RTL's window (which closes at the first R beat);
+  the model merges some bank passes into single steps
+  (dv/protocol/README.rst).
 - ``ci-time``: ``.ci/run`` on a clean clone of this RTL's predecessor (the same RTL
   but for the fixes of the formal harnesses, the mutants table, the fabric
   bench bound and the bank checker's bound) measured lint 4.7 CPU minutes

@@ -20,7 +20,7 @@ eviction_CONFIG := NUM_CLIENTS=2 NUM_LINES=2 NUM_MSHRS=1 DMA_ON=false AMO_ON=fal
   MAX_REQUESTS=2 NUM_GRANTACK=1 NUM_WB=1
 # covers out of reach there (prefetch off; a join that meets a parked request needs 3 requests)
 eviction_DROP := adopts a prefetch|parks on an open fill
-# -O2 halves its run time (the compile takes twice as long as at -O1, which suits the short runs)
+# -O2 halves its run time; the short runs keep -O1, whose compile takes half as long
 eviction_OPT := -O2
 CONFIGS := races io
 # outside `make protocol` (CI): more than CI's CPU budget with merging (README.rst)

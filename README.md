@@ -113,7 +113,7 @@ build unless noted); the figures below were taken with its runner
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 8,304 (before: over the runner's limit) |
-| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 39.4 million states without a violation after 8,210 s on 2 threads, then stopped (known issue); `make protocol`: races (153,269 states) and io (508,192 states) pass, 1 line only (dv/protocol/README.rst) |
+| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 39.3 million states (with the model's data reductions) without a violation after 3,659 s on 2 threads, 11.0 million queued, then stopped; liveness not reached (known issue); `make protocol`: races (146,902 states) and io (251,362 states) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI): 4,273,385 states without a violation, liveness unfinished (dv/protocol/README.rst) |
 | formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for acquires accepted by cycle 6 only, every acquire not proved (known issue); each task run on this RTL after the harness fixes of this landing (lock2 k-induction 81 s; dir; bank progress, safety, mshr4 and cover; the SVA selftests): all pass; not yet timed as one `make formal` |
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | not completed over all seven builds on this RTL (known issue `coverage`); default, min, odd and pnr merged: 98.8% lines, 98.0% branches, 15 of 15 cover points |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (28 rows in the `.ci/run` of this RTL, 13.1 minutes wall and 37.3 CPU minutes; `m03` and `m24` rerun after their table fixes, doc/coverage.rst) |
