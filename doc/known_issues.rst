@@ -19,23 +19,20 @@ Failing tests
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
 - ``test:merge_adopt_prefetch@solo`` ``test:merge_adopt_prefetch@max``: on
-  solo (8 banks, one client) no round formed its case: no prefetch read came
-  within 3,000 cycles of the training stream (seed 93111, cycle 5085 for round
-  0), so no demand could meet a prefetch in flight; not analysed (the test's
-  training against one stream per client and bank, ``prefetch-strides``, or
-  the prefetcher). Max, the other 8-bank build, had not run this test before
-  landing and is listed by that reasoning; it passes on min, pnr, odd,
-  default and crowd.
+  8-bank builds no round formed its case. Max, seed 93111, with a 32-line
+  training and the stream walking on: "case not formed: no prefetch read
+  while the stream walked lines 32 to 63 of its page" (cycle 6544, round 0):
+  the training itself had the page read ahead by prefetches (from the 17th
+  demand, two misses per bank; all 64 lines read by cycle 1973), so no line
+  was left to prefetch against the slow memory. The training is now two
+  misses per bank before the slow memory; that version has run on the
+  builds named in the test plan's status, not on solo or max, so both stay
+  listed.
 - ``test:victim_choice_ahead@max``: on max the test runs long (over 380 s of
   CPU in a plain build, still running when this landing was made), and the
   coverage builds of ``make coverage`` run slower, so it may pass the runner's
   900 s CPU limit per run there; listed so that such a time-out is reported as
   known. It passes on the other six builds (default 121 s with coverage).
-- ``test:bench_adopt_latency@default``: no demand met its prefetch in flight on
-  the default build (seed 41193: 0 adopting demands, 56 misses), so the
-  benchmark fails as a measurement that measured nothing; on min, run by hand,
-  126 demands adopted at 68.72 cycles against 74.07 for 14 plain misses. Adopt
-  itself is reached at the top level by ``merge_adopt_prefetch``.
 
 Missed targets and unfinished checks
 ------------------------------------
@@ -168,8 +165,9 @@ Implementation and test weaknesses
   after that change (min 4 of 4, max 32 of 32 unacknowledged grants); that a
   fill then waits for an entry is not seen at the ports.
   Adopt is reached at the top level by ``merge_adopt_prefetch`` (4 of 4 rounds
-  met the prefetch in flight); ``bench_adopt_latency`` measured none on
-  default. ``merge_join_fill_pass``'s sweep around the first R beat joined 0
+  met the prefetch in flight); ``bench_adopt_latency`` demands every prefetch
+  read it sees while the read is in flight (352 adopting demands on
+  default). ``merge_join_fill_pass``'s sweep around the first R beat joined 0
   and parked 40 on the builds run (both legal). The order check of the merge
   tests is off where acquires may wait outside the bank (groups larger than
   MSHRS, ``merge_gack_short``, the sweep), and the one-read check assumes no

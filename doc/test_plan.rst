@@ -463,9 +463,13 @@ in the known-issues list. ``bench_merge_stream`` (default) printed 1.00 reads
 per line, 134.60 cycles to the first beat for primaries and 134.92 for merged
 secondaries; ``bench_pf_gain`` (default) 0.03 and 0.13 lines a cycle for one
 client with PF_EN off and on, 0.21 and 0.69 for eight; ``bench_adopt_latency``
-measured no adopting demand on default (listed); on min, by hand, on the RTL
-without merging: 68.72 cycles for 126 demands that met their prefetch in
-flight, 74.07 for 14 plain misses.
+(default, demanding each prefetch read it sees): 65.96 cycles for 352 demands
+that met their prefetch in flight, 73.22 for 32 plain misses.
+``merge_gack_short`` with E held 600 to 900 cycles passed on min, default and
+max (4, 16 and 32 grants unacknowledged at once, every entry).
+``merge_adopt_prefetch`` with the stream walking on after training: max
+formed no round (listed); with two training misses per bank: run on the
+builds listed here only.
 ``d_lane_hold`` passes without lanes as well: no planted fault has
 shown that it fails on a D return that blocks a bank.
 

@@ -106,7 +106,7 @@ build unless noted); the figures below were taken with its runner
 | streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 85.62%; mean MSHR hold phases: S0 to S2 2.00, S2 to AR 1.17, AR to first R 66.81, first to last R 1.00, last R to free 1.00, free to next S0 2.75 cycles; no read waited for a fill credit |
 | streaming read misses as above, PF_EN on (`make test`, `bench_miss_bw`, second window) | reported | 85.91% |
 | eight clients reading one stream at once (`make test`, `bench_merge_stream`) | reported (reads per line must be 1.00) | 1.00 memory reads per distinct line; mean A to first D 134.60 cycles for primaries, 134.92 for merged secondaries |
-| demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | not measured on default (no demand met a prefetch in flight; known issue); min build, run by hand: 68.72 cycles against 74.07 for a plain miss |
+| demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | 65.96 cycles for 352 demands that met their prefetch in flight, against 73.22 for 32 plain misses |
 | prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
 | one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 585 (max) |
 | max build elaboration (`make elab`, yosys's figures in `.ci/run`) | reported | 1,700 s and 11.77 GB peak (solo 1,425 s and 9.23 GB; the other builds under 3 GB); before the D lanes killed at 9.18 GB |
