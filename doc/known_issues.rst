@@ -25,8 +25,8 @@ Failing tests
   the training itself had the page read ahead by prefetches (from the 17th
   demand, two misses per bank; all 64 lines read by cycle 1973), so no line
   was left to prefetch against the slow memory. The training is now two
-  misses per bank before the slow memory; that version has run on the
-  builds named in the test plan's status, not on solo or max, so both stay
+  misses per bank before the slow memory; that version passed on min, pnr,
+  odd and crowd and has not run on default, solo or max, so both stay
   listed.
 - ``test:victim_choice_ahead@max``: on max the test runs long (over 380 s of
   CPU in a plain build, still running when this landing was made), and the
@@ -161,8 +161,8 @@ Implementation and test weaknesses
   holds that grant back (no OUT_RETRY). Merged grants leave in MSHR
   allocation order, which is the order the requests reached the bank.
 - ``merge-tests``: ``merge_gack_short`` holds E 600 to 900 cycles and has
-  every grant-ack entry of its bank in use at once on the builds it ran on
-  after that change (min 4 of 4, max 32 of 32 unacknowledged grants); that a
+  every grant-ack entry of its bank in use at once on the six builds it runs
+  on (min 4 of 4, max 32 of 32 unacknowledged grants); that a
   fill then waits for an entry is not seen at the ports.
   Adopt is reached at the top level by ``merge_adopt_prefetch`` (4 of 4 rounds
   met the prefetch in flight); ``bench_adopt_latency`` demands every prefetch

@@ -465,11 +465,13 @@ secondaries; ``bench_pf_gain`` (default) 0.03 and 0.13 lines a cycle for one
 client with PF_EN off and on, 0.21 and 0.69 for eight; ``bench_adopt_latency``
 (default, demanding each prefetch read it sees): 65.96 cycles for 352 demands
 that met their prefetch in flight, 73.22 for 32 plain misses.
-``merge_gack_short`` with E held 600 to 900 cycles passed on min, default and
-max (4, 16 and 32 grants unacknowledged at once, every entry).
-``merge_adopt_prefetch`` with the stream walking on after training: max
-formed no round (listed); with two training misses per bank: run on the
-builds listed here only.
+``merge_gack_short`` with E held 600 to 900 cycles passed on min, pnr, odd,
+default, crowd and max (4, 8, 6, 16, 8 and 32 grants unacknowledged at once:
+every entry). ``merge_adopt_prefetch`` with the stream walking on after a
+training of four misses per bank passed on default (4 of 4 formed) and
+formed none on max (listed); with two training misses per bank it passed on
+min, pnr, odd and crowd (4 of 4 each) and has not run on default, solo or
+max.
 ``d_lane_hold`` passes without lanes as well: no planted fault has
 shown that it fails on a D return that blocks a bank.
 
