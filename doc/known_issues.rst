@@ -137,25 +137,26 @@ Missed targets and unfinished checks
   moves a cycle. ``pyl2_d_lanes``, ``pyl2_d_return``, the merge check at S2
   (R lane valid and tag against the primary's MSHR, then the decision) and
   the row answer of walks were not timed.
-- ``pnr``: the pnr build is 3.7 times the 40,000-cell line, so ``make pnr``
+- ``pnr``: the pnr build is 9.1 times the 40,000-cell line, so ``make pnr``
   lays it out unit by unit (syn/README.rst); every unit now has its layout
-  wrapper or flat ports. On this RTL the csr unit was started
-  (``make pnr-check PNR_UNIT=csr NUM_CORES=2``, 8,693 cells after
-  synthesis) and had not finished when this list was written: floorplan,
-  placement, CTS and global route passed; detailed routing was at 131 DRC
-  violations after its fourth iteration (2,271 after the first), 65 minutes
-  in, so no routing or timing figure is final. The machine ran at a load average of 15 to 28 on 8 cores with at times no
-  memory available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the
-  I/O adapter) and data are not laid out on this RTL. On older RTL csr
-  (8,374 cells, setup +1164.0 / +1672.9 ps, hold +52.9 / +1.1 ps at WC / BC)
-  and tagdir (4,060 cells with 20 macros, setup +698.4 / +1430.3 ps, hold
-  +55.9 / +3.2 ps) were routed with no DRC violation and no unrouted net;
-  their wrappers then left the maintenance engine's ports of csr and the
-  tag-parity injection of tagdir unconnected, so that logic was trimmed from
-  those layouts. The data unit's detail routing ran out of memory.
-  A unit laid out alone sees 30% of the cycle at each port, so a path that
-  crosses units with less logic than that in the real bank can still fail
-  here.
+  wrapper or flat ports. On this RTL only csr is laid out
+  (``make pnr-check PNR_UNIT=csr NUM_CORES=2``, 8,693 cells, 128 minutes):
+  no router DRC violation, no unrouted net, worst setup slack +727.7 ps (WC)
+  and +980.2 ps (BC), worst hold slack +51.0 ps and +0.3 ps. The machine ran
+  at a load average of 15 to 28 on 8 cores with at times no memory
+  available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the I/O
+  adapter) and data are not laid out on this RTL; cmo, tagdir, pf, evict and
+  mem synthesize through their wrappers (1,047 to 17,588 cells). The fabric
+  with the I/O adapter (26,157 flops in the whole build's netlist) and mshr
+  (11,847) are likely past the 60,000 cells that take about 18 GB. On older
+  RTL csr (8,374 cells) and tagdir (4,060 cells with 20 macros, setup
+  +698.4 / +1430.3 ps, hold +55.9 / +3.2 ps at WC / BC) were routed with no
+  DRC violation and no unrouted net; their wrappers then left the maintenance
+  engine's ports of csr and the tag-parity injection of tagdir unconnected,
+  so that logic was trimmed from those layouts. The data unit's detail
+  routing ran out of memory. A unit laid out alone sees 30% of the cycle at
+  each port, so a path that crosses units with less logic than that in the
+  real bank can still fail here.
 - ``gatesim``: ``make pnr-gatesim`` passes on this RTL (pnr build; no
   unknown control output in the 2,000 cycles after reset from X, one AcquireS
   miss with its four GrantData beats checked), but it covers reset and that

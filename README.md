@@ -119,21 +119,22 @@ build unless noted); the figures below were taken with its runner
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (28 rows in the `.ci/run` of this RTL, 13.1 minutes wall and 37.3 CPU minutes; `m03` and `m24` rerun after their table fixes, doc/coverage.rst) |
 | CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not measured end to end on this RTL (known issue `ci-time`): lint 4.7, elab 51.9 (29 minutes wall), protocol 4.8, formal 15.2, mutants 37.3 CPU minutes; coverage stage not completed |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not finished on this RTL (in synthesis after 2.5 hours; known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: no unit routed on this RTL (table below, known issue `pnr`); on older RTL csr (8,374 cells) and tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive setup and hold slack at both corners |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: of ten units only csr is routed on this RTL, with 0 DRC violations, 0 unrouted nets and positive slack (table below, known issue `pnr`); on older RTL csr (8,374 cells) and tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive setup and hold slack at both corners |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 363,565 cells; reset and one miss only, known issue `gatesim`) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
-and fast corner BC; syn/README.rst says why unit by unit):
+and fast corner BC; cells and area from the unit's synthesis, macros
+included; syn/README.rst says why unit by unit):
 
 | unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
 |---|---|---|---|---|---|---|---|
-| csr | 8,693 (synthesis) | | | | 131 after 4 detail-route iterations | | in detailed routing when this table was written |
-| pf | | | | | | | not run |
-| mem | | | | | | | not run |
-| tagdir | | | | | | | not run on this RTL |
-| cmo | | | | | | | not run |
-| evict | | | | | | | not run |
+| csr | 8,693 | 1,272 | +727.7 / +980.2 | +51.0 / +0.3 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
+| pf | 7,076 | 853 | | | | | synthesized only |
+| mem | 17,588 | 2,369 | | | | | synthesized only |
+| tagdir | 4,095 with 20 macros | 7,367 | | | | | synthesized only on this RTL |
+| cmo | 1,047 | 151 | | | | | in layout when this table was written |
+| evict | 7,718 | 1,260 | | | | | synthesized only |
 | mshr | | | | | | | not run |
 | pipe | | | | | | | not run |
 | fabric with the I/O adapter | | | | | | | not run |
