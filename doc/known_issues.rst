@@ -19,23 +19,20 @@ Failing tests
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
 - ``test:merge_adopt_prefetch@solo`` ``test:merge_adopt_prefetch@max``: on
-  solo (8 banks, one client) no round formed its case: no prefetch read came
-  within 3,000 cycles of the training stream (seed 93111, cycle 5085 for round
-  0), so no demand could meet a prefetch in flight; not analysed (the test's
-  training against one stream per client and bank, ``prefetch-strides``, or
-  the prefetcher). Max, the other 8-bank build, had not run this test before
-  landing and is listed by that reasoning; it passes on min, pnr, odd,
-  default and crowd.
+  8-bank builds no round formed its case. Max, seed 93111, with a 32-line
+  training and the stream walking on: "case not formed: no prefetch read
+  while the stream walked lines 32 to 63 of its page" (cycle 6544, round 0):
+  the training itself had the page read ahead by prefetches (from the 17th
+  demand, two misses per bank; all 64 lines read by cycle 1973), so no line
+  was left to prefetch against the slow memory. The training is now two
+  misses per bank before the slow memory; that version passed on min, pnr,
+  odd and crowd and has not run on default, solo or max, so both stay
+  listed.
 - ``test:victim_choice_ahead@max``: on max the test runs long (over 380 s of
   CPU in a plain build, still running when this landing was made), and the
   coverage builds of ``make coverage`` run slower, so it may pass the runner's
   900 s CPU limit per run there; listed so that such a time-out is reported as
   known. It passes on the other six builds (default 121 s with coverage).
-- ``test:bench_adopt_latency@default``: no demand met its prefetch in flight on
-  the default build (seed 41193: 0 adopting demands, 56 misses), so the
-  benchmark fails as a measurement that measured nothing; on min, run by hand,
-  126 demands adopted at 68.72 cycles against 74.07 for 14 plain misses. Adopt
-  itself is reached at the top level by ``merge_adopt_prefetch``.
 
 Missed targets and unfinished checks
 ------------------------------------
@@ -148,25 +145,26 @@ Missed targets and unfinished checks
   moves a cycle. ``pyl2_d_lanes``, ``pyl2_d_return``, the merge check at S2
   (R lane valid and tag against the primary's MSHR, then the decision) and
   the row answer of walks were not timed.
-- ``pnr``: the pnr build is 3.7 times the 40,000-cell line, so ``make pnr``
+- ``pnr``: the pnr build is 9.1 times the 40,000-cell line, so ``make pnr``
   lays it out unit by unit (syn/README.rst); every unit now has its layout
-  wrapper or flat ports. On this RTL the csr unit was started
-  (``make pnr-check PNR_UNIT=csr NUM_CORES=2``, 8,693 cells after
-  synthesis) and had not finished when this list was written: floorplan,
-  placement, CTS and global route passed; detailed routing was at 131 DRC
-  violations after its fourth iteration (2,271 after the first), 65 minutes
-  in, so no routing or timing figure is final. The machine ran at a load average of 15 to 28 on 8 cores with at times no
-  memory available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the
-  I/O adapter) and data are not laid out on this RTL. On older RTL csr
-  (8,374 cells, setup +1164.0 / +1672.9 ps, hold +52.9 / +1.1 ps at WC / BC)
-  and tagdir (4,060 cells with 20 macros, setup +698.4 / +1430.3 ps, hold
-  +55.9 / +3.2 ps) were routed with no DRC violation and no unrouted net;
-  their wrappers then left the maintenance engine's ports of csr and the
-  tag-parity injection of tagdir unconnected, so that logic was trimmed from
-  those layouts. The data unit's detail routing ran out of memory.
-  A unit laid out alone sees 30% of the cycle at each port, so a path that
-  crosses units with less logic than that in the real bank can still fail
-  here.
+  wrapper or flat ports. On this RTL only csr is laid out
+  (``make pnr-check PNR_UNIT=csr NUM_CORES=2``, 8,693 cells, 128 minutes):
+  no router DRC violation, no unrouted net, worst setup slack +727.7 ps (WC)
+  and +980.2 ps (BC), worst hold slack +51.0 ps and +0.3 ps. The machine ran
+  at a load average of 15 to 28 on 8 cores with at times no memory
+  available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the I/O
+  adapter) and data are not laid out on this RTL; cmo, tagdir, pf, evict and
+  mem synthesize through their wrappers (1,047 to 17,588 cells). The fabric
+  with the I/O adapter (26,157 flops in the whole build's netlist) and mshr
+  (11,847) are likely past the 60,000 cells that take about 18 GB. On older
+  RTL csr (8,374 cells) and tagdir (4,060 cells with 20 macros, setup
+  +698.4 / +1430.3 ps, hold +55.9 / +3.2 ps at WC / BC) were routed with no
+  DRC violation and no unrouted net; their wrappers then left the maintenance
+  engine's ports of csr and the tag-parity injection of tagdir unconnected,
+  so that logic was trimmed from those layouts. The data unit's detail
+  routing ran out of memory. A unit laid out alone sees 30% of the cycle at
+  each port, so a path that crosses units with less logic than that in the
+  real bank can still fail here.
 - ``gatesim``: ``make pnr-gatesim`` passes on this RTL (pnr build; no
   unknown control output in the 2,000 cycles after reset from X, one AcquireS
   miss with its four GrantData beats checked), but it covers reset and that
@@ -188,12 +186,13 @@ Implementation and test weaknesses
   holds that grant back (no OUT_RETRY). Merged grants leave in MSHR
   allocation order, which is the order the requests reached the bank.
 - ``merge-tests``: ``merge_gack_short`` holds E 600 to 900 cycles and has
-  every grant-ack entry of its bank in use at once on the builds it ran on
-  after that change (min 4 of 4, max 32 of 32 unacknowledged grants); that a
+  every grant-ack entry of its bank in use at once on the six builds it runs
+  on (min 4 of 4, max 32 of 32 unacknowledged grants); that a
   fill then waits for an entry is not seen at the ports.
   Adopt is reached at the top level by ``merge_adopt_prefetch`` (4 of 4 rounds
-  met the prefetch in flight); ``bench_adopt_latency`` measured none on
-  default. ``merge_join_fill_pass``'s sweep around the first R beat joined 0
+  met the prefetch in flight); ``bench_adopt_latency`` demands every prefetch
+  read it sees while the read is in flight (352 adopting demands on
+  default). ``merge_join_fill_pass``'s sweep around the first R beat joined 0
   and parked 40 on the builds run (both legal). The order check of the merge
   tests is off where acquires may wait outside the bank (groups larger than
   MSHRS, ``merge_gack_short``, the sweep), and the one-read check assumes no

@@ -106,7 +106,7 @@ build unless noted); the figures below were taken with its runner
 | streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 85.62%; mean MSHR hold phases: S0 to S2 2.00, S2 to AR 1.17, AR to first R 66.81, first to last R 1.00, last R to free 1.00, free to next S0 2.75 cycles; no read waited for a fill credit |
 | streaming read misses as above, PF_EN on (`make test`, `bench_miss_bw`, second window) | reported | 85.91% |
 | eight clients reading one stream at once (`make test`, `bench_merge_stream`) | reported (reads per line must be 1.00) | 1.00 memory reads per distinct line; mean A to first D 134.60 cycles for primaries, 134.92 for merged secondaries |
-| demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | not measured on default (no demand met a prefetch in flight; known issue); min build, run by hand: 68.72 cycles against 74.07 for a plain miss |
+| demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | 65.96 cycles for 352 demands that met their prefetch in flight, against 73.22 for 32 plain misses |
 | prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
 | one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 585 (max) |
 | max build elaboration (`make elab`, yosys's figures in `.ci/run`) | reported | 1,700 s and 11.77 GB peak (solo 1,425 s and 9.23 GB; the other builds under 3 GB); before the D lanes killed at 9.18 GB |
@@ -119,21 +119,22 @@ build unless noted); the figures below were taken with its runner
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (28 rows in the `.ci/run` of this RTL, 13.1 minutes wall and 37.3 CPU minutes; `m03` and `m24` rerun after their table fixes, doc/coverage.rst) |
 | CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not measured end to end on this RTL (known issue `ci-time`): lint 4.7, elab 51.9 (29 minutes wall), protocol 4.8, formal 15.2, mutants 37.3 CPU minutes; coverage stage not completed |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not finished on this RTL (in synthesis after 2.5 hours; known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: no unit routed on this RTL (table below, known issue `pnr`); on older RTL csr (8,374 cells) and tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive setup and hold slack at both corners |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: of ten units only csr is routed on this RTL, with 0 DRC violations, 0 unrouted nets and positive slack (table below, known issue `pnr`); on older RTL csr (8,374 cells) and tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive setup and hold slack at both corners |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 363,565 cells; reset and one miss only, known issue `gatesim`) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
-and fast corner BC; syn/README.rst says why unit by unit):
+and fast corner BC; cells and area from the unit's synthesis, macros
+included; syn/README.rst says why unit by unit):
 
 | unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
 |---|---|---|---|---|---|---|---|
-| csr | 8,693 (synthesis) | | | | 131 after 4 detail-route iterations | | in detailed routing when this table was written |
-| pf | | | | | | | not run |
-| mem | | | | | | | not run |
-| tagdir | | | | | | | not run on this RTL |
-| cmo | | | | | | | not run |
-| evict | | | | | | | not run |
+| csr | 8,693 | 1,272 | +727.7 / +980.2 | +51.0 / +0.3 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
+| pf | 7,076 | 853 | | | | | synthesized only |
+| mem | 17,588 | 2,369 | | | | | synthesized only |
+| tagdir | 4,095 with 20 macros | 7,367 | | | | | synthesized only on this RTL |
+| cmo | 1,047 | 151 | | | | | in layout when this table was written |
+| evict | 7,718 | 1,260 | | | | | synthesized only |
 | mshr | | | | | | | not run |
 | pipe | | | | | | | not run |
 | fabric with the I/O adapter | | | | | | | not run |
