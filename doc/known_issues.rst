@@ -142,7 +142,12 @@ Missed targets and unfinished checks
   wrapper or flat ports. On this RTL only csr is laid out
   (``make pnr-check PNR_UNIT=csr NUM_CORES=2``, 8,693 cells, 128 minutes):
   no router DRC violation, no unrouted net, worst setup slack +727.7 ps (WC)
-  and +980.2 ps (BC), worst hold slack +51.0 ps and +0.3 ps. The machine ran
+  and +980.2 ps (BC), worst hold slack +51.0 ps and +0.3 ps. cmo (1,047
+  cells) routed with no DRC violation and no unrouted net but failed hold at
+  BC by 0.3 ps (``phase_q`` to ``finish_o``, one AND gate, after hold
+  repair on global-route parasitics); ``syn/config.mk`` now has hold repair
+  leave 20 ps (``HOLD_SLACK_MARGIN``), and csr's figures above predate that
+  setting, so both need the run on the current config. The machine ran
   at a load average of 15 to 28 on 8 cores with at times no memory
   available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the I/O
   adapter) and data are not laid out on this RTL; cmo, tagdir, pf, evict and
