@@ -51,6 +51,3 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(PYL2_ROOT)/syn/macro_grid.tcl
 export PYL2_MACRO_CHANNEL = 10
 export SKIP_LAST_GASP = 1
-# Hold repair runs on CTS and global-route parasitics; detailed routing then moved a
-# repaired flop-to-flop hold path of the cmo unit to -0.3 ps at BC, so leave a margin
-export HOLD_SLACK_MARGIN = 20
