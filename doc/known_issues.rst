@@ -145,9 +145,9 @@ Missed targets and unfinished checks
   and +980.2 ps (BC), worst hold slack +51.0 ps and +0.3 ps. cmo (1,047
   cells) routed with no DRC violation and no unrouted net but failed hold at
   BC by 0.3 ps (``phase_q`` to ``finish_o``, one AND gate, after hold
-  repair on global-route parasitics); ``syn/config.mk`` now has hold repair
-  leave 20 ps (``HOLD_SLACK_MARGIN``), and csr's figures above predate that
-  setting, so both need the run on the current config. The machine ran
+  repair on global-route parasitics). Not fixed: with a 20 ps hold repair
+  margin (``HOLD_SLACK_MARGIN``) CTS stopped at the buffer limit after 261
+  hold buffers, so the flow keeps no margin. The machine ran
   at a load average of 15 to 28 on 8 cores with at times no memory
   available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the I/O
   adapter) and data are not laid out on this RTL; cmo, tagdir, pf, evict and

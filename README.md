@@ -129,11 +129,11 @@ included; syn/README.rst says why unit by unit):
 
 | unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
 |---|---|---|---|---|---|---|---|
-| csr | 8,693 | 1,272 | +727.7 / +980.2 | +51.0 / +0.3 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`), with the config before the hold margin |
+| csr | 8,693 | 1,272 | +727.7 / +980.2 | +51.0 / +0.3 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
 | pf | 7,076 | 853 | | | | | synthesized only |
 | mem | 17,588 | 2,369 | | | | | synthesized only |
 | tagdir | 4,095 with 20 macros | 7,367 | | | | | synthesized only on this RTL |
-| cmo | 1,047 | 151 | +1720.4 / +1944.0 | +48.9 / -0.3 | 0 | 0 | fails hold at BC (`phase_q` to `finish_o`, flop to flop); rerun with `HOLD_SLACK_MARGIN` 20 ps in layout when this table was written |
+| cmo | 1,047 | 151 | +1720.4 / +1944.0 | +48.9 / -0.3 | 0 | 0 | fails hold at BC (`phase_q` to `finish_o`, flop to flop; known issue `pnr`) |
 | evict | 7,718 | 1,260 | | | | | synthesized only |
 | mshr | | | | | | | not run |
 | pipe | | | | | | | not run |
