@@ -133,7 +133,7 @@ included; syn/README.rst says why unit by unit):
 | pf | 7,076 | 853 | | | | | synthesized only |
 | mem | 17,588 | 2,369 | | | | | synthesized only |
 | tagdir | 4,095 with 20 macros | 7,367 | | | | | synthesized only on this RTL |
-| cmo | 1,047 | 151 | | | | | in layout when this table was written |
+| cmo | 1,047 | 151 | +1720.4 / +1944.0 | +48.9 / -0.3 | 0 | 0 | fails hold at BC (`phase_q` to `finish_o`, flop to flop; known issue `pnr`) |
 | evict | 7,718 | 1,260 | | | | | synthesized only |
 | mshr | | | | | | | not run |
 | pipe | | | | | | | not run |
