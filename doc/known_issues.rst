@@ -128,10 +128,10 @@ Missed targets and unfinished checks
   (1,181,992 cells, 424 macros, worst setup slack +860.8 ps slow corner) are
   of RTL without the DMA port, maintenance engine, prefetcher, merging and D
   lanes. The miss-path changes were timed per unit only (``timing-miss-path``).
-  A ``make synth NUM_CORES=2`` run on this RTL had not ended when this list
-  was written: after 2.5 hours the bank module's generic synthesis was done
-  and ``pyl2_top``'s was in Yosys's optimisation passes, before ABC mapping
-  (90 minutes on the previous RTL); no cell count or slack from it yet.
+  A ``make synth NUM_CORES=2`` run on this RTL was stopped after 2 hours 35
+  minutes, in ABC mapping of the bank module, when the machine's available
+  memory fell to 1 GB under the ``.ci/run`` elaborations of the max and solo
+  builds; no cell count or slack from it. It needs a machine to itself.
 - ``timing-miss-path``: three changed units were synthesized and timed alone
   (ORFS synthesis and netlist STA with ``PYL2_TOP`` set to the unit, default
   build, the SDC's port delays, pin loads only): ``pyl2_mem_rd`` +640.2 ps
@@ -175,9 +175,10 @@ Missed targets and unfinished checks
   miss with its four GrantData beats checked), but it covers reset and that
   one miss only: no probe, writeback, DMA transfer, APB access or error, no
   SDF timing, and no run of the default build's netlist (syn/README.rst).
-- ``release``: release 1.0 is not claimed: ``make synth``, ``make pnr`` and the
-  gate-level test have not run on this RTL, and completion of every acquire
-  is not proved.
+- ``release``: release 1.0 is not claimed: ``make synth`` has not finished
+  on this RTL, ``make pnr`` has laid out two units of ten (csr passes, cmo
+  misses fast-corner hold by 0.3 ps), and completion of every acquire is not
+  proved; the gate-level test passes (``gatesim``).
 
 Implementation and test weaknesses
 ----------------------------------

@@ -71,9 +71,10 @@ CI (`.ci/run`) runs lint and elab, the protocol model, `make formal`,
 `make mutants`, and `make coverage` in place of `make test` (the same tests,
 verdicts and known-failure matching, on builds that also count coverage);
 coverage starts once elab is done, the rest side by side; it prints each
-stage's wall and CPU time. Release 1.0 is not claimed: `make synth`,
-`make pnr` and the gate-level test have not run on this RTL, and completion
-of every acquire is proved only for the early ones. `doc/known_issues.rst` is
+stage's wall and CPU time. Release 1.0 is not claimed: `make synth` has
+not finished on this RTL, `make pnr` has laid out two of the ten units, and
+completion of every acquire is proved only for the early ones; the
+gate-level test (`make pnr-gatesim`) passes. `doc/known_issues.rst` is
 the list.
 
 ## Configurations
