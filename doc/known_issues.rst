@@ -18,16 +18,6 @@ Failing tests
   on every build run (min, seed 58687, cycle 916: the victim's answer at 883
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
-- ``test:merge_adopt_prefetch@solo`` ``test:merge_adopt_prefetch@max``: on
-  8-bank builds no round formed its case. Max, seed 93111, with a 32-line
-  training and the stream walking on: "case not formed: no prefetch read
-  while the stream walked lines 32 to 63 of its page" (cycle 6544, round 0):
-  the training itself had the page read ahead by prefetches (from the 17th
-  demand, two misses per bank; all 64 lines read by cycle 1973), so no line
-  was left to prefetch against the slow memory. The training is now two
-  misses per bank before the slow memory; that version passed on min, pnr,
-  odd and crowd and has not run on default, solo or max, so both stay
-  listed.
 - ``test:victim_choice_ahead@max``: on max the test runs long (over 380 s of
   CPU in a plain build, still running when this landing was made), and the
   coverage builds of ``make coverage`` run slower, so it may pass the runner's

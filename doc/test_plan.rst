@@ -486,12 +486,10 @@ counts are the specification's tables. Memory latency is fixed (300 to 784
 cycles) so that every acquire of a group reaches its bank inside the merge
 window, unless a row says otherwise.
 
-Status on the RTL with merging, lanes and walks by row (``dv/run_tests.py``;
-min, pnr, odd and default in coverage builds, crowd, solo and max in plain
-builds): every test of this section passes on every build but
-``merge_release_rejoin`` (its case cannot form, all builds) and
-``merge_adopt_prefetch`` on solo and max (no prefetch in flight formed), both
-in the known-issues list. ``bench_merge_stream`` (default) printed 1.00 reads
+Status on the RTL with merging, lanes and walks by row (``make coverage`` in
+``.ci/run``, all seven builds): every test of this section passes on every
+build but ``merge_release_rejoin`` (its case cannot form, all builds; in the
+known-issues list). ``bench_merge_stream`` (default) printed 1.00 reads
 per line, 134.60 cycles to the first beat for primaries and 134.92 for merged
 secondaries; ``bench_pf_gain`` (default) 0.03 and 0.13 lines a cycle for one
 client with PF_EN off and on, 0.21 and 0.69 for eight; ``bench_adopt_latency``
@@ -499,11 +497,8 @@ client with PF_EN off and on, 0.21 and 0.69 for eight; ``bench_adopt_latency``
 that met their prefetch in flight, 73.22 for 32 plain misses.
 ``merge_gack_short`` with E held 600 to 900 cycles passed on min, pnr, odd,
 default, crowd and max (4, 8, 6, 16, 8 and 32 grants unacknowledged at once:
-every entry). ``merge_adopt_prefetch`` with the stream walking on after a
-training of four misses per bank passed on default (4 of 4 formed) and
-formed none on max (listed); with two training misses per bank it passed on
-min, pnr, odd and crowd (4 of 4 each) and has not run on default, solo or
-max.
+every entry). ``merge_adopt_prefetch`` with two training misses per bank and the
+stream walking on formed 4 of 4 rounds on all seven builds.
 ``d_lane_hold`` passes without lanes as well: no planted fault has
 shown that it fails on a D return that blocks a bank.
 
