@@ -18,11 +18,10 @@ Failing tests
   on every build run (min, seed 58687, cycle 916: the victim's answer at 883
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
-- ``test:victim_choice_ahead@max``: on max the test runs long (over 380 s of
-  CPU in a plain build, still running when this landing was made), and the
-  coverage builds of ``make coverage`` run slower, so it may pass the runner's
-  900 s CPU limit per run there; listed so that such a time-out is reported as
-  known. It passes on the other six builds (default 121 s with coverage).
+- ``test:victim_choice_ahead@max``: on max the test runs near the runner's
+  900 s CPU limit per run: 801 s in the coverage build of ``make coverage``
+  (passed, 168,276 cycles); listed so that a time-out on a slower machine is
+  reported as known. It passes on the other six builds (default 98 s).
 
 Missed targets and unfinished checks
 ------------------------------------
@@ -84,31 +83,31 @@ Missed targets and unfinished checks
   pass, a superset of the RTL's window (which closes at the first R beat);
   the model merges some bank passes into single steps
   (dv/protocol/README.rst).
-- ``ci-time``: ``.ci/run`` on a clean clone of this RTL's predecessor (the same RTL
-  but for the fixes of the formal harnesses, the mutants table, the fabric
-  bench bound and the bank checker's bound) measured lint 4.7 CPU minutes
-  (2.1 wall), elab 51.9 (29.0 wall, the max and solo builds most of it:
-  ``elab-max``), protocol 4.8 (3.7), formal 15.2 (9.9; it failed there on the
-  harness faults since fixed), mutants 37.3 (13.1); its coverage stage was
-  stopped with the max and crowd testbenches unbuilt (a checker's reset passed
-  Verilator's replication limit, since fixed), so no end-to-end time or CPU
-  total exists. Those stages alone are 114 CPU minutes; the coverage stage's
-  seven coverage builds and about 800 runs come on top, so the 200-CPU-minute
-  budget is most likely exceeded. Wall time: elab alone is 29 minutes and
-  coverage starts only after it (memory), against the 30-minute aim. Not
-  measured pinned to two cores. Levers not taken: shorter corner runs (the
-  runner now writes each test's CPU time, ``cpu_times.txt``), the max and
-  solo builds' elab cost (``elab-max``).
-- ``coverage``: ``make coverage`` (all seven builds merged, in ``.ci/run``
-  in place of ``make test``) has not completed on this RTL: the
-  ``.ci/run`` above was stopped before the max, crowd and solo builds ran. Over
-  the default, min, odd and pnr builds (``dv/coverage/report.py`` on that run's
-  data, 420 test runs): 98.8 % of lines (673 of 681) and 98.0 % of branches
-  (1,088 of 1,110), every one of the 15 cover points hit
-  (``cover_flush_under_traffic_mask_change`` 86 times), control-state toggles
-  449 of 479 bits; the report failed only on three runs with no data, stopped
-  by the bank checker's 2,000-cycle bound since raised (``formal-progress``).
-  Unit benches are not merged; continuous assignments carry no line point.
+- ``ci-time``: the 200-CPU-minute budget is not met. ``.ci/run`` on a clean
+  clone of this RTL (eight cores, empty HOME, beside a layout and a synthesis
+  run) passed in 74.3 minutes wall and 403.0 CPU minutes: lint 3.7 (1.4
+  wall), elab 43.4 (21.6 wall; the max and solo builds most of it:
+  ``elab-max``), protocol 3.1, formal 8.0, mutants 34.3, ``make coverage``
+  310.5 (51.4 wall). Of the coverage stage (the runner's ``cpu_times.txt``):
+  the seven testbench builds 130.5 CPU minutes (max 48.1, solo 29.3, default
+  27.9, crowd 8.2, odd 7.3, min 5.0, pnr 4.7), the ten unit folders 58.0, the
+  736 test runs about 120 (max 62, default 25; the longest one run,
+  ``victim_choice_ahead`` on max, 801 s). In the max testbench, the bank
+  module is 257 MB of the 357 MB of generated C++, most of it the fill
+  queue's flop line array (FILLQ = 36 lines, written per lane and entry, all
+  read as D slots); a fill queue with its lines behind a RAM wrapper and one
+  read port per D lane is the lever left, with the max and solo elab. Levers
+  taken: toggle points only on the min coverage build (they made a coverage
+  run about three times slower), one coverage build per configuration serving
+  test and coverage, stages side by side. Not measured pinned to two cores.
+  Wall time is 74 minutes against the 30-minute aim: elab 21.6 minutes, then
+  the max testbench build (about 29 minutes wall) and its runs.
+- ``coverage``: met. ``make coverage`` in that ``.ci/run`` (all seven builds
+  merged, 736 test runs): 99.0 % of lines (674 of 681) and 98.1 % of branches
+  (1,089 of 1,110), all 15 cover points hit
+  (``cover_flush_under_traffic_mask_change`` 128 times), control-state
+  toggles 205 of 248 bits (min build only). Unit benches are not merged;
+  continuous assignments carry no line point.
 - ``synth``: ``make synth`` (full default build, hierarchical, about two
   hours) was started on this RTL's predecessor and stopped: the flow's
   inferred-memory check (``SYNTH_MEMORY_MAX_BITS``, 4,096 by default) refused

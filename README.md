@@ -115,10 +115,10 @@ build unless noted); the figures below were taken with its runner
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 8,304 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 39.3 million states (with the model's data reductions) without a violation after 3,659 s on 2 threads, 11.0 million queued, then stopped; liveness not reached (known issue); `make protocol`: races (146,902 states) and io (251,362 states) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI): 4,273,385 states without a violation, liveness unfinished (dv/protocol/README.rst) |
-| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for the acquires accepted by cycle 3 only (22 is no bound of the design: waits of 52 and 88 cycles on one and three lines in the harness's random walks), every acquire not proved (known issue); each task run on this RTL after the harness fixes of this landing (lock2 k-induction 81 s; dir; bank progress, safety, mshr4 and cover; the SVA selftests): all pass; not yet timed as one `make formal` |
-| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | not completed over all seven builds on this RTL (known issue `coverage`); default, min, odd and pnr merged: 98.8% lines, 98.0% branches, 15 of 15 cover points |
-| mutants (`make mutants`, in CI) | 30, at most 2 waived | 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (28 rows in the `.ci/run` of this RTL, 13.1 minutes wall and 37.3 CPU minutes; `m03` and `m24` rerun after their table fixes, doc/coverage.rst) |
-| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not measured end to end on this RTL (known issue `ci-time`): lint 4.7, elab 51.9 (29 minutes wall), protocol 4.8, formal 15.2, mutants 37.3 CPU minutes; coverage stage not completed |
+| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for the acquires accepted by cycle 3 only (22 is no bound of the design: waits of 52 and 88 cycles on one and three lines in the harness's random walks), every acquire not proved (known issue); each task run on this RTL after the harness fixes of this landing (lock2 k-induction 81 s; dir; bank progress, safety, mshr4 and cover; the SVA selftests): all pass; `make formal` in the `.ci/run` of this RTL: pass, 8.0 CPU minutes |
+| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 99.0% of lines (674 of 681), 98.1% of branches (1,089 of 1,110), 15 of 15 cover points, 736 test runs (the `.ci/run` below) |
+| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (`.ci/run` of this RTL: 9.3 minutes wall, 34.3 CPU minutes; doc/coverage.rst) |
+| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not met (known issue `ci-time`): clean clone, eight cores, 74.3 minutes wall and 403.0 CPU minutes: lint 3.7, elab 43.4 (21.6 wall), protocol 3.1, formal 8.0, mutants 34.3, coverage 310.5 (51.4 wall); not measured on two cores |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not finished on this RTL (in synthesis after 2.5 hours; known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: of ten units only csr is routed on this RTL, with 0 DRC violations, 0 unrouted nets and positive slack (table below, known issue `pnr`); on older RTL csr (8,374 cells) and tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive setup and hold slack at both corners |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 363,565 cells; reset and one miss only, known issue `gatesim`) |
