@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_mshr_wake.sv
 # run: top odd rand_hot
 # expect: line_waiters_in_arrival_order
-54s/older\[j\]\[i\]/older[i][j]/
+50s/older_than\[i\]\[j\] = older_i\[j\]\[i\];/older_than[i][j] = older_i[i][j];/

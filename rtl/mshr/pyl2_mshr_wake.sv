@@ -43,18 +43,19 @@ module pyl2_mshr_wake
     ev_line_q <= ev_line_i;
   end
 
+  // older_than[i][j]: j was allocated before i (older_i transposed once for every pick)
+  logic [MSHRS-1:0][MSHRS-1:0] older_than;
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      for (int j = 0; j < MSHRS; j++) older_than[i][j] = older_i[j][i];
+    end
+  end
+
   // the oldest of a set of MSHRs: no other member allocated before it
   function automatic logic [MSHRS-1:0] oldest_of(input logic [MSHRS-1:0] members,
-                                                 input logic [MSHRS-1:0][MSHRS-1:0] older);
+                                                 input logic [MSHRS-1:0][MSHRS-1:0] earlier);
     logic [MSHRS-1:0] pick;
-    for (int i = 0; i < MSHRS; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < MSHRS; j++) begin
-        if (members[j] && older[j][i]) beaten = 1'b1;
-      end
-      pick[i] = members[i] && !beaten;
-    end
+    for (int i = 0; i < MSHRS; i++) pick[i] = members[i] && ((members & earlier[i]) == '0);
     return pick;
   endfunction
 
@@ -68,11 +69,11 @@ module pyl2_mshr_wake
         set_hit[i]  = ev_valid_q[e] && (set_of(mshr_line_i[i]) == set_of(ev_line_q[e]));
         line_hit[i] = ev_valid_q[e] && (mshr_line_i[i] == ev_line_q[e]);
       end
-      wake_o = wake_o | oldest_of(line_hit & park_line_i, older_i) | (set_hit & park_set_i);
+      wake_o = wake_o | oldest_of(line_hit & park_line_i, older_than) | (set_hit & park_set_i);
       set_hit_o = set_hit_o | set_hit;
     end
     gack_freed_o = gack_freed_q;
-    if (gack_freed_o) wake_o = wake_o | oldest_of(retry_i, older_i);
+    if (gack_freed_o) wake_o = wake_o | oldest_of(retry_i, older_than);
   end
 
 endmodule
