@@ -2,4 +2,4 @@
 # file: rtl/bank/pyl2_d_lanes.sv
 # run: top min load_miss_hit
 # expect: lane_beat_in_order
-139s/prog_beat_q\[go_client\[l\]\] <= go_beat\[l\] + 1'b1;/prog_beat_q[go_client[l]] <= go_beat[l];/
+135s/prog_beat_q\[go_client\[l\]\] <= go_beat\[l\] + 1'b1;/prog_beat_q[go_client[l]] <= go_beat[l];/

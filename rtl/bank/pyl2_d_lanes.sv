@@ -102,17 +102,13 @@ module pyl2_d_lanes
         end
       end
       go_slot[l] = '0;
-      go_hdr[l] = '0;
-      go_data[l] = '0;
-      go_corrupt[l] = 1'b0;
       for (int unsigned s = 0; s < DSLOTS; s++) begin
-        if (go_sel[l][s]) begin
-          go_slot[l] = go_slot[l] | dslot_id_t'(s);
-          go_hdr[l] = go_hdr[l] | slots.hdr[s];
-          go_data[l] = go_data[l] | slots.data[s][go_beat[l]];
-          go_corrupt[l] = go_corrupt[l] | slots.corrupt[s][go_beat[l]];
-        end
+        if (go_sel[l][s]) go_slot[l] = go_slot[l] | dslot_id_t'(s);
       end
+      // one read of (slot, beat) per lane; go_sel is one-hot under go
+      go_hdr[l] = slots.hdr[go_slot[l]];
+      go_data[l] = slots.data[go_slot[l]][go_beat[l]];
+      go_corrupt[l] = slots.corrupt[go_slot[l]][go_beat[l]];
       go_last[l] = (go_beat[l] == beat_t'(d_beats(go_hdr[l].opcode) - 1));
     end
   end

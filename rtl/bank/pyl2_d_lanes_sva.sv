@@ -1,6 +1,7 @@
 // Bound checker for pyl2_d_lanes: one beat per lane and per client a cycle, only
 // to a client that asked, from a written beat of a slot addressed to it; each
-// slot's beats sent once and in order, a client's message whole before its next.
+// slot's beats sent once and in order, a client's message whole before its next;
+// each lane reads the (slot, beat) it was granted.
 
 module pyl2_d_lanes_sva
   import pyl2_pkg::*;
@@ -19,6 +20,7 @@ module pyl2_d_lanes_sva
     input logic [ DLANES-1:0]                        go,
     input logic [ DLANES-1:0][DSLOTS-1:0]            go_sel,
     input logic [ DLANES-1:0][CLIENT_W-1:0]          go_client,
+    input logic [ DLANES-1:0][ DSLOT_W-1:0]          go_slot,
     input beat_t [DLANES-1:0]                        go_beat,
     input logic [ DLANES-1:0]                        go_last
 );
@@ -71,6 +73,8 @@ module pyl2_d_lanes_sva
     assert property ($onehot0(grant[l]));
     lane_one_slot :
     assert property (go[l] |-> $onehot(go_sel[l]));
+    lane_reads_its_slot :
+    assert property (go[l] |-> (int'(go_slot[l]) < DSLOTS) && go_sel[l][go_slot[l]]);
     lane_only_when_asked :
     assert property ((grant[l] & ~ask) == '0);
     for (genvar m = l + 1; m < DLANES; m++) begin : g_other
@@ -122,6 +126,7 @@ bind pyl2_d_lanes pyl2_d_lanes_sva u_d_lanes_sva (
     .go(go),
     .go_sel(go_sel),
     .go_client(go_client),
+    .go_slot(go_slot),
     .go_beat(go_beat),
     .go_last(go_last)
 );
