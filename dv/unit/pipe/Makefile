@@ -5,6 +5,8 @@ ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/pipe
 RTL := $(ROOT)/rtl
 SEED ?= 1
+# C++ at -O0: the runs are short, so compiling is most of the folder's CPU time (-O0 about half of -Os)
+OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS
 CONFIG_default := 8 4 16 2048 16 256
@@ -43,7 +45,7 @@ all: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vpyl2_pipe_tb)
 
 $(BUILD)/%/Vpyl2_pipe_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j 2 -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module pyl2_pipe_tb --Mdir $(BUILD)/$* $(call defines,$*) $(SOURCES) \
 	  > $(BUILD)/$*/build.log 2>&1 || { cat $(BUILD)/$*/build.log; exit 1; }
 
