@@ -46,7 +46,7 @@ RTL_F := $(ROOT)/rtl/pyl2.f
 SVA_F := $(ROOT)/rtl/pyl2_sva.f
 VLT := $(ROOT)/rtl/lint/verilator.vlt
 
-.PHONY: all lint elab test coverage mutants protocol formal formal-deep synth pnr clean
+.PHONY: all lint elab test units coverage mutants protocol formal formal-deep synth pnr clean
 all: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
@@ -57,17 +57,28 @@ lint-%:
 	  -F $(RTL_F)
 	slang --quiet --top pyl2_top $(addprefix -D,$(call defines,$*)) -F $(RTL_F) -F $(SVA_F)
 
+# No opt_clean before check: check reports only undriven bits that are used, so it needs none, and
+# without it check also covers logic that drives nothing. demuxmap before check: check's loop search
+# costs about the square of a cell's port width, and wide $demux cells were a third of it (demuxmap
+# keeps every bit-to-bit path). yosys -d puts each pass's time at the end of elab.log.
 elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(BUILD)/$*
 	@echo "elab $*: $(CONFIG_$*)"
-	yosys -q -l $(BUILD)/$*/elab.log -p "read_slang --unroll-limit=1000000 $(addprefix -D,$(call defines,$*)) -F $(RTL_F) \
-	  --top pyl2_top; hierarchy -check -top pyl2_top; proc; flatten; opt_clean; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
+	yosys -d -q -l $(BUILD)/$*/elab.log -p "read_slang --unroll-limit=1000000 $(addprefix -D,$(call defines,$*)) \
+	  -F $(RTL_F) --top pyl2_top; hierarchy -check -top pyl2_top; proc; flatten; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; demuxmap; check -assert"
 
+# UNIT_FOLDERS: the dv/unit folders that test and coverage run beside the builds ('all' or 'none';
+# .ci/run runs them as their own stage, make units)
+UNIT_FOLDERS ?= all
 test:
-	python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD) --jobs $(JOBS) \
+	python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD) --jobs $(JOBS) --units $(UNIT_FOLDERS) \
 	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))")
+
+# the unit folders alone, as make test runs them
+units:
+	python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD)/units --jobs $(JOBS) --units all
 
 # make test on coverage builds (one verilation per build, the same runs give the verdicts and the
 # coverage data), then the merge of all builds: lines, branches, cover points, and control-state
@@ -76,7 +87,7 @@ test:
 TOGGLE_BUILDS ?= min
 coverage:
 	rm -rf $(addsuffix /tb/logs,$(addprefix $(BUILD)/coverage/,$(BUILDS)))
-	rc=0; python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD)/coverage --jobs $(JOBS) --coverage \
+	rc=0; python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD)/coverage --jobs $(JOBS) --coverage --units $(UNIT_FOLDERS) \
 	  --toggle-builds "$(TOGGLE_BUILDS)" $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))") || rc=1; \
 	python3 $(ROOT)/dv/coverage/report.py --data $(BUILD)/coverage --builds "$(BUILDS)" || rc=1; \
 	exit $$rc
