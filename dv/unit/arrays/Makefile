@@ -5,6 +5,8 @@ ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/arrays
 RTL ?= $(ROOT)/rtl
 SEED ?= 1
+# C++ at -O0: the runs are short, so compiling is most of the folder's CPU time (-O0 about half of -Os)
+OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS [extra define]
 CONFIG_default := 8 4 16 2048 16 256
@@ -41,7 +43,7 @@ all: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vpyl2_arrays_tb)
 
 $(BUILD)/%/Vpyl2_arrays_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j 2 -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module pyl2_arrays_tb --Mdir $(BUILD)/$* $(call defines,$*) \
 	  $(if $(findstring PYL2_ASAP7_MACROS,$(CONFIG_$*)),$(MACRO_MODELS)) $(SOURCES) \
 	  > $(BUILD)/$*/build.log 2>&1 || { cat $(BUILD)/$*/build.log; exit 1; }
