@@ -240,7 +240,9 @@ endtask
 // ---------------------------------------------------------------------------------------
 task t_victim_choice_ahead();
   int bank = NBANKS - 1;
-  int rounds = (len > 0) ? len : 48;
+  // 20 rounds meet every (ahead, gap) pair once; the 16-client, 8-bank build runs only those:
+  // with 48 its run cost eight times the default build's
+  int rounds = (len > 0) ? len : (NCL * NBANKS >= 64) ? 20 : 48;
   int first = (NCL > 1) ? 1 : 0;  // clients that burst: 1.., or client 0 alone
   u64 stream[$];
   int close1 = 0, close2 = 0, close1_pf = 0;
