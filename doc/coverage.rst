@@ -201,11 +201,12 @@ Whether the whole suite on all builds hits every cover point and reaches
 CI time
 -------
 
-``.ci/run`` runs three groups side by side, each stage in its own subshell:
+``.ci/run`` runs four groups side by side, each stage in its own subshell:
 lint then elab (two builds at a time, as the max build's elaboration needs
-about 10 GB); protocol, formal and mutants; and ``make coverage`` with
-``JOBS=$(nproc)``, which takes the place of ``make test`` (one verilation per
-build gives the verdicts and the coverage). It prints each stage's wall and
+about 12 GB); protocol, formal and mutants; the unit folders (``make units``);
+and, once elab is done, ``make coverage`` with ``JOBS=$(nproc)`` and
+``UNIT_FOLDERS=none``, which takes the place of ``make test`` (one verilation
+per build gives the verdicts and the coverage). It prints each stage's wall and
 CPU minutes (user + sys of the stage's children, from the shell's ``times``)
 and their sum, and fails if any stage fails. ``dv/run_tests.py`` writes the
 CPU seconds of every testbench build, test (all seeds) and unit folder to
@@ -237,7 +238,32 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        second copy with one RTL line changed, as a mutant's copy (9 of 12
        compiles from the cache; that fault was killed, so its run was
        shorter too)
-     - only the mutants' copies repeat compiles within one run
+     - the mutants' copies repeat compiles within one run, and with the unit
+       folders at ``-O0`` the mutants' baseline repeats those of ``make units``:
+       pipe bench, min, 75 s in a copy of the tree, then 38 s in the work tree
+       (9 of 12 compiles from the cache)
+   * - unit folders at ``-O0`` (arrays, mshr, pipe; the others were already)
+     - whole folder (``make -C dv/unit/<folder>``, no ccache), ``-Os`` / ``-O0``:
+       arrays 776 / 352 s, mshr 540 / 293 s, pipe 480 / 278 s, the same
+       passes; runs alone 4 / 20 s, 0.3 / 0.8 s and 1.7 / 11.5 s. The bank
+       bench (min only) 173 / 130 s, its runs 7 / 44 s: left at ``-Os``
+     - about 45 % of those three folders
+   * - elab: no ``opt_clean``, ``demuxmap`` before ``check``
+     - yosys CPU time, old / new sequence (``make elab-<build>``): default
+       284 / 183 s (``check`` 170 / 103 s), odd 49 / 34 s, min 16 / 14 s; peak
+       memory unchanged (2.96 / 2.84 GB on default). Mapping the muxes wider
+       than 512 bits to gates too (``simplemap``) gave 153 s on default but
+       4.55 GB. On throwaway copies (min) a planted latch (``always_comb``
+       and ``always_latch``), loop and second driver fail both sequences; a
+       variable left without a driver passes both (``read_slang`` drives it
+       with x), and lint's Verilator ``-Wall`` (UNDRIVEN) fails it
+     - max and solo not run here
+   * - ``victim_choice_ahead`` rounds
+     - 20 rounds instead of 48 on the 16-client, 8-bank build (the max build,
+       801 s with 48); on min 9,768 against 21,010 cycles and on odd 16,512
+       against 35,335, the case formed in both (two memory reads of one set
+       within 2 cycles: 11 and 12 times; PF_ISSUED 21 and 22)
+     - max not run here
 
 Not measured: ``-O0`` or ``-O2`` for the top-level testbench builds,
 ``--threads``, output splitting; the six corners' random run lengths are

@@ -208,6 +208,14 @@ Implementation and test weaknesses
   (the fill queues' and MSHRs' line-wide flops and their selects), not the
   D return: the lanes did not cut it. Yosys's ``check`` pass is 53 % of the max
   build's time. The two builds are most of the elab stage's 52 CPU minutes.
+- ``elab-undriven``: ``make elab`` does not find a variable that nothing
+  drives: ``read_slang`` drives it with x, so yosys's ``check`` sees a driver
+  (a planted one in ``pyl2_rr_arb``, min build, passed the old and the new
+  elab sequence alike). Lint finds it (Verilator ``-Wall``, UNDRIVEN, in
+  ``make lint``), and slang's ``-Wunassigned-variable`` does too (no warning
+  on the unchanged min build); ``read_slang`` given
+  ``-Werror=unassigned-variable`` still passed the planted one.
+  Latches, loops and second drivers planted the same way fail elab.
 - ``cmo-walk-time``: a whole-cache walk reads each row once (one row op per
   set) and operates only on the ways its answer names, but the engine is
   still one A candidate in S0's round-robin with at most MSHRS/2 operations
