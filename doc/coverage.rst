@@ -242,12 +242,13 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        folders at ``-O0`` the mutants' baseline repeats those of ``make units``:
        pipe bench, min, 75 s in a copy of the tree, then 38 s in the work tree
        (9 of 12 compiles from the cache)
-   * - unit folders at ``-O0`` (arrays, mshr, pipe; the others were already)
+   * - unit folders at ``-O0`` (arrays, bank, mshr, pipe; the others were
+       already)
      - whole folder (``make -C dv/unit/<folder>``, no ccache), ``-Os`` / ``-O0``:
-       arrays 776 / 352 s, mshr 540 / 293 s, pipe 480 / 278 s, the same
-       passes; runs alone 4 / 20 s, 0.3 / 0.8 s and 1.7 / 11.5 s. The bank
-       bench (min only) 173 / 130 s, its runs 7 / 44 s: left at ``-Os``
-     - about 45 % of those three folders
+       arrays 776 / 352 s, bank 793 / 611 s, mshr 540 / 293 s, pipe 480 /
+       278 s, the same passes; runs alone 4 / 20 s, 49 / 294 s, 0.3 / 0.8 s
+       and 1.7 / 11.5 s
+     - 2,589 to 1,534 s over the four folders
    * - elab: no ``opt_clean``, ``demuxmap`` before ``check``
      - yosys CPU time, old / new sequence (``make elab-<build>``): default
        284 / 183 s (``check`` 170 / 103 s), odd 49 / 34 s, min 16 / 14 s; peak
