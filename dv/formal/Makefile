@@ -7,12 +7,15 @@ BUILD ?= $(ROOT)/build/formal
 # make formal (CI): the proofs that close within minutes
 PROVE ?= lock.lock2 dir.prove dir.cover  # file.task of the k-induction proofs and their covers
 TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
-# make formal-deep (not in CI): the long proofs (README.rst) and the random walk that finds the
+# make formal-deep (not in CI): the long proofs (README.rst, with the assume-guarantee MSHR
+# completion, lock.progress), the victim-choice trace and the random walk that finds the
 # evict-refill cover traces; the completion attempts and the eviction covers (bank.sby
 # progress_ind, progress_pdr, progress_deep, progress3, cover_evict, reach_one, reach_two) do not
 # end within their timeouts and are run by hand
-DEEP_PROVE ?= lock.lock4 lock.cover
+DEEP_PROVE ?= lock.lock4 lock.cover lock.progress
 DEEP_TASKS ?=
+# bank.sby tasks that must fail on the named assertion: a trace that a planted fault changes
+DEEP_TRACES ?= victim-ahead
 WALK := $(BUILD)/walk
 SIM_TESTS ?= smoke release_cross evict_dirty upgrade park_race random:1 random_hot:1 random_stress:1
 # the checkers are bound through the units' sva lists, which the bank testbench reads
@@ -20,12 +23,12 @@ SVA := $(addprefix $(ROOT)/rtl/,arrays/pyl2_dir_sva.sv mshr/pyl2_mshr_line_sva.s
   bank/pyl2_bank_progress_sva.sv mshr/pyl2_mshr_file_sva.sv pipe/pyl2_decide_sva.sv)
 MAKEFLAGS += -j2  # two solvers or builds at a time
 
-.PHONY: all deep proofs sva sva-selftest walk walk-soak clean
+.PHONY: all deep proofs sva sva-selftest walk walk-soak victim-ahead clean
 all: sva-selftest proofs  # the longest jobs first: the testbench build, then progress
 
 proofs: $(addprefix proof-,$(TASKS)) $(addprefix prove-,$(PROVE))
 
-deep: $(addprefix prove-,$(DEEP_PROVE)) $(addprefix proof-,$(DEEP_TASKS)) walk
+deep: $(addprefix prove-,$(DEEP_PROVE)) $(addprefix proof-,$(DEEP_TASKS)) $(DEEP_TRACES) walk
 
 # sby exits non-zero on FAIL, UNKNOWN, TIMEOUT or ERROR; the summary names each property
 prove-%:
@@ -40,6 +43,14 @@ proof-%:
 	sby -f --prefix $(BUILD)/bank_$* bank.sby $* > $(BUILD)/bank_$*.log 2>&1 || \
 	  { grep -E 'summary|Assert failed|Unreached|DONE' $(BUILD)/bank_$*.log; exit 1; }
 	@grep -E 'summary: (engine|Elapsed clock)|DONE' $(BUILD)/bank_$*.log
+
+# victim choice differs without the ahead ways (fault victim_ignores_ahead): passes only when
+# bmc3 finds that trace
+victim-ahead:
+	@mkdir -p $(BUILD)
+	! sby -f --prefix $(BUILD)/bank bank.sby victim_ahead > $(BUILD)/bank_victim_ahead.log 2>&1
+	grep -q 'DONE (FAIL' $(BUILD)/bank_victim_ahead.log
+	grep -E 'failed assertion .*victim_same_without_ahead' $(BUILD)/bank_victim_ahead.log
 
 # the bank testbench's own dependencies do not list the checkers here
 sva:

@@ -5,6 +5,8 @@
 # reach_one, reach_two: the two-evict-refill cover as an assertion (bmc3 has no cover mode), with
 # the last client quiet or both on an A budget; the engines with scorr first merge and drop the
 # constant and equivalent registers (the data stand-in's) before bmc3
+# victim_ahead: 3 lines, maintenance operations by address; a failure of victim_same_without_ahead
+# is a trace in which victim choice without the ahead ways (the fault victim_ignores_ahead) differs
 [tasks]
 safety
 mshr4
@@ -19,6 +21,7 @@ reach_one
 reach_two
 progress_deep
 progress3
+victim_ahead
 
 [options]
 safety: mode bmc
@@ -46,6 +49,8 @@ cover_deep: mode cover
 cover_deep: depth 30
 cover_evict: mode cover
 cover_evict: depth 80
+victim_ahead: mode bmc
+victim_ahead: depth 26
 multiclock off
 timeout 1500
 cover_evict: timeout 7200
@@ -70,6 +75,7 @@ reach_two: abc scleanup; dc2; scorr; dc2; bmc3
 cover: smtbmc yices
 cover_deep: smtbmc yices
 cover_evict: btor btormc
+victim_ahead: abc scleanup; dc2; scorr; dc2; bmc3
 
 [script]
 safety: read_slang -G MEM_WAIT=2 -G CLIENT_WAIT=2 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
@@ -85,6 +91,7 @@ progress_pdr: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -G LINES_USED=1 -G ATOMI
 reach_one: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -G LINES_USED=3 -G ATOMICS=0 -G COVER_DEEP=1 -G REACH=2 -G QUIET_AFTER=1 -G A_BUDGET=5 -G C_BUDGET=2 -G DONE_BOUND=255 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
 reach_two: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -G LINES_USED=3 -G ATOMICS=0 -G COVER_DEEP=1 -G REACH=2 -G A_BUDGET=3 -G C_BUDGET=1 -G DONE_BOUND=255 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
 cover: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/build.f --top pyl2_formal_bank
+victim_ahead: read_slang -G MEM_WAIT=1 -G CLIENT_WAIT=1 -G LINES_USED=3 -G CMO_OPS=1 -DPYL2_MSHRS=2 -F dv/formal/build.f dv/formal/pyl2_formal_victim_check.sv --top pyl2_formal_bank
 prep -top pyl2_formal_bank
 memory_map
 opt -fast

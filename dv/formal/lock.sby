@@ -3,22 +3,36 @@
 lock2
 lock4
 cover
+progress
+progress_ind: progress
+progress_cover
 
 [options]
-~cover: mode prove
-~cover: depth 4
+lock2: mode prove
+lock4: mode prove
+progress: mode prove
+lock2: depth 4
+lock4: depth 4
+progress: depth 12
+progress_cover: mode cover
+progress_cover: depth 40
 cover: mode cover
 cover: depth 18
 timeout 600
 lock4: timeout 3000
+progress: timeout 1800
+progress_cover: timeout 1800
 cover: timeout 1800
 
 [engines]
-smtbmc bitwuzla
+~progress_ind: smtbmc bitwuzla
+progress_ind: smtbmc --induction bitwuzla
 
 [script]
 lock2: read_slang -DPYL2_MSHRS=2 -F dv/formal/lock.f --top pyl2_formal_lock
 lock4: read_slang -DPYL2_MSHRS=4 -F dv/formal/lock.f --top pyl2_formal_lock
+progress: read_slang -G PROGRESS=1 -DPYL2_MSHRS=2 -F dv/formal/lock.f --top pyl2_formal_lock
+progress_cover: read_slang -G PROGRESS=1 -DPYL2_MSHRS=2 -F dv/formal/lock.f --top pyl2_formal_lock
 cover: read_slang -DPYL2_MSHRS=4 -F dv/formal/lock.f --top pyl2_formal_lock
 prep -top pyl2_formal_lock
 memory_map

@@ -17,6 +17,7 @@ module pyl2_formal_bank
     parameter bit COVER_DEEP = 1'b0,  // also the covers of flows past about 20 cycles
     parameter bit INCLUSION = 1'b1,  // check directory_includes_holders
     parameter int unsigned REACH = 0,  // 1, 2: refill covers as an assertion (failure = cover hit)
+    parameter bit CMO_OPS = 1'b0,  // maintenance operations by address, as the engine sends them
     // four lines: three in set 0, so two ways must evict, and one in set 1
     localparam int unsigned LINES = 4,
     localparam int unsigned LINE_ID_W = 2,
@@ -51,7 +52,12 @@ module pyl2_formal_bank
     input logic                 wr_ready,
     input logic                 w_ready,
     input logic [MEM_PORTS-1:0] r_pick,    // the port presents its first waiting beat now
-    input logic [MEM_PORTS-1:0] b_pick     // the port answers its first finished write now
+    input logic [MEM_PORTS-1:0] b_pick,    // the port answers its first finished write now
+
+    // maintenance engine (CMO_OPS): the next operation by address
+    input logic                 cmo_new = 1'b0,
+    input logic [LINE_ID_W-1:0] cmo_new_line = '0,
+    input logic [          1:0] cmo_new_kind = '0  // cmo_op_e
 );
   localparam int unsigned AGE_W = 8;  // DONE_BOUND up to 255
   typedef logic [LINE_ID_W-1:0] line_id_t;
@@ -129,6 +135,41 @@ module pyl2_formal_bank
     cfg.pf_threshold = 6'(MSHRS);
   end
 
+  // Maintenance operations by address, as pyl2_cmo issues them: an offer held until S0 takes
+  // it, at most max(MSHRS / 2, 1) in flight, each ended by the bank's done
+  localparam int unsigned CMO_LIMIT = (MSHRS / 2 > 1) ? MSHRS / 2 : 1;
+  logic cmo_offer_q;
+  req_t cmo_req_q;
+  logic [2:0] cmo_inflight_q;
+  logic [1:0] cmo_done_q;
+  logic cmo_valid;
+  logic cmo_take;
+  logic [1:0] cmo_done;
+  assign cmo_valid = CMO_OPS && cmo_offer_q && (32'(cmo_inflight_q) < CMO_LIMIT);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cmo_offer_q <= 1'b0;
+      cmo_req_q <= '0;
+      cmo_inflight_q <= '0;
+      cmo_done_q <= '0;
+    end else begin
+      cmo_done_q <= cmo_done;
+      cmo_inflight_q <= cmo_inflight_q + 3'(cmo_take) - 3'(cmo_done_q[0]) - 3'(cmo_done_q[1]);
+      if (cmo_take) cmo_offer_q <= 1'b0;
+      if ((!cmo_offer_q || cmo_take) && CMO_OPS && cmo_new && (32'(cmo_new_line) < LINES_USED) &&
+          (cmo_new_kind != 2'd3)) begin
+        cmo_offer_q <= 1'b1;
+        cmo_req_q <= '0;
+        cmo_req_q.line <= line_addr(cmo_new_line);
+        case (cmo_op_e'(cmo_new_kind))
+          CMO_OP_CLEAN: cmo_req_q.kind <= REQ_CMO_CLEAN;
+          CMO_OP_INVAL: cmo_req_q.kind <= REQ_CMO_INVAL;
+          default: cmo_req_q.kind <= REQ_CMO_FLUSH;
+        endcase
+      end
+    end
+  end
+
   pyl2_bank u_bank (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -141,6 +182,13 @@ module pyl2_formal_bank
       .d_out(d_out),
       .mem(mem),
       .dma(dma),
+      .cmo_valid_i(cmo_valid),
+      .cmo_req_i(cmo_req_q),
+      .cmo_take_o(cmo_take),
+      .cmo_done_o(cmo_done),
+      .cmo_row_valid_o(),
+      .cmo_row_o(),
+      .cmo_err_o(),
       .evt_o(evt),
       .err_o(err),
       .ready_o(bank_ready),

@@ -4,6 +4,20 @@
 
 module pyl2_formal_lock
   import pyl2_pkg::*;
+#(
+    // assume-guarantee completion (PROGRESS): the completions this harness leaves free come
+    // within these bounds of their request, and every allocated MSHR frees within DONE_BOUND
+    parameter bit PROGRESS = 1'b0,
+    parameter int unsigned S0_WAIT = 1,  // S0 takes the work register within this
+    parameter int unsigned WAKE_WAIT = 4,  // a parked or retrying entry is woken within this
+    parameter int unsigned PROBE_WAIT = 4,  // probe answers of a request or victim line
+    parameter int unsigned READ_WAIT = 4,  // last R beat after the miss
+    parameter int unsigned WB_WAIT = 4,  // a writeback entry frees; once free it stays free
+    parameter int unsigned PASS_WAIT = 4,  // a VICTIM pass's done after its issue
+    parameter int unsigned FILL_WAIT = 4,  // fill written after the handoff; entry freed after
+    parameter int unsigned DMA_WAIT = 4,  // DMA write's B or error done
+    parameter int unsigned PASSES = 4  // S2 outcomes per allocation (the pipe's outcomes are free)
+)
 (
     input logic clk_i,
 
@@ -410,8 +424,9 @@ module pyl2_formal_lock
   // the pipe's tag compare and victim choice (invalid or PLRU way among the unlocked ones)
   always_comb begin
     if (rst_ni && out_valid) begin
-      if ((out_kind == OUT_PROBE) || (out_kind == OUT_RETRY) || (out_kind == OUT_CMO_WB))
+      if ((out_kind == OUT_PROBE) || (out_kind == OUT_CMO_WB))
         assume (s2_hit && out_way == s2_hit_way);
+      if (out_kind == OUT_RETRY) assume (s2_hit);  // its outcome way is 0 in the RTL, any here
       // outcomes by request kind: only a CMO writes back by itself, only a DMA write misses
       // without a fill, and a CMO never misses
       if (out_kind == OUT_CMO_WB) assume (is_cmo(s2_kind) && s2_kind != REQ_CMO_INVAL);
@@ -753,6 +768,224 @@ module pyl2_formal_lock
       cover_victim_beside_holder :
       cover (mshr_vheld[0] && mshr_holds[1] && set_of(mshr_vline[0]) == set_of(mshr_line[1]));
       cover_fill_written : cover (s2_q.valid && s2_q.fill);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assume-guarantee completion (PROGRESS): each completion this harness leaves free comes
+  // within its bound of the request, each allocation gets at most PASSES S2 outcomes, and
+  // then every allocated MSHR frees within DONE_BOUND. The work-register arbitration, the
+  // MSHR file's sequencing and the victim, handoff and writeback rules are the RTL's
+  // ---------------------------------------------------------------------------
+  if (PROGRESS) begin : g_progress
+    localparam int unsigned SOURCES = FILLQ + MSHRS;  // work-register arbiter inputs
+    // bounds (exclusive) on the cycles an entry spends in a state, and on one pass: from an S2
+    // outcome (or the allocation) to the next outcome
+    localparam int unsigned READY_BOUND = SOURCES * S0_WAIT + 1;
+    localparam int unsigned VREADY_BOUND = WB_WAIT + READY_BOUND;
+    localparam int unsigned PIPE_BOUND = S0_WAIT + 2;
+    localparam int unsigned MISS_BOUND = READ_WAIT + PROBE_WAIT + VREADY_BOUND + PASS_WAIT;
+    localparam int unsigned CMO_WB_BOUND = VREADY_BOUND + PASS_WAIT;
+    localparam int unsigned WAIT_BOUND = WAKE_WAIT + PROBE_WAIT + MISS_BOUND + FILL_WAIT + DMA_WAIT;
+    localparam int unsigned SEG_BOUND = WAIT_BOUND + READY_BOUND + PIPE_BOUND;
+    localparam int unsigned DONE_BOUND = (PASSES + 1) * SEG_BOUND;
+    localparam int unsigned CNT_W = 10;
+    typedef logic [CNT_W-1:0] cnt_t;
+
+    localparam logic [3:0] S_PIPE = 4'd1;
+    localparam logic [3:0] S_PARK_LINE = 4'd2;
+    localparam logic [3:0] S_PARK_SET = 4'd3;
+    localparam logic [3:0] S_RETRY = 4'd4;
+    localparam logic [3:0] S_READY = 4'd5;
+    localparam logic [3:0] S_PROBE = 4'd6;
+    localparam logic [3:0] S_MISS = 4'd7;
+    localparam logic [3:0] S_FILLWAIT = 4'd8;
+    localparam logic [3:0] S_CMO_WB = 4'd9;
+    localparam logic [3:0] S_DMA = 4'd10;
+    localparam logic [1:0] VS_PROBE = 2'd1;
+    localparam logic [1:0] VS_READY = 2'd2;
+    localparam logic [1:0] VS_PASS = 2'd3;
+
+    logic [MSHRS-1:0][3:0] prev_state_q;
+    logic [MSHRS-1:0][1:0] prev_vstate_q;
+    cnt_t [MSHRS-1:0] run_q;  // cycles in the state, less one, as of the last cycle
+    cnt_t [MSHRS-1:0] vrun_q;
+    cnt_t [MSHRS-1:0] dwell;  // cycles the entry has already spent in its state
+    cnt_t [MSHRS-1:0] vdwell;
+    cnt_t [MSHRS-1:0] seg_q;  // cycles since the allocation or the last outcome
+    cnt_t [MSHRS-1:0] age_q;  // cycles since the allocation
+    logic [MSHRS-1:0][3:0] passes_q;  // outcomes since the allocation
+    cnt_t work_wait_q;
+    cnt_t wb_low_q;
+    logic wb_free_q;
+    logic vload_q;
+    logic [MSHRS-1:0] alloc_now;
+    logic [MSHRS-1:0] out_now;
+    logic [MSHRS-1:0] vdone_now;
+
+    always_comb begin
+      for (int i = 0; i < MSHRS; i++) begin
+        dwell[i] = (u_file.state_q[i] == prev_state_q[i]) ? run_q[i] + 1'b1 : '0;
+        vdwell[i] = (u_file.vstate_q[i] == prev_vstate_q[i]) ? vrun_q[i] + 1'b1 : '0;
+        alloc_now[i] = alloc_valid && (alloc_id == mshr_id_t'(i));
+        out_now[i] = out_valid && (outcome.mshr == mshr_id_t'(i));
+        vdone_now[i] = vdone_valid && (vdone_mshr == mshr_id_t'(i));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        prev_state_q <= '0;
+        prev_vstate_q <= '0;
+        run_q <= '0;
+        vrun_q <= '0;
+        seg_q <= '0;
+        age_q <= '0;
+        passes_q <= '0;
+        work_wait_q <= '0;
+        wb_low_q <= '0;
+        wb_free_q <= 1'b0;
+        vload_q <= 1'b0;
+      end else begin
+        work_wait_q <= (work_valid && !work_ready) ? work_wait_q + 1'b1 : '0;
+        wb_low_q <= wb_free_any ? '0 : wb_low_q + 1'b1;
+        wb_free_q <= wb_free_any;
+        vload_q <= (victim_load != '0);
+        for (int i = 0; i < MSHRS; i++) begin
+          prev_state_q[i] <= u_file.state_q[i];
+          prev_vstate_q[i] <= u_file.vstate_q[i];
+          run_q[i] <= (u_file.state_q[i] == prev_state_q[i]) ? run_q[i] + 1'b1 : '0;
+          vrun_q[i] <= (u_file.vstate_q[i] == prev_vstate_q[i]) ? vrun_q[i] + 1'b1 : '0;
+          if (alloc_now[i]) begin
+            seg_q[i] <= '0;
+            age_q[i] <= '0;
+            passes_q[i] <= '0;
+          end else begin
+            seg_q[i] <= out_now[i] ? '0 : seg_q[i] + 1'b1;
+            age_q[i] <= age_q[i] + 1'b1;
+            if (out_now[i]) passes_q[i] <= passes_q[i] + 1'b1;
+          end
+        end
+      end
+    end
+
+    // the environment's bounds
+    always_comb begin
+      if (rst_ni) begin
+        if (work_valid && (32'(work_wait_q) + 1 >= S0_WAIT)) assume (work_ready);
+        if (!wb_free_any) assume (32'(wb_low_q) + 1 < WB_WAIT);
+        if (wb_free_q && !vload_q) assume (wb_free_any);  // only a VICTIM pass takes an entry
+        assume (fill_offer == '1);
+        for (int f = 0; f < FILLQ; f++) begin
+          if (fq_live_q[f] && (fq_filled_q[f] || !fq_keeps_q[f])) assume (fill_free[f]);
+        end
+        for (int i = 0; i < MSHRS; i++) begin
+          automatic logic [3:0] st = u_file.state_q[i];
+          automatic logic [1:0] vst = u_file.vstate_q[i];
+          automatic logic due = (32'(dwell[i]) + 1 >= WAKE_WAIT);
+          if ((st == S_PARK_LINE || st == S_PARK_SET || st == S_RETRY) && due) assume (wake[i]);
+          if (st == S_PROBE && (32'(dwell[i]) + 1 >= PROBE_WAIT)) assume (probe_done[i]);
+          if (st == S_MISS && vst == VS_PROBE && (32'(vdwell[i]) + 1 >= PROBE_WAIT))
+            assume (probe_done[i]);
+          if (st == S_MISS && !u_file.r_done_q[i] && (32'(dwell[i]) + 1 >= READ_WAIT))
+            assume (last_beat[i]);
+          if (st == S_FILLWAIT && (32'(dwell[i]) + 1 >= FILL_WAIT)) assume (written[i]);
+          if (vst == VS_PASS && (32'(vdwell[i]) + 1 >= PASS_WAIT)) assume (vdone_now[i]);
+          if (st == S_DMA && (32'(dwell[i]) + 1 >= DMA_WAIT)) assume (dma_free[i]);
+          // the last outcome an allocation may get ends it
+          if (out_now[i] && (32'(passes_q[i]) + 1 >= PASSES)) begin
+            assume ((out_kind == OUT_DONE) || (out_kind == OUT_CMO_WB) ||
+                    (out_kind == OUT_DMA_WRITE) || (out_kind == OUT_DMA_ERR) ||
+                    ((out_kind == OUT_MISS) && (u_file.frees_at_handoff[i])));
+          end
+        end
+      end
+    end
+
+    // the guarantees, and the invariants that make them inductive
+    logic [MSHRS-1:0] late;  // not freed within DONE_BOUND
+    logic [MSHRS-1:0][5:0] state_late;  // a state held past its bound: [0] READY, [1] PIPE,
+    // [2] MISS or CMO_WB, [3] wait states, [4] victim steps, [5] passes and ops in flight
+    logic [MSHRS-1:0] seg_bad;  // a pass's time not accounted for by its states
+    logic [MSHRS-1:0] age_bad;  // the age beyond the passes made
+    always_comb begin
+      for (int i = 0; i < MSHRS; i++) begin
+        automatic logic [3:0] st = u_file.state_q[i];
+        automatic logic [1:0] vst = u_file.vstate_q[i];
+        automatic logic live = (st != 4'd0);
+        automatic int unsigned d = 32'(dwell[i]);
+        automatic int unsigned s = 32'(seg_q[i]);
+        late[i] = live && (32'(age_q[i]) >= DONE_BOUND);
+        state_late[i] = '0;
+        if (st == S_READY && d >= READY_BOUND) state_late[i][0] = 1'b1;
+        if (st == S_PIPE && d >= PIPE_BOUND) state_late[i][1] = 1'b1;
+        if (st == S_MISS && d >= MISS_BOUND) state_late[i][2] = 1'b1;
+        if (st == S_CMO_WB && d >= CMO_WB_BOUND) state_late[i][2] = 1'b1;
+        if ((st == S_PARK_LINE || st == S_PARK_SET || st == S_RETRY) && d >= WAKE_WAIT)
+          state_late[i][3] = 1'b1;
+        if (st == S_PROBE && d >= PROBE_WAIT) state_late[i][3] = 1'b1;
+        if (st == S_FILLWAIT && d >= FILL_WAIT) state_late[i][3] = 1'b1;
+        if (st == S_DMA && d >= DMA_WAIT) state_late[i][3] = 1'b1;
+        if ((st == S_MISS || st == S_CMO_WB) && vst == VS_READY && 32'(vdwell[i]) >= VREADY_BOUND)
+          state_late[i][4] = 1'b1;
+        if (live && 32'(passes_q[i]) > PASSES) state_late[i][5] = 1'b1;
+        // after the last outcome only the states that end without another pass
+        if (live && 32'(passes_q[i]) >= PASSES &&
+            !((st == S_MISS && u_file.frees_at_handoff[i]) || st == S_CMO_WB || st == S_DMA))
+          state_late[i][5] = 1'b1;
+        // within a state: the op in flight, and the victim's steps of a miss or writeback
+        if (in_work[i] && d != 32'(work_wait_q)) state_late[i][5] = 1'b1;
+        if (in_s1[i] && d > S0_WAIT) state_late[i][5] = 1'b1;
+        if (in_s2[i] && d > S0_WAIT + 1) state_late[i][5] = 1'b1;
+        if (st == S_MISS) begin
+          automatic int unsigned vd = 32'(vdwell[i]);
+          if (vst == VS_PROBE && d != vd) state_late[i][2] = 1'b1;
+          if (vst == VS_READY && d > PROBE_WAIT + vd) state_late[i][2] = 1'b1;
+          if (vst == VS_PASS && d > PROBE_WAIT + VREADY_BOUND + vd) state_late[i][2] = 1'b1;
+        end
+        if (st == S_CMO_WB) begin
+          automatic int unsigned vd = 32'(vdwell[i]);
+          if (vst == VS_READY && d != vd) state_late[i][2] = 1'b1;
+          if (vst == VS_PASS && d > VREADY_BOUND + vd) state_late[i][2] = 1'b1;
+          if (vst != VS_READY && vst != VS_PASS) state_late[i][2] = 1'b1;
+        end
+        if (vst == VS_PASS && 32'(vdwell[i]) >= PASS_WAIT) state_late[i][4] = 1'b1;
+        if (vst == VS_PROBE && 32'(vdwell[i]) >= PROBE_WAIT) state_late[i][4] = 1'b1;
+        seg_bad[i] = 1'b0;
+        if (live) begin
+          case (st)
+            S_PIPE: if (s > WAIT_BOUND + READY_BOUND + d) seg_bad[i] = 1'b1;
+            S_READY: if (s > WAIT_BOUND + d) seg_bad[i] = 1'b1;
+            S_FILLWAIT: if (s > MISS_BOUND + d) seg_bad[i] = 1'b1;
+            default: if (s != d) seg_bad[i] = 1'b1;
+          endcase
+          if (s >= SEG_BOUND) seg_bad[i] = 1'b1;
+        end
+        age_bad[i] = live && (32'(age_q[i]) > 32'(passes_q[i]) * SEG_BOUND + s);
+      end
+    end
+
+    logic [5:0] late_any;
+    always_comb begin
+      late_any = '0;
+      for (int i = 0; i < MSHRS; i++) late_any = late_any | state_late[i];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        mshr_ready_in_bound : assert (!late_any[0]);
+        mshr_pipe_in_bound : assert (!late_any[1]);
+        mshr_miss_in_bound : assert (!late_any[2]);
+        mshr_waits_in_bound : assert (!late_any[3]);
+        mshr_victim_in_bound : assert (!late_any[4]);
+        mshr_flight_in_bound : assert (!late_any[5]);
+        mshr_pass_in_bound : assert (seg_bad == '0);
+        mshr_age_by_passes : assert (age_bad == '0);
+        mshr_freed_in_bound : assert (late == '0);
+        no_joined_entry : assert (u_file.joined_q == '0);  // this harness gives no OUT_JOIN
+        cover_mshr_three_passes : cover (passes_q[0] >= 4'd3);
+        cover_mshr_old : cover (32'(age_q[0]) >= 30);
+      end
     end
   end
 
