@@ -49,6 +49,8 @@ fi
 if [ "$(uname -m)" = x86_64 ] && ! grep -qw la57 /proc/cpuinfo; then
   rumur_opts="--pointer-bits 48 $rumur_opts"
 fi
+# the model's declaration order is the state order its symmetry reduction relies on
+rumur_opts="--reorder-fields off $rumur_opts"
 cflags="-std=c11 ${OPT:--O1}"  # -O1: the generated checker compiles in half the time of -O2
 [ "$(uname -m)" = x86_64 ] && cflags="$cflags -mcx16"  # 16-byte compare-and-swap for the seen set
 # shellcheck disable=SC2086
@@ -74,10 +76,16 @@ seconds=$(( $(date +%s) - start ))
 
 # every output line must be one the checker is known to print
 awk -v name="$name" '
+  # rumur exits on a failed allocation under the address-space cap; that message is unbuffered,
+  # so it may open a line of the buffered report
+  sub(/out of memory/, "") { oom = 1 }
   /^$/ || /^Memory usage:$/ || /^Progress Report:$/ || /^Status:$/ || /^State Space Explored:$/ { next }
   /^=+$/ || /^\t\* The size of each state is [0-9]+ bits \(rounded up to [0-9]+ bytes\)\.$/ { next }
   /^\t\* The size of the hash table is [0-9]+ slots\.$/ { next }
-  /^\t (thread [0-9]+: )?[0-9]+ states explored in [0-9]+s, with [0-9]+ rules fired and [0-9]+ states in the queue\.$/ { next }
+  # the last progress report of each thread, to say where a run that did not finish stood
+  /^\t (thread [0-9]+: )?[0-9]+ states explored in [0-9]+s, with [0-9]+ rules fired and [0-9]+ states in the queue\.$/ {
+    thread = ($1 == "thread") ? $2 : "0:"; if (!(thread in last)) order[++threads] = thread
+    last[thread] = substr($0, 3); next }
   /^trying to prove remaining liveness constraints\.\.\.$/ || /^\t [0-9]+ constraints remaining$/ { next }
   /^\t [0-9]+ further liveness constraints proved in [0-9]+s, with [0-9]+ remaining$/ { next }
   /^\tcover ".*" hit [0-9]+ times$/ { next }
@@ -94,15 +102,19 @@ awk -v name="$name" '
   END {
     sub(/^\t/, "", msg)
     if (unknown) verdict = "unknown"
+    else if (oom) {
+      verdict = "out-of-memory"; msg = "last reports:"
+      for (i = 1; i <= threads; i++) msg = msg " " last[order[i]] (i < threads ? ";" : "")
+    }
     else if (ok && !errors && states != "") verdict = "pass"
     else if (errors && msg != "" && !uncovered) verdict = "violation"
     else if (uncovered) verdict = "uncovered"
     else verdict = "incomplete"
     print verdict "|" states "|" rules "|" msg
   }' "$log" >"$build/$name.verdict"
-grep -v '^[a-z]*|' "$build/$name.verdict"
+grep -v '^[a-z-]*|' "$build/$name.verdict"
 IFS='|' read -r verdict states rules msg <<EOF
-$(grep '^[a-z]*|' "$build/$name.verdict")
+$(grep '^[a-z-]*|' "$build/$name.verdict")
 EOF
 
 case "$expect:$verdict" in
@@ -130,6 +142,7 @@ case "$expect:$verdict" in
     echo "$name: CAUGHT: $msg"
     exit 0 ;;
   pass:violation) die "$msg (trace in $log)" ;;
+  *:out-of-memory) die "out of memory under the ${memory_mb:-?} MB cap, not finished; $msg" ;;
   fail:pass) die "seeded bug not caught ($states states)" ;;
   *) die "checker result '$verdict' ($msg), exit code $rc, see $log" ;;
 esac

@@ -133,10 +133,11 @@ type
   dma_state_t: enum { DMA_IDLE, DMA_QUEUED, DMA_BUSY };
 
 var
-  cl: array[client_t] of client_rec_t;
+  -- in this order in the state (rumur --reorder-fields off): its symmetry heuristic sorts clients
+  -- and lines by the fields in state order, and the bank state first ranks them nearly canonically
+  fillq: array[fill_t] of fill_rec_t;
   way: way_t;
   mshr: array[mshr_t] of mshr_rec_t;
-  fillq: array[fill_t] of fill_rec_t;
   grant_ack: array[ga_t] of grant_ack_rec_t;
   wb: array[wb_t] of wb_rec_t;
   waiters: array[line_t] of waiter_queue_t;
@@ -145,6 +146,7 @@ var
   dma_op: dma_op_t;
   dma_line: line_t;
   dma_data: value_t;
+  cl: array[client_t] of client_rec_t;
   -- ghost state
   latest: array[line_t] of value_t;                     -- last value in each line's coherence order
   grant_out: array[client_t] of array[line_t] of boolean;  -- grant sent, not yet taken by the client
@@ -275,9 +277,10 @@ end;
 procedure l2_stale(l: line_t);
 begin
   memory_stale(l);
-  if way.valid & way.line = l then undefine way.data; end;
+  -- dirty too: the M copy comes back with its data, which sets it, before it is read
+  if way.valid & way.line = l then undefine way.data; way.dirty := true; end;
   for f: fill_t do
-    if fillq[f].valid & fillq[f].line = l then undefine fillq[f].data; end;
+    if fillq[f].valid & fillq[f].line = l then undefine fillq[f].data; fillq[f].dirty := true; end;
   end;
 end;
 
@@ -768,6 +771,7 @@ begin
               e.primary_due := true;
               fill_push(f, r.client, false);
               r.phase := PH_JOINED;
+              undefine r.op;  -- never read again: the fill entry sends the grant
             elsif e.primary = FP_S & !e.e_fixed & r.op = A_ACQ_S then
               if waiters[r.line].count = 0 then
                 cover "AcquireS joins a fill" true;
@@ -775,6 +779,7 @@ begin
                 if !e.primary_due then cover "join after the primary's grant" true; end;
                 fill_push(f, r.client, waiters[r.line].count > 0);
                 r.phase := PH_JOINED;
+                undefine r.op;
               else
                 cover "AcquireS parks on an open fill: a request waits on the line" true;
               end;
@@ -882,6 +887,7 @@ begin
     e.written := true;
     e.dirty := false;
     e.owned := false;
+    e.e_fixed := false;  -- read only before the FILL pass
     for t: client_t do e.sharer[t] := false; end;
     if e.count = 0 then
       clear_fill(f);
@@ -1023,6 +1029,8 @@ ruleset c: client_t do
       else
         send_c(c, C_PROBE_ACK, l, ln.state != L1_I, 0, false);
       end;
+      -- the bank reads had_copy only for a ProbeS (a ProbeI clears the bit anyway)
+      if op = B_PROBE_I then undefine cl[c].c.entry[cl[c].c.count - 1].had_copy; end;
       if op = B_PROBE_I | ln.state = L1_I then
         ln.state := L1_I;
         undefine ln.data;
