@@ -51,3 +51,8 @@ export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(PYL2_ROOT)/syn/macro_grid.tcl
 export PYL2_MACRO_CHANNEL = 10
 export SKIP_LAST_GASP = 1
+# Hold repair (CTS and global route) sees estimated parasitics; on the cmo unit detailed
+# routing took up to 3.0 ps of BC hold slack from paths that global route put under 10 ps
+# (phase_q to finish_o: +1.9 to -0.3). 5 ps covers that; 20 ps buffered nearly every short
+# path (each sits about 2 ps above the 50 ps uncertainty) and hit the buffer limit in CTS
+export HOLD_SLACK_MARGIN = 5
