@@ -158,6 +158,12 @@ under-count.
    * - ``cover_a_backpressure``
      - an A channel held not ready for 8 cycles
      - ``rand_hot``
+   * - ``cover_inject_two_array_writes``
+     - ERR_INJECT armed for the data array of a bank while two of its data
+       sub-banks are written in one cycle (an AMO or scrub rewrite beside a
+       fill, release or probe data write); taken at the data RAM wrappers'
+       ports, not at the top's
+     - ``rand_inject`` (its phase in one bank)
    * - ``cover_reset_under_traffic``
      - reset asserted with an acquire outstanding
      - ``reset_traffic``

@@ -1,5 +1,6 @@
 // Cover points of the test plan and the requirements' corner cases, seen at the pyl2_top
-// ports and its error reports; bound for coverage builds only (dv/coverage/cover.f).
+// ports, its error reports and the data arrays' RAM ports; bound for coverage builds only
+// (dv/coverage/cover.f).
 
 module pyl2_cover_points
   import pyl2_pkg::*;
@@ -306,6 +307,28 @@ module pyl2_cover_points
   end
 
   // ---------------------------------------------------------------------------
+  // Data-error injection armed in a bank while two of its data sub-banks are written in one
+  // cycle (an RMW or scrub write beside a fill, release or probe data write). Not visible at
+  // the ports: taken at the RAM wrappers' ports, where the arrays bench counts macro writes.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DATA_SUBBANKS = (SETS < SUBBANKS) ? SETS : SUBBANKS;  // as pyl2_data
+
+  logic [BANKS-1:0][DATA_SUBBANKS-1:0] data_macro_write;
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_writes
+    for (genvar s = 0; s < DATA_SUBBANKS; s++) begin : g_subbank
+      assign data_macro_write[b][s] = pyl2_top.g_bank[b].u_bank.u_data.g_sb[s].u_ram.req_i
+          && pyl2_top.g_bank[b].u_bank.u_data.g_sb[s].u_ram.write_i;
+    end
+  end
+
+  logic [BANKS-1:0] inject_meets_two_writes;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      inject_meets_two_writes[b] = cfg.inject_arm[b] && !cfg.inject_tag && $countones(data_macro_write[b]) >= 2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Cover properties (doc/coverage.rst lists them with their cases and tests)
   // ---------------------------------------------------------------------------
   cover_probe_cross_release :
@@ -349,6 +372,9 @@ module pyl2_cover_points
 
   cover_a_backpressure :
   cover property (disable iff (!rst_ni) a_stall_q == STALL_FULL);
+
+  cover_inject_two_array_writes :
+  cover property (disable iff (!rst_ni) |inject_meets_two_writes);
 
   cover_reset_under_traffic :
   cover property ($fell(rst_ni) && |acquire_open_q);

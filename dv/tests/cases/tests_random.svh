@@ -134,7 +134,7 @@ task t_part_mask_traffic();
 endtask
 
 // Random traffic with single-bit ERR_INJECT flips armed at random times in random banks,
-// then kept armed in one bank under fills and ReleaseData together; every value seen is
+// then kept armed in one bank under fills, releases and AMOs together; every value seen is
 // golden and no UE appears. Which beat takes a flip and whether it is
 // read before being overwritten is not visible at the ports, so the CE count of the random
 // part is bounded (at most one per data message, memory write or walk find); injections into
@@ -170,11 +170,11 @@ task t_rand_inject();
   end
   for (int c = 0; c < NCL; c++) rnd_ops[c] = 0;
   wait_all_idle(int'(max_cycles));
-  // Two data-array writes in one cycle: ReleaseData beats go into the array at their S0 pass
-  // while fill beats of the bank's misses are written beside them, so every client misses
-  // and writes back dirty lines in one bank at a high rate (stores, small L1s, releases,
-  // short memory latency, no C gaps), and the injection is re-armed within a few cycles of
-  // each write that takes it
+  // Two data-array writes in one cycle: an AMO's read-modify-write stores its word after
+  // reading it, so it lands beside the fill, release and probe data writes of the bank's
+  // other sets. Every client misses, writes back and does AMOs in one bank at a high rate
+  // (AMOs, stores, small L1s, releases, short memory latency, no C gaps), and the injection
+  // is re-armed within a few cycles of each write that takes it
   begin
     int bank = NBANKS - 1;
     int polls = 0;
@@ -183,7 +183,8 @@ task t_rand_inject();
     if (armed_n > 0 && !armed) consumed++;
     footprint = {};
     for (int s = 0; s < 4; s++) for (int k = 0; k < NWAYS + 4; k++) footprint.push_back(line_in_set(bank, 60 + s, k));
-    pct_store = 60;
+    pct_amo = 30;
+    pct_store = 40;
     pct_release = 30;
     l1_capacity = 4;
     silent_pct = 0;
@@ -194,7 +195,7 @@ task t_rand_inject();
     for (int c = 0; c < NCL; c++) rnd_issue_pct[c] = 90;
     inject_arm(bank, 1'b0);
     armed_n++;
-    for (int c = 0; c < NCL; c++) rnd_ops[c] = len;
+    for (int c = 0; c < NCL; c++) rnd_ops[c] = 2 * len;
     tick(2);
     while (!(&l1_idle) && polls < 20000) begin
       tick($urandom_range(8, 1));
