@@ -25,9 +25,11 @@ def read_paths(report):
     current = None
     for line in report.read_text().splitlines():
         if line.startswith("Startpoint:"):
-            current = {"start": line.split()[1], "end": None, "slack": None, "instances": []}
+            current = {"start": line.split()[1], "end": None, "slack": None, "instances": [],
+                       "start_port": "port" in line}  # "(input port clocked by clk)"
         elif line.startswith("Endpoint:") and current:
             current["end"] = line.split()[1]
+            current["end_port"] = "port" in line
         elif current and "data arrival time" in line and "arrival" not in current:
             current["arrival"] = True
         elif current and "slack" in line and line.strip().endswith(")"):
@@ -55,25 +57,31 @@ class Hierarchy:
 
     def __init__(self, modules_file, rtl_root):
         self.prefixes = []
+        tops = []  # modules without an instance path: the layout's top (and kept modules)
         if modules_file and Path(modules_file).exists():
             for line in Path(modules_file).read_text().splitlines():
                 match = re.match(r"^module \\(pyl2_\w+)\$\w+\.(\S+)$", line.strip())
                 if match:
                     self.prefixes.append((match.group(2), match.group(1)))
+                top = re.match(r"^module \\(pyl2_\w+)$", line.strip())
+                if top:
+                    tops.append(top.group(1))
+        self.top = tops[0] if len(tops) == 1 else "pyl2_top"
         self.prefixes.sort(key=lambda item: -len(item[0]))
         self.unit_dir = {}
         for source in Path(rtl_root).glob("*/*.sv"):
             self.unit_dir[source.stem] = source.parent.name
 
-    def owner(self, pin):
+    def owner(self, pin, is_port):
         """Deepest module of a pin and the first enclosing unit outside rtl/common."""
-        name = pin.replace("\\", "").replace("/", ".")  # OpenROAD joins kept hierarchy with /
-        if "." not in name and "/" not in name:
+        if is_port:
             return "port"
+        name = pin.replace("\\", "").replace("/", ".")  # OpenROAD joins kept hierarchy with /
         chain = [(prefix, module) for prefix, module in self.prefixes
                  if name.startswith(prefix + ".") or name.startswith(prefix + "/")]
         if not chain:
-            return "pyl2_top (rtl/top)"
+            folder = self.unit_dir.get(self.top)
+            return f"{self.top} ({'rtl/' + folder if folder else 'syn'})"
         deepest = chain[0][1]
         unit = next((module for _, module in chain
                      if self.unit_dir.get(module, "common") != "common"), deepest)
@@ -84,8 +92,8 @@ class Hierarchy:
 
 
 def format_path(path, hierarchy):
-    start_owner = hierarchy.owner(path["start"])
-    end_owner = hierarchy.owner(path["end"])
+    start_owner = hierarchy.owner(path["start"], path["start_port"])
+    end_owner = hierarchy.owner(path["end"], path.get("end_port", False))
     owners = end_owner if start_owner == end_owner else f"{start_owner} -> {end_owner}"
     return (f"  {path['slack']:8.1f} {path['levels']:3d}  {path['start']} -> {path['end']}"
             f"  [{owners}]")
