@@ -432,11 +432,7 @@ tag/dir             4 one-port sub-banks, sub-bank = ``set[1:0]``; row   4 x 128
 data                4 one-port sub-banks; word = one beat + (72,64)      4 x 4,096 words x 288 bits
                     SECDED per 64 bits; word address {set[SET_W-1:2],    = 4,718,592 bits
                     way, beat}; a line is BEATS consecutive words
-fill queue          ``pyl2_regfile`` in flops, FILLQ x BEATS rows of     20 lines, 10,240 data bits
-                    beat + poison; write ports: each memory port, the
-                    forward lane, a merged Release (that order, the
-                    last wins); asynchronous reads: FILL pass, DMA, and
-                    the D slots, which export every beat
+fill queue          flops, FILLQ lines, one write path per memory port   16 lines, 8,192 data bits
 writeback buffer    1R1W register file, WB_ENTRIES lines of BEATS words  16 lines, 8,192 data bits
                     plus poison per word
 C ingress           flops, CINGRESS lines                                2 lines, 1,024 bits

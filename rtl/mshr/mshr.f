@@ -1,5 +1,4 @@
 // mshr unit sources, in dependency order
-../common/pyl2_regfile.sv
 pyl2_gack.sv
 pyl2_probe.sv
 pyl2_fillq.sv

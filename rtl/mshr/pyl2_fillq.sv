@@ -1,4 +1,4 @@
-// Fill queue of one bank: FILLQ lines in a register file. A read (AR or writeback-buffer
+// Fill queue of one bank: FILLQ lines in flops. A read (AR or writeback-buffer
 // forward) starts only with a fill credit, so its first beat always has an entry;
 // the entry streams GrantData as beats arrive and writes the line by a FILL pass.
 // A DMA read miss's entry sends its beats to the adapter instead and frees without
@@ -128,14 +128,6 @@ module pyl2_fillq
   localparam int unsigned GUARD_W = $clog2(GUARD_CYCLES + 1);
   localparam int unsigned CREDIT_W = $clog2(FILLQ + 1);
 
-  // a payload row: one beat of a line and its poison
-  typedef struct packed {
-    logic       poison;
-    beat_data_t data;
-  } fill_row_t;
-  fill_row_t                             fill_row;  // FILL pass read
-  fill_row_t                             dma_row;  // DMA read
-
   // entry state
   logic         [FILLQ-1:0]              live_q;
   logic         [FILLQ-1:0]              handed_q;
@@ -156,6 +148,7 @@ module pyl2_fillq
   logic         [FILLQ-1:0][COUNT_W-1:0] beats_q;
   logic         [FILLQ-1:0][GUARD_W-1:0] guard_q;
   logic         [FILLQ-1:0][  BEATS-1:0] beat_in_q;
+  logic         [FILLQ-1:0][  BEATS-1:0] poison_q;
   client_mask_t [FILLQ-1:0]              sharers_q;  // live: granted or to be, minus releases
   logic         [FILLQ-1:0][  MSHRS-1:0] members_q;  // joined MSHRs not yet granted
   mshr_id_t     [FILLQ-1:0]              owner_q;
@@ -166,6 +159,7 @@ module pyl2_fillq
   mesi_e        [FILLQ-1:0]              cap_q;
   mesi_e        [FILLQ-1:0]              lead_cap_q;  // the primary's cap: S when joined
   gack_id_t     [FILLQ-1:0]              gack_id_q;
+  beat_data_t   [FILLQ-1:0][  BEATS-1:0] data_q;
 
   // lanes
   logic         [LANES-1:0]              lane_valid;
@@ -179,8 +173,6 @@ module pyl2_fillq
   fill_id_t     [LANES-1:0]              alloc_id;
   logic         [LANES-1:0]              accept;
   logic         [LANES-1:0]              lane_last;
-  fill_id_t     [LANES-1:0]              lane_entry;  // the entry and beat a lane writes
-  beat_t        [LANES-1:0]              lane_beat;
   logic         [FILLQ-1:0]              last_in;  // the entry's last beat arrives now
 
   always_comb begin
@@ -232,20 +224,7 @@ module pyl2_fillq
     end
   end
 
-  // the beat a lane writes: the next one of the entry it continues, or beat 0 of the
-  // entry it takes; and whether it is the line's last
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      fill_id_t cont_id;
-      cont_id = '0;
-      for (int f = 0; f < FILLQ; f++) begin
-        if (cont_hit[l][f]) cont_id = cont_id | fill_id_t'(f);
-      end
-      lane_entry[l] = cont[l] ? cont_id : alloc_id[l];
-      lane_beat[l]  = cont[l] ? beats_q[cont_id][BEAT_W-1:0] : '0;
-    end
-  end
-
+  // the beat a lane writes and whether it is the line's last
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       lane_last[l] = 1'b0;
@@ -289,25 +268,21 @@ module pyl2_fillq
   // MSHR into its D slot; that MSHR then frees
   logic [FILLQ-1:0] next_want;
   fill_id_t next_pick;
-  logic [MSHRS-1:0] next_members;  // the picked entry's joined MSHRs
-  logic [MSHRS-1:0] next_member;  // the oldest of them
+  logic [MSHRS-1:0] next_member;
   mshr_id_t next_mshr;
-  logic [MSHRS-1:0][MSHRS-1:0] older_than;  // [i][j]: j was allocated before i
-  always_comb begin
-    for (int i = 0; i < MSHRS; i++) begin
-      for (int j = 0; j < MSHRS; j++) older_than[i][j] = mshr_older_i[j][i];
-    end
-  end
-
   always_comb begin
     next_want = live_q & gdone_q;
     next_pick = '0;
     for (int f = FILLQ - 1; f >= 0; f--) begin
       if (next_want[f]) next_pick = fill_id_t'(f);
     end
-    next_members = members_q[next_pick];
     for (int i = 0; i < MSHRS; i++) begin
-      next_member[i] = next_members[i] && ((next_members & older_than[i]) == '0);
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < MSHRS; j++) begin
+        if (members_q[next_pick][j] && mshr_older_i[j][i]) beaten = 1'b1;
+      end
+      next_member[i] = members_q[next_pick][i] && !beaten;
     end
     next_mshr = '0;
     for (int i = MSHRS - 1; i >= 0; i--) begin
@@ -356,8 +331,8 @@ module pyl2_fillq
   assign dma_rd_o = '{
           tag: dma_tag_q[dma_pick],
           beat: dma_beat,
-          data: dma_row.data,
-          error: {WORDS{dma_row.poison}}
+          data: data_q[dma_pick][dma_beat],
+          error: {WORDS{poison_q[dma_pick][dma_beat]}}
       };
   assign dma_rd_last_o = ((sent_q[dma_pick] | dma_beat_onehot) == '1);
 
@@ -506,10 +481,18 @@ module pyl2_fillq
     end
   end
 
-  // entry fields set at the first beat and by merged grants
+  // payload: meaningful only while live
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < LANES; l++) begin
+      for (int f = 0; f < FILLQ; f++) begin
+        if (accept[l] && cont_hit[l][f]) begin
+          data_q[f][beats_q[f][BEAT_W-1:0]]   <= lane_data[l];
+          poison_q[f][beats_q[f][BEAT_W-1:0]] <= lane_poison[l];
+        end
+      end
       if (accept[l] && got[l]) begin
+        data_q[alloc_id[l]][0] <= lane_data[l];
+        poison_q[alloc_id[l]][0] <= lane_poison[l];
         line_q[alloc_id[l]] <= mshr_line_i[lane_tag[l]];
         way_q[alloc_id[l]] <= mshr_way_i[lane_tag[l]];
         client_q[alloc_id[l]] <= mshr_client_i[lane_tag[l]];
@@ -519,6 +502,10 @@ module pyl2_fillq
         dma_tag_q[alloc_id[l]] <= mshr_dma_tag_i[lane_tag[l]];
       end
     end
+    if (wr_valid_i) begin
+      data_q[wr_id_i][wr_beat_i]   <= wr_data_i;
+      poison_q[wr_id_i][wr_beat_i] <= wr_corrupt_i;
+    end
     if (gack_grant_i) gack_id_q[gack_pick] <= gack_id_i;
     if (next_want != '0) begin
       client_q[next_pick] <= mshr_client_i[next_mshr];
@@ -526,61 +513,6 @@ module pyl2_fillq
       cap_q[next_pick] <= MESI_S;
     end
   end
-
-  // Line payload, meaningful only while live: one row per entry and beat. On the same
-  // row a later lane, then a merged Release, wins. Read ports: FILL pass, DMA, then
-  // every beat of every D slot (the slot interface carries whole messages).
-  localparam int unsigned ROWS = FILLQ << BEAT_W;
-  localparam int unsigned ROW_W = FILLQ_ID_W + BEAT_W;
-  localparam int unsigned WRITE_PORTS = LANES + 1;
-  localparam int unsigned REL_PORT = LANES;
-  localparam int unsigned FILL_READ = 0;
-  localparam int unsigned DMA_READ = 1;
-  localparam int unsigned SLOT_READ = 2;
-  localparam int unsigned READ_PORTS = SLOT_READ + FILLQ * BEATS;
-
-  logic      [WRITE_PORTS-1:0]            row_write;
-  logic      [WRITE_PORTS-1:0][ROW_W-1:0] row_write_addr;
-  fill_row_t [WRITE_PORTS-1:0]            row_wdata;
-  logic      [ READ_PORTS-1:0][ROW_W-1:0] row_read_addr;
-  fill_row_t [ READ_PORTS-1:0]            row_rdata;
-  fill_row_t [FILLQ*BEATS-1:0]            slot_rows;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      row_write[l] = accept[l];
-      row_write_addr[l] = {lane_entry[l], lane_beat[l]};
-      row_wdata[l] = '{poison: lane_poison[l], data: lane_data[l]};
-    end
-    row_write[REL_PORT] = wr_valid_i;
-    row_write_addr[REL_PORT] = {wr_id_i, wr_beat_i};
-    row_wdata[REL_PORT] = '{poison: wr_corrupt_i, data: wr_data_i};
-    row_read_addr[FILL_READ] = {rd_id_i, rd_beat_i};
-    row_read_addr[DMA_READ] = {dma_pick, dma_beat};
-    for (int f = 0; f < FILLQ; f++) begin
-      for (int b = 0; b < BEATS; b++) begin
-        row_read_addr[SLOT_READ+f*BEATS+b] = {fill_id_t'(f), beat_t'(b)};
-      end
-    end
-  end
-
-  pyl2_regfile #(
-      .WIDTH($bits(fill_row_t)),
-      .DEPTH(ROWS),
-      .WRITE_PORTS(WRITE_PORTS),
-      .READ_PORTS(READ_PORTS)
-  ) u_rows (
-      .clk_i(clk_i),
-      .write_i(row_write),
-      .write_addr_i(row_write_addr),
-      .wdata_i(row_wdata),
-      .read_addr_i(row_read_addr),
-      .rdata_o(row_rdata)
-  );
-
-  assign fill_row  = row_rdata[FILL_READ];
-  assign dma_row   = row_rdata[DMA_READ];
-  assign slot_rows = row_rdata[READ_PORTS-1:SLOT_READ];
 
   // D slots
   always_comb begin
@@ -595,10 +527,8 @@ module pyl2_fillq
           denied: 1'b0
       };
       d_beat_valid_o[f] = beat_in_q[f];
-      for (int b = 0; b < BEATS; b++) begin
-        d_data_o[f][b] = slot_rows[f*BEATS+b].data;
-        d_corrupt_o[f][b] = slot_rows[f*BEATS+b].poison;
-      end
+      d_data_o[f] = data_q[f];
+      d_corrupt_o[f] = poison_q[f];
     end
   end
 
@@ -624,8 +554,8 @@ module pyl2_fillq
     if (freed_o && replay_q[free_pick]) written_o[owner_q[free_pick]] = 1'b1;
   end
 
-  assign rd_data_o = fill_row.data;
-  assign rd_poison_o = {WORDS{fill_row.poison}};
+  assign rd_data_o = data_q[rd_id_i][rd_beat_i];
+  assign rd_poison_o = {WORDS{poison_q[rd_id_i][rd_beat_i]}};
 
   assign live_o = live_q;
   assign merge_ok_o = live_q & ~written_q & ~dma_q;

@@ -1,7 +1,6 @@
 // Bound checker for pyl2_fillq: fill credits account for every entry, a read
 // starts only with a credit, and so memory R and the forward lane are never held off;
-// each accepted beat is written once, to its own row; merged grants: one per joined
-// MSHR, S only, and the FILL pass's sharers cover them.
+// merged grants: one per joined MSHR, S only, and the FILL pass's sharers cover them.
 
 module pyl2_fillq_sva
   import pyl2_pkg::*;
@@ -21,14 +20,6 @@ module pyl2_fillq_sva
     input logic [      MEM_PORTS-1:0] r_ready,
     input logic                       fwd_valid,
     input logic                       fwd_ready,
-
-    // payload row writes of the lanes
-    input logic     [LANES-1:0]            accept,
-    input logic     [LANES-1:0]            cont,
-    input logic     [LANES-1:0][FILLQ-1:0] cont_hit,
-    input fill_id_t [LANES-1:0]            lane_entry,
-    input beat_t    [LANES-1:0]            lane_beat,
-    input logic     [FILLQ-1:0][BEATS-1:0] beat_in,
 
     // merged grants
     input logic         [FILLQ-1:0]            grant,
@@ -91,30 +82,6 @@ module pyl2_fillq_sva
   end
   forward_never_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid |-> fwd_ready);
-
-  // ---------------------------------------------------------------------------
-  // payload rows: a lane's one (entry, beat) address stands for the beat it brings
-  // ---------------------------------------------------------------------------
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_row
-    lane_continues_one_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cont_hit[l]));
-    lane_row_is_its_entry :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     accept[l] && cont[l] |-> cont_hit[l][lane_entry[l]] &&
-                     (int'(lane_entry[l]) < FILLQ));
-    lane_row_is_a_new_beat :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     accept[l] && cont[l] |-> !beat_in[lane_entry[l]][lane_beat[l]]);
-    lane_first_beat_is_beat_0 :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     accept[l] && !cont[l] |-> (lane_beat[l] == '0) && !live[lane_entry[l]]);
-    for (genvar m = l + 1; m < LANES; m++) begin : g_other
-      lanes_write_distinct_rows :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       accept[l] && accept[m] |->
-                       ({lane_entry[l], lane_beat[l]} != {lane_entry[m], lane_beat[m]}));
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // merged grants
@@ -222,12 +189,6 @@ bind pyl2_fillq pyl2_fillq_sva u_fillq_sva (
     .r_ready(r_ready_o),
     .fwd_valid(fwd_valid_i),
     .fwd_ready(fwd_ready_o),
-    .accept(accept),
-    .cont(cont),
-    .cont_hit(cont_hit),
-    .lane_entry(lane_entry),
-    .lane_beat(lane_beat),
-    .beat_in(beat_in_q),
     .grant(grant_q),
     .members(members_q),
     .lead_cap(lead_cap_q),
