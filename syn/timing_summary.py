@@ -17,19 +17,26 @@ def fail(message):
     sys.exit(1)
 
 
+PORT_NOTE = re.compile(r"\((input|output|inout) port ")  # "(input port clocked by clk)"
+
+
 def read_paths(report):
     """Paths of one report_checks file: start, end, slack (ps), logic levels."""
     if not report.exists():
         fail(f"missing report {report}")
     paths = []
     current = None
-    for line in report.read_text().splitlines():
+    lines = report.read_text().splitlines()
+    for number, line in enumerate(lines):
+        # a long name puts its "(... port ...)" note on the next line
+        following = lines[number + 1] if number + 1 < len(lines) else ""
+        note = line + (following if following.lstrip().startswith("(") else "")
         if line.startswith("Startpoint:"):
             current = {"start": line.split()[1], "end": None, "slack": None, "instances": [],
-                       "start_port": "port" in line}  # "(input port clocked by clk)"
+                       "start_port": bool(PORT_NOTE.search(note))}
         elif line.startswith("Endpoint:") and current:
             current["end"] = line.split()[1]
-            current["end_port"] = "port" in line
+            current["end_port"] = bool(PORT_NOTE.search(note))
         elif current and "data arrival time" in line and "arrival" not in current:
             current["arrival"] = True
         elif current and "slack" in line and line.strip().endswith(")"):
