@@ -39,11 +39,18 @@ Missed targets and unfinished checks
   refill sequences appear by step 69 in the shortest walk found (``make
   walk``); BMC finds none within 24 steps, and shorter traces than 69 are not
   ruled out. BMC (``bmc3`` after ``scorr``) reaches depth 35 on one line (1,360 s)
-  and 24 on three (572 s), each step 1.4 to 1.7 times the last, against the
+  and 30 on three (9,191 s of abc, then stopped at its 170-minute
+  timeout, still short of the first writeback near step 33), each step 1.4 to 1.7 times the last, against the
   69 + 90 cycles a proof of those sequences with N 90 needs; at these depths
   the N 53 and N 90 checks cover no acquire. The unbounded attempts
   (k-induction with an age counter; abc pdr with the MSHR-file invariants)
-  stayed undecided. Completion of later acquires, three and four lines and
+  stayed undecided. A third, assume-guarantee on the lock harness
+  (``lock.sby`` task ``progress``, ``make formal-deep``, 4 CPU minutes), proves
+  by k-induction that every allocated MSHR frees within 265 cycles when the
+  completions that harness leaves free come within 4 cycles each, S0 takes the
+  work register at once and an allocation gets at most 4 S2 outcomes; the
+  wakeups and the pass count are assumed and grant delivery is outside that
+  harness, so completion of every acquire is still not proved. Completion of later acquires, three and four lines and
   evictions is checked in simulation only (``acquire_done_in_bound``, 20,000
   cycles, in every test: a hang bound; the hot-line and one-set tests of the
   default build wait past 2,000 cycles by design, and the min build's
@@ -63,25 +70,28 @@ Missed targets and unfinished checks
   arrays are a stand-in with zero data.
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines, 2
   data values, with secondary-miss merging and the prefetcher; AMO and DMA
-  off) runs as ``make protocol-full`` (2 threads, 8 GB) and has not finished.
-  With the model's two data reductions (values relative to each line's
-  latest, dead copies undefined; dv/protocol/README.rst) and 64 bytes a state
-  it was stopped at 05:00 UTC after 3,659 s (5,687 CPU-seconds): 39,330,000
-  states explored, 197.8 million rules fired, 11.0 million states queued and
-  growing, 3.52 GB peak resident, no violation. Its liveness pass (progress:
-  every acquire gets its grant, no deadlock) was never reached. The run
-  before the reductions stopped unfinished at 39.4 million states after
-  8,210 s. Rumur has no hash compaction; 8 GB holds about 100 million states.
-  CI runs ``make protocol``: two reduced configurations of 3 clients and 1
-  line (``io`` with at most 2 requests outstanding). No two-line
-  configuration is in CI: ``make -C dv/protocol eviction`` (2 clients, one
-  MSHR, 2 requests outstanding) explores to the end (4,273,385 states, no
-  invariant, assertion or deadlock failure) but takes 488 CPU-seconds at
-  ``-O1`` before its liveness pass, past the 3 CPU-minutes CI may add; its
-  liveness pass was started and stopped unfinished (4,041,542 of 4,139,023
-  states still unproved, no failure). The model admits joins until the FILL
-  pass, a superset of the RTL's window (which closes at the first R beat);
-  the model merges some bank passes into single steps
+  off) runs as ``make protocol-full`` (2 threads, address space capped at
+  5,720 MB) and does not finish. It stopped itself on the cap (rumur's ``out
+  of memory``) after 5,808 s (8,608 CPU-seconds): 72,350,000 states explored,
+  402.3 million rules fired, 16.9 million states queued and growing, 5.98 GB
+  peak resident, no invariant, assertion or deadlock failure. Its liveness
+  pass (every acquire gets its grant) was never reached; that pass is
+  single-threaded and needs several full sweeps of the stored states.
+  Breadth-first level sizes grow 1.4 to 1.55 times a level through depth 20;
+  the size of the whole is not known, and rumur has no hash compaction.
+  Bounded at 25 steps from reset (``make -C dv/protocol full FULL_THREADS=1
+  FULL_RUMUR_OPTS='--set-capacity 68719476736 --bound 25'``), the
+  configuration was explored to the end with no invariant, assertion or
+  deadlock failure and every cover hit (at least 8,561,330 states); that
+  checks neither longer runs nor progress. CI runs ``make protocol``: two
+  reduced configurations of 3 clients and 1 line (``io`` with at most 2
+  requests outstanding). No two-line configuration is in CI: ``make -C
+  dv/protocol eviction`` (2 clients, one MSHR, 2 requests outstanding) last
+  explored to the end on the previous model (4,273,385 states, no invariant,
+  assertion or deadlock failure; its liveness pass was stopped unfinished)
+  and takes past the 3 CPU-minutes CI may add. The model admits joins until
+  the FILL pass, a superset of the RTL's window (which closes at the first R
+  beat); the model merges some bank passes into single steps
   (dv/protocol/README.rst).
 - ``ci-time``: the 200-CPU-minute budget is not met. ``.ci/run`` on a clean
   clone of this RTL (eight cores, empty HOME, beside a layout and a synthesis
@@ -135,40 +145,40 @@ Missed targets and unfinished checks
   (R lane valid and tag against the primary's MSHR, then the decision) and
   the row answer of walks were not timed.
 - ``pnr``: the pnr build is 9.1 times the 40,000-cell line, so ``make pnr``
-  lays it out unit by unit (syn/README.rst); every unit now has its layout
-  wrapper or flat ports. On this RTL only csr is laid out
-  (``make pnr-check PNR_UNIT=csr NUM_CORES=2``, 8,693 cells, 128 minutes):
-  no router DRC violation, no unrouted net, worst setup slack +727.7 ps (WC)
-  and +980.2 ps (BC), worst hold slack +51.0 ps and +0.3 ps. cmo (1,047
-  cells) routed with no DRC violation and no unrouted net but failed hold at
-  BC by 0.3 ps (``phase_q`` to ``finish_o``, one AND gate, after hold
-  repair on global-route parasitics). Not fixed: with a 20 ps hold repair
-  margin (``HOLD_SLACK_MARGIN``) CTS stopped at the buffer limit after 261
-  hold buffers, so the flow keeps no margin. The machine ran
-  at a load average of 15 to 28 on 8 cores with at times no memory
-  available. pf, mem, tagdir, cmo, evict, mshr, pipe, fabric (with the I/O
-  adapter) and data are not laid out on this RTL; cmo, tagdir, pf, evict and
-  mem synthesize through their wrappers (1,047 to 17,588 cells). The fabric
-  with the I/O adapter (26,157 flops in the whole build's netlist) and mshr
-  (11,847) are likely past the 60,000 cells that take about 18 GB. On older
-  RTL csr (8,374 cells) and tagdir (4,060 cells with 20 macros, setup
-  +698.4 / +1430.3 ps, hold +55.9 / +3.2 ps at WC / BC) were routed with no
-  DRC violation and no unrouted net; their wrappers then left the maintenance
-  engine's ports of csr and the tag-parity injection of tagdir unconnected,
-  so that logic was trimmed from those layouts. The data unit's detail
-  routing ran out of memory. A unit laid out alone sees 30% of the cycle at
-  each port, so a path that crosses units with less logic than that in the
-  real bank can still fail here.
+  lays it out unit by unit (syn/README.rst); every unit has its layout
+  wrapper or flat ports. On this RTL three of ten pass (``make pnr-check
+  PNR_UNIT=<unit> NUM_CORES=2``; no router DRC violation, no unrouted net,
+  positive slack at WC and BC): csr (8,693 cells; setup +727.7 / +980.2 ps,
+  hold +51.0 / +0.3 ps), cmo (1,047 cells; +1720.7 / +1944.3, hold +58.6 /
+  +3.5) and pf (7,076 cells; +640.3 / +1123.9, hold +59.9 / +3.9). cmo passes
+  with a 5 ps hold repair margin (``HOLD_SLACK_MARGIN`` in syn/config.mk,
+  reason there: without it the fast corner missed by 0.3 ps after detailed
+  routing, ``phase_q`` through one AND3 to ``finish_q``; 20 ps stopped CTS at
+  its buffer limit). tagdir (4,095 cells and 20 macros; the macro rows set a
+  141 x 141 um die) and evict (7,718 cells) reached detailed routing and were
+  stopped at 4.5 and 3.0 GB to stay within the memory the shared machine
+  had; their global-route timing (estimated parasitics, no sign-off figure)
+  has positive setup and hold slack at both corners. mem, mshr, pipe, fabric
+  (with the I/O adapter) and data are not laid out on this RTL; the fabric
+  (26,157 flops in the whole build's netlist) and mshr (11,847) are likely
+  past the 60,000 cells that take about 18 GB. The data unit's detail routing
+  ran out of memory on older RTL. A unit laid out alone sees 30% of the cycle
+  at each port, so a path that crosses units with less logic than that in
+  the real bank can still fail here; the SDC's minimum port delays equal the
+  maximum (930 ps), so no hold between units is checked, and evict has a
+  combinational path from ``b_tag_i`` to ``err_line_o`` (about 600 ps at
+  WC) that adds to its neighbours' port budgets. csr's figures were measured
+  before the 5 ps hold margin and not rerun.
 - ``gatesim``: ``make pnr-gatesim`` passes on this RTL (pnr build; no
   unknown control output in the 2,000 cycles after reset from X, one AcquireS
   miss with its four GrantData beats checked), but it covers reset and that
   one miss only: no probe, writeback, DMA transfer, APB access or error, no
   SDF timing, and no run of the default build's netlist (syn/README.rst).
 - ``release``: release 1.0 is not claimed: ``make synth`` has not finished
-  on this RTL, ``make pnr`` has laid out two units of ten (csr passes, cmo
-  misses fast-corner hold by 0.3 ps), and completion of every acquire is not
-  proved; the gate-level test passes (``gatesim``).
-
+  on this RTL, ``make pnr`` has laid out three units of ten (csr, cmo, pf),
+  completion of every acquire is not proved and the protocol model's full
+  configuration has not run to completion; the gate-level test passes
+  (``gatesim``).
 Implementation and test weaknesses
 ----------------------------------
 
@@ -200,14 +210,14 @@ Implementation and test weaknesses
   RTL before the lanes too; no planted fault has shown that it fails on a D
   return that blocks a bank. It runs with the bank checker's completion bound
   raised to 20,000 cycles, as it holds one client's D for 10,000.
-- ``elab-max``: ``make elab`` of the max build took 1,700 s and 11.77 GB peak
-  (yosys's own figures, in the ``.ci/run`` of this RTL; before the D lanes it
-  was killed by the out-of-memory killer after 42 minutes at 9.18 GB on the
-  loaded machine), and of the solo build 1,425 s and 9.23 GB; the other five
-  builds take 15 to 185 s and under 3 GB. So the cost follows BANKS x MSHRS
-  (the fill queues' and MSHRs' line-wide flops and their selects), not the
-  D return: the lanes did not cut it. Yosys's ``check`` pass is 53 % of the max
-  build's time. The two builds are most of the elab stage's 52 CPU minutes.
+- ``elab-max``: ``make elab`` of the max build took 1,585 s (889 s of user
+  CPU) and 10.35 GB peak, and of the solo build 1,294 s (651 s) and 7.63 GB
+  (yosys's own figures, in the ``.ci/run`` of this RTL, two builds at a time
+  beside the other stages); the other five builds stay under 3 GB (default
+  174 s). Before this RTL's elab sequence (``demuxmap`` before ``check``, no
+  ``opt_clean``; doc/coverage.rst) max took 1,700 s and 11.77 GB. The cost
+  follows BANKS x MSHRS (the fill queues' and MSHRs' line-wide flops and their
+  selects); these two builds are most of the elab stage's 30.8 CPU minutes.
 - ``elab-undriven``: ``make elab`` does not find a variable that nothing
   drives: ``read_slang`` drives it with x, so yosys's ``check`` sees a driver
   (a planted one in ``pyl2_rr_arb``, min build, passed the old and the new
@@ -317,19 +327,31 @@ Implementation and test weaknesses
   passes with it, as its held way is valid and named anyway; no top-level
   test holds an invalid way across a walk's row op. The planted fault that
   issued AR for a line being forwarded from the writeback buffer was never
-  committed and needs writing again. ``make -C dv/faults`` has not run as one
-  invocation on this RTL (dv/faults/README.rst: four, every script run).
+  committed and needs writing again. ``make -k -C dv/faults -j2`` ran whole
+  in one invocation on this RTL's predecessor (33.5 minutes, 19 caught,
+  ``victim_ignores_ahead`` KNOWN) and every script again after the D-lane
+  and wakeup changes (dv/faults/README.rst).
 - ``victim-ahead``: the deliberate bug ``victim_ignores_ahead`` (victim
-  choice blind to the ways of the ops in S3 and S4) is not caught, so
-  ``make -C dv/faults`` prints it as KNOWN. Three top-level tests written
-  for it (``victim_ahead_free_ways``, ``victim_ahead_prefetch``,
-  ``victim_ahead_clean_hit``) and the older ``miss_same_set_b2b`` and
-  ``victim_choice_ahead`` reach victim choice with same-set ops one and two
-  stages ahead, but in a scratch copy with a display beside the decision every
-  such miss (252 on min) already found those ways in the lock cam, so the bug
-  changes no decision in the cases run (dv/faults/README.rst); the three new
-  tests take the same cycle counts with and without it on min and on pnr. It
-  may be unreachable for victim choice; not proved (no equivalence check run).
+  choice blind to the ways of the ops in S3 and S4) is not caught by a test,
+  so ``make -C dv/faults`` prints it as KNOWN. It is not equivalent: the lock
+  cam's bypass of the S2 outcome leaves out a CMO writeback (``OUT_CMO_WB``),
+  so a writeback one stage ahead keeps its way from the next op's victim
+  choice only through the ahead term. ``make formal-deep`` (``victim-ahead``,
+  dv/formal/README.rst) finds the trace at step 22 of the formal build: a
+  flush by address of a Dirty line reaches S2, and in the next cycle an
+  AcquireS of another line of the set parks on the set; with the bug it
+  misses with the flushed line as its victim, and ``one_mshr_per_line``
+  fails one cycle later (run by hand on a copy with the bug). No top-level
+  test puts a maintenance line operation one cycle ahead of a same-set miss
+  yet; the case is in dv/faults/README.rst.
+- ``retry-way``: a clean hit that finds no free grant-ack entry
+  (``OUT_RETRY``) carries way 0 in its outcome, because ``pyl2_pipe_decide``
+  sets no way for it (its ``lock_o.way`` is the hit way). While it waits,
+  its MSHR and the cam's bypass keep way 0 of the set, and only the ops in S3
+  and S4 hold its hit way: a same-set miss may evict the line it waits to
+  hit (its replay then misses: one more memory read, no wrong data), and way
+  0 is held for nothing. Found by reading the RTL for the formal lock
+  harness; no test shows it; not fixed.
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; no cover point
   counts two live writeback entries of one line (R19).
@@ -361,13 +383,13 @@ Implementation and test weaknesses
 - ``bank-bench-output``: the bank unit bench prints no ``== <unit> <config>``
   header, so neither the mutants runner nor the test runner's known-failure
   matching can read it; no mutant names it.
-- ``rand-inject-two-writes``: top-level ``rand_inject`` has a phase that keeps
-  the injection armed in one bank while every client stores, releases and
-  misses in four sets of that bank, so ReleaseData and fill beats enter its
-  arrays together; whether an injection met two array writes in one cycle is
-  not visible at the ports and was not measured. The arrays bench's
-  ``data_inject_every_write_kind`` is the test that catches a fault arming
-  the second write too.
+- ``rand-inject-two-writes``: ``rand_inject``'s one-bank phase (AMOs beside
+  fill, release and probe data writes) reaches an armed injection meeting two
+  data-array writes in one cycle (``cover_inject_two_array_writes``: min 18
+  and 9, default 159 and 164 hits per seed; solo and max not run by hand, the
+  merged ``make coverage`` of ``.ci/run`` counts them all). Which write takes
+  the flip is not visible at the ports, so a fault arming both is caught only
+  by the arrays bench's ``data_inject_every_write_kind``.
 - ``mutants``: ``m03`` is proved through a proof-only wrapper that reads the
   engine's error only with ``finish_o``, as the register block does (argued
   from the register block's source, not proved with it); ``m07`` is proved on

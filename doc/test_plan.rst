@@ -77,14 +77,14 @@ clients column).
        then a phase with the injection re-armed 1 to 8 cycles after each
        write that takes it, in one bank where every client stores, releases
        (L1s of four lines, no C gaps) and misses (four sets of WAYS + 4 lines,
-       5..30-cycle memory), so fills and ReleaseData beats enter the arrays
-       together; golden data, no UE, CE count bounded, one CE per controlled
-       injection. Whether an injection met two array writes in one cycle is
-       not visible at the ports
+       5..30-cycle memory, 30 % AMOs), so read-modify-writes land beside
+       fill and ReleaseData writes; golden data, no UE, CE count bounded, one
+       CE per controlled injection. An injection meeting two array writes in
+       one cycle is counted by ``cover_inject_two_array_writes``
      - ``rand_inject`` (two seeds)
-     - with the one-bank phase: pass on min, pnr and odd (two seeds each;
-       180 to 458 injections, all but one or two written) and default (1,914
-       and 1,909); solo, crowd, max not run yet
+     - with the AMO one-bank phase: pass on min, pnr, odd, crowd and default
+       (two seeds each; the cover point hit 9 to 164 times a run); all seven
+       builds in ``make coverage``
    * - Tag parity on acquires (ERR_INJECT TAG and WAY, the flip made by one
        hit's row write): a hit on the bad way and a miss into its set get
        Grant denied; UE log TAG_PARITY with bank, set, way, client; IRQ UE and

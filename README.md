@@ -72,7 +72,7 @@ CI (`.ci/run`) runs lint and elab, the protocol model, `make formal`,
 verdicts and known-failure matching, on builds that also count coverage);
 coverage starts once elab is done, the rest side by side; it prints each
 stage's wall and CPU time. Release 1.0 is not claimed: `make synth` has
-not finished on this RTL, `make pnr` has laid out two of the ten units, and
+not finished on this RTL, `make pnr` has laid out three of the ten units (csr, cmo, pf), and
 completion of every acquire is proved only for the early ones; the
 gate-level test (`make pnr-gatesim`) passes. `doc/known_issues.rst` is
 the list.
@@ -110,17 +110,17 @@ build unless noted); the figures below were taken with its runner
 | demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | 65.96 cycles for 352 demands that met their prefetch in flight, against 73.22 for 32 plain misses |
 | prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
 | one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 585 (max) |
-| max build elaboration (`make elab`, yosys's figures in `.ci/run`) | reported | 1,700 s and 11.77 GB peak (solo 1,425 s and 9.23 GB; the other builds under 3 GB); before the D lanes killed at 9.18 GB |
+| max build elaboration (`make elab`, yosys's figures in `.ci/run`) | reported | 1,585 s (889 s user CPU) and 10.35 GB peak (solo 1,294 s and 7.63 GB; the other builds under 3 GB); before this RTL's elab sequence 1,700 s and 11.77 GB |
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 8,304 (before: over the runner's limit) |
-| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished, 39.3 million states (with the model's data reductions) without a violation after 3,659 s on 2 threads, 11.0 million queued, then stopped; liveness not reached (known issue); `make protocol`: races (146,902 states) and io (251,362 states) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI): 4,273,385 states without a violation, liveness unfinished (dv/protocol/README.rst) |
-| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for the acquires accepted by cycle 3 only (22 is no bound of the design: waits of 52 and 88 cycles on one and three lines in the harness's random walks), every acquire not proved (known issue); each task run on this RTL after the harness fixes of this landing (lock2 k-induction 81 s; dir; bank progress, safety, mshr4 and cover; the SVA selftests): all pass; `make formal` in the `.ci/run` of this RTL: pass, 8.0 CPU minutes |
+| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished: stopped itself at its 6 GB cap after 5,808 s on 2 threads with 72,350,000 states explored, 402.3 million rules fired, 16.9 million queued, no violation; liveness not reached (known issue `protocol-model`); bounded at 25 steps from reset: explored to the end, no violation, every cover hit; `make protocol`: races (128,588 states) and io (218,827 states, with liveness) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI, previous model): 4,273,385 states without a violation, liveness unfinished (dv/protocol/README.rst) |
+| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for the acquires accepted by cycle 3 only, every acquire not proved (known issue `formal-progress`): three-line BMC to depth 30, and, assuming bounded completions from the harness's free inputs, every allocated MSHR frees within 265 cycles (k-induction, `make formal-deep`, `lock.progress`); victim choice with and without the ways ahead differs at step 22 (`make formal-deep`, `victim-ahead`: known issue `victim-ahead`); `make formal` in the `.ci/run` below: pass, 8.7 CPU minutes |
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 99.0% of lines (674 of 681), 98.1% of branches (1,089 of 1,110), 15 of 15 cover points, 736 test runs (the `.ci/run` below) |
-| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (`.ci/run` of this RTL: 9.3 minutes wall, 34.3 CPU minutes; doc/coverage.rst) |
+| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (`.ci/run` below: 15.5 minutes wall, 27.2 CPU minutes; doc/coverage.rst) |
 | CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not met (known issue `ci-time`): clean clone, eight cores, 74.3 minutes wall and 403.0 CPU minutes: lint 3.7, elab 43.4 (21.6 wall), protocol 3.1, formal 8.0, mutants 34.3, coverage 310.5 (51.4 wall); not measured on two cores |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not finished on this RTL (in synthesis after 2.5 hours; known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: of ten units only csr is routed on this RTL, with 0 DRC violations, 0 unrouted nets and positive slack (table below, known issue `pnr`); on older RTL csr (8,374 cells) and tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive setup and hold slack at both corners |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: of ten units three pass on this RTL (csr, cmo, pf: 0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below, known issue `pnr`); tagdir and evict were stopped in detailed routing to stay within the machine's memory; on older RTL tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive slack at both corners |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 363,565 cells; reset and one miss only, known issue `gatesim`) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
@@ -131,11 +131,11 @@ included; syn/README.rst says why unit by unit):
 | unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
 |---|---|---|---|---|---|---|---|
 | csr | 8,693 | 1,272 | +727.7 / +980.2 | +51.0 / +0.3 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
-| pf | 7,076 | 853 | | | | | synthesized only |
+| pf | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
 | mem | 17,588 | 2,369 | | | | | synthesized only |
-| tagdir | 4,095 with 20 macros | 7,367 | | | | | synthesized only on this RTL |
-| cmo | 1,047 | 151 | +1720.4 / +1944.0 | +48.9 / -0.3 | 0 | 0 | fails hold at BC (`phase_q` to `finish_o`, flop to flop; known issue `pnr`) |
-| evict | 7,718 | 1,260 | | | | | synthesized only |
+| tagdir | 4,095 with 20 macros | 7,367 | | | | | detailed route stopped at 4.5 GB (the macros set a 141 x 141 um die); global-route estimate setup +846.2 / +1131.5, hold +82.0 / +14.4 |
+| cmo | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`, hold repair margin 5 ps) |
+| evict | 7,718 | 1,260 | | | | | detailed route stopped at 3.0 GB in its second iteration; global-route estimate setup +593.1 / +863.9, hold +64.3 / +6.4 |
 | mshr | | | | | | | not run |
 | pipe | | | | | | | not run |
 | fabric with the I/O adapter | | | | | | | not run |
