@@ -171,38 +171,31 @@ under-count.
 Measured
 ~~~~~~~~
 
-The merge over all seven builds has not been measured yet: a clean-clone
-``.ci/run`` was started twice on the shared machine (load average 35 to 50 on
-eight cores) and neither reached the end of ``make coverage`` (the first was
-lost after 55 minutes, still building testbenches; see CI time below). The
-last figures over several builds are from ``make coverage BUILDS="min odd
-pnr"`` on the RTL before the DMA port, maintenance engine and prefetcher were
-built (495 line and 788 branch points then; the min build alone has 632 and
-1,038 now): 97.2 % of lines, 97.2 % of branches, twelve of the fifteen cover
-points. They say nothing about the RTL of today.
+``make coverage`` in the clean-clone ``.ci/run`` of this RTL (all seven
+builds merged, 736 top-level test runs, unit benches not merged; target 90 %):
 
-The report, the exclusion anchors and the toggle table were checked on a
-min-build run of five tests (``smoke``, ``rand_mix`` with three seeds,
-``cmo_all_traffic``: ``dv/run_tests.py --coverage --only ...``), which is no
-figure of the suite: 537/632 lines (85.0 %), 788/1038 branches (75.9 %), 4 of
-15 cover points, 87 of 250 control-state bits toggled in 65 registers, 33 with
-no bit toggled (mostly DMA, prefetcher and scrub state, which those five tests
-do not use). Continuous assignments carry no Verilator line point (their
-``?:`` arms are branch points), so these figures are coarser than a
-simulator's statement coverage.
+======  ================  ==================
+unit    lines             branches
+======  ================  ==================
+arrays  58/58 100.0 %     68/68 100.0 %
+bank    26/26 100.0 %     27/28 96.4 %
+cmo     21/21 100.0 %     38/38 100.0 %
+common  9/9 100.0 %       24/24 100.0 %
+csr     60/60 100.0 %     63/66 95.5 %
+fabric  106/106 100.0 %   184/186 98.9 %
+mem     23/23 100.0 %     36/38 94.7 %
+mshr    193/193 100.0 %   351/354 99.2 %
+pf      23/23 100.0 %     21/22 95.5 %
+pipe    157/164 95.7 %    275/284 96.8 %
+all     676/683 99.0 %    1087/1108 98.1 %
+======  ================  ==================
 
-A second min-build run of ten DMA, error and maintenance tests
-(``dma_narrow``, ``dma_write_hit_miss``, ``dma_random`` with two seeds,
-``dma_partial_poison``, ``dma_write_dirty_l1``, ``dma_write_miss_error``,
-``rand_memerr``, ``err_burst``, ``cmo_setway_mask``, ``cmo_done_after_b``; all
-passed) hit ``cover_dma_partial_write_ok`` (in six of the runs) and
-``cover_write_error`` (3 times, all in ``dma_write_miss_error``), but not
-``cover_flush_under_traffic_mask_change``, which ``cmo_setway_mask`` missed
-on min too. That run alone: 586/632 lines (92.7 %), 918/1038 branches
-(88.4 %), 9 of 15 cover points, 137 of 250 control-state bits toggled, 13
-registers with none; verilation 572 s of CPU, the eleven runs about 1 s each.
-Whether the whole suite on all builds hits every cover point and reaches
-90 % is not known (known issue ``coverage``).
+All 16 cover points are hit (the fewest: ``cover_ue_victim_poisoned`` 7,
+``cover_reset_under_traffic`` 12, ``cover_amo_shared3`` 96). Control-state
+toggles on the min build: 203 of 248 bits in 65 registers, none stuck.
+Continuous assignments carry no Verilator line point (their ``?:`` arms are
+branch points), so these figures are coarser than a simulator's statement
+coverage.
 
 CI time
 -------
@@ -273,11 +266,10 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
      - max not run here
 
 Not measured: ``-O0`` or ``-O2`` for the top-level testbench builds,
-``--threads``, output splitting; the six corners' random run lengths are
-unchanged, as no per-test CPU table of a whole suite exists yet. Stage times
-of the first clean-clone run: lint 6.7 CPU minutes (34.8 minutes wall, load
-above 35); the other stages did not finish, and a second run was stopped
-after 39 minutes with no stage finished (known issue ``ci-time``).
+``--threads``, output splitting. The clean-clone ``.ci/run`` of this RTL
+(eight cores): 55.3 minutes wall and 264.5 CPU minutes, lint 3.4, elab 30.8,
+units 40.1, protocol 3.1, formal 8.7, mutants 27.2, coverage 151.2 (known
+issue ``ci-time``).
 
 Mutants
 -------

@@ -18,10 +18,6 @@ Failing tests
   on every build run (min, seed 58687, cycle 916: the victim's answer at 883
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
-- ``test:victim_choice_ahead@max``: on max the test runs near the runner's
-  900 s CPU limit per run: 801 s in the coverage build of ``make coverage``
-  (passed, 168,276 cycles); listed so that a time-out on a slower machine is
-  reported as known. It passes on the other six builds (default 98 s).
 
 Missed targets and unfinished checks
 ------------------------------------
@@ -93,30 +89,36 @@ Missed targets and unfinished checks
   the FILL pass, a superset of the RTL's window (which closes at the first R
   beat); the model merges some bank passes into single steps
   (dv/protocol/README.rst).
-- ``ci-time``: the 200-CPU-minute budget is not met. ``.ci/run`` on a clean
-  clone of this RTL (eight cores, empty HOME, beside a layout and a synthesis
-  run) passed in 74.3 minutes wall and 403.0 CPU minutes: lint 3.7 (1.4
-  wall), elab 43.4 (21.6 wall; the max and solo builds most of it:
-  ``elab-max``), protocol 3.1, formal 8.0, mutants 34.3, ``make coverage``
-  310.5 (51.4 wall). Of the coverage stage (the runner's ``cpu_times.txt``):
-  the seven testbench builds 130.5 CPU minutes (max 48.1, solo 29.3, default
-  27.9, crowd 8.2, odd 7.3, min 5.0, pnr 4.7), the ten unit folders 58.0, the
-  736 test runs about 120 (max 62, default 25; the longest one run,
-  ``victim_choice_ahead`` on max, 801 s). In the max testbench, the bank
-  module is 257 MB of the 357 MB of generated C++, most of it the fill
-  queue's flop line array (FILLQ = 36 lines, written per lane and entry, all
-  read as D slots); a fill queue with its lines behind a RAM wrapper and one
-  read port per D lane is the lever left, with the max and solo elab. Levers
-  taken: toggle points only on the min coverage build (they made a coverage
-  run about three times slower), one coverage build per configuration serving
-  test and coverage, stages side by side. Not measured pinned to two cores.
-  Wall time is 74 minutes against the 30-minute aim: elab 21.6 minutes, then
-  the max testbench build (about 29 minutes wall) and its runs.
+- ``ci-time``: the 200-CPU-minute budget is not met after two attempts.
+  ``.ci/run`` on a clean clone of this RTL (eight cores, empty HOME, beside
+  layout and formal runs of other work) passed in 55.3 minutes wall and 264.5
+  CPU minutes: lint 3.4 (1.9 wall), elab 30.8 (26.9 wall; max and solo most
+  of it, ``elab-max``), units 40.1 (25.5 wall), protocol 3.1, formal 8.7,
+  mutants 27.2 (15.5 wall), ``make coverage`` 151.2 (26.5 wall: the seven
+  testbench builds 91.6 CPU minutes, max 34.1, default 19.9, solo 19.3, crowd
+  6.9, odd 4.8, pnr 3.4, min 3.1; the 736 test runs about 59). The run
+  before, on the previous RTL: 74.3 minutes and 403.0 CPU minutes. Levers
+  taken this time (doc/coverage.rst, CI time): elab with ``demuxmap`` and
+  without ``opt_clean``, unit folders at ``-O0`` and as their own stage,
+  ccache shared between the mutants' baseline and the unit folders,
+  ``victim_choice_ahead`` at 20 rounds on max; the machine's load differed
+  between the runs, so not all of the drop is theirs. Tried and not
+  merged: the fill queue's line payload behind a register-file wrapper cut
+  the max testbench's generated C++ by only 3.9 %, because Verilator emits
+  the bank's code once per bank instance (its interfaces are reached by
+  absolute reference), and the equivalence proof of mutant m14 over the new
+  storage did not finish eqy's partition in 15 minutes. What is left is the
+  per-bank copies of the bank in the max and solo testbenches (a bank
+  reached through flat ports, or Verilator's hierarchical verilation of
+  one bank, would build it once) and the max and solo elab. Not measured
+  pinned to two cores: at 264.5 CPU minutes two cores would need over two
+  hours, past CI's limit.
 - ``coverage``: met. ``make coverage`` in that ``.ci/run`` (all seven builds
-  merged, 736 test runs): 99.0 % of lines (674 of 681) and 98.1 % of branches
-  (1,089 of 1,110), all 15 cover points hit
-  (``cover_flush_under_traffic_mask_change`` 128 times), control-state
-  toggles 205 of 248 bits (min build only). Unit benches are not merged;
+  merged, 736 test runs): 99.0 % of lines (676 of 683) and 98.1 % of branches
+  (1,087 of 1,108), all 16 cover points hit
+  (``cover_flush_under_traffic_mask_change`` 128 times,
+  ``cover_inject_two_array_writes`` 634), control-state toggles 203 of 248
+  bits (min build only). Unit benches are not merged;
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (full default build, hierarchical, about two
   hours) was started on this RTL's predecessor and stopped: the flow's
@@ -179,6 +181,7 @@ Missed targets and unfinished checks
   completion of every acquire is not proved and the protocol model's full
   configuration has not run to completion; the gate-level test passes
   (``gatesim``).
+
 Implementation and test weaknesses
 ----------------------------------
 
@@ -241,8 +244,8 @@ Implementation and test weaknesses
   odd      not recorded / 909              33,738 / 4,083
   pnr      not recorded / 807              57,633 / 8,637
   solo     not recorded / 120              303 / 183
-  crowd    not recorded / 231             137,433 / 13,338
-  default  not recorded / 798             59,958 / 5,394
+  crowd    not recorded / 231              137,433 / 13,338
+  default  not recorded / 798              59,958 / 5,394
   max      16,413 / 1,566                  time-out / 8,304
   =======  ==============================  ==============================
 

@@ -34,6 +34,7 @@ make protocol           # rumur model check of the client protocol
 make formal             # SymbiYosys proofs and bounded checks, and their SVA in Verilator
 make formal-deep        # the longer proofs, not in CI (dv/formal/README.rst)
 make mutants            # the 30 planted faults of dv/mutants/mutants.tsv, each on a copy
+make units              # the unit benches of dv/unit alone (make test runs them too)
 ```
 
 `make synth` synthesizes and times the full default design; `make pnr` routes
@@ -67,11 +68,12 @@ only, throttled by free MSHRs). Unit names are those of the requirements
 `pyl2_mshr`, `pyl2_probe`, `pyl2_evict`, `pyl2_mem`, `pyl2_amo`,
 `pyl2_cmo`, `pyl2_pf`, `pyl2_csr`).
 
-CI (`.ci/run`) runs lint and elab, the protocol model, `make formal`,
-`make mutants`, and `make coverage` in place of `make test` (the same tests,
-verdicts and known-failure matching, on builds that also count coverage);
-coverage starts once elab is done, the rest side by side; it prints each
-stage's wall and CPU time. Release 1.0 is not claimed: `make synth` has
+CI (`.ci/run`) runs lint and elab, the unit benches (`make units`), the
+protocol model, `make formal`, `make mutants`, and `make coverage
+UNIT_FOLDERS=none` in place of `make test` (the same top-level tests, verdicts
+and known-failure matching, on builds that also count coverage); coverage
+starts once elab is done, the rest side by side; it prints each stage's wall
+and CPU time. Release 1.0 is not claimed: `make synth` has
 not finished on this RTL, `make pnr` has laid out three of the ten units (csr, cmo, pf), and
 completion of every acquire is proved only for the early ones; the
 gate-level test (`make pnr-gatesim`) passes. `doc/known_issues.rst` is
@@ -116,9 +118,9 @@ build unless noted); the figures below were taken with its runner
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,650 cycles; odd 909 / 4,083; pnr 807 / 8,637; solo 120 / 183; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 8,304 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished: stopped itself at its 6 GB cap after 5,808 s on 2 threads with 72,350,000 states explored, 402.3 million rules fired, 16.9 million queued, no violation; liveness not reached (known issue `protocol-model`); bounded at 25 steps from reset: explored to the end, no violation, every cover hit; `make protocol`: races (128,588 states) and io (218,827 states, with liveness) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI, previous model): 4,273,385 states without a violation, liveness unfinished (dv/protocol/README.rst) |
 | formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for the acquires accepted by cycle 3 only, every acquire not proved (known issue `formal-progress`): three-line BMC to depth 30, and, assuming bounded completions from the harness's free inputs, every allocated MSHR frees within 265 cycles (k-induction, `make formal-deep`, `lock.progress`); victim choice with and without the ways ahead differs at step 22 (`make formal-deep`, `victim-ahead`: known issue `victim-ahead`); `make formal` in the `.ci/run` below: pass, 8.7 CPU minutes |
-| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 99.0% of lines (674 of 681), 98.1% of branches (1,089 of 1,110), 15 of 15 cover points, 736 test runs (the `.ci/run` below) |
+| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 99.0% of lines (676 of 683), 98.1% of branches (1,087 of 1,108), 16 of 16 cover points, 736 test runs (the `.ci/run` below) |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (`.ci/run` below: 15.5 minutes wall, 27.2 CPU minutes; doc/coverage.rst) |
-| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not met (known issue `ci-time`): clean clone, eight cores, 74.3 minutes wall and 403.0 CPU minutes: lint 3.7, elab 43.4 (21.6 wall), protocol 3.1, formal 8.0, mutants 34.3, coverage 310.5 (51.4 wall); not measured on two cores |
+| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not met (known issue `ci-time`): clean clone, eight cores, 55.3 minutes wall and 264.5 CPU minutes: lint 3.4, elab 30.8 (26.9 wall), units 40.1 (25.5 wall), protocol 3.1, formal 8.7, mutants 27.2, coverage 151.2 (26.5 wall); the run before 74.3 minutes and 403.0 CPU minutes; not measured on two cores |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not finished on this RTL (in synthesis after 2.5 hours; known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: of ten units three pass on this RTL (csr, cmo, pf: 0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below, known issue `pnr`); tagdir and evict were stopped in detailed routing to stay within the machine's memory; on older RTL tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive slack at both corners |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 363,565 cells; reset and one miss only, known issue `gatesim`) |
