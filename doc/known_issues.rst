@@ -399,9 +399,9 @@ Implementation and test weaknesses
   the min build only, with the DMA write line buffers' storage cut from both
   designs; ``m14``'s proof cuts the fill-data flops to one shared input in
   both designs; ``m16`` is waived by reading, not proved. The 30 drawn lines
-  date from before this session's RTL changes; the runner finds each old text
+  date from before later RTL changes; the runner finds each old text
   near its drawn line.
-- ``duplicates``: the duplicates report over this session's changes lists 80
+- ``duplicates``: the duplicates report over one landing's changes lists 80
   pairs, mostly same-shape port lists and checker heads; with real repeated
   logic: the simulation checkers moved to ``rtl/`` repeat their formal
   harness copies (``pyl2_mshr_line_sva`` and ``pyl2_formal_mshr_check``,
