@@ -1,5 +1,6 @@
 // Top-level tests for deliberate checker bugs of dv/faults: same-set misses back to back
-// (into free ways, behind a prefetch or a clean hit), and ReleaseAcks waiting deep in a bank.
+// (into free ways, behind a prefetch, a clean hit or a maintenance writeback), and ReleaseAcks
+// waiting deep in a bank.
 
 // ---------------------------------------------------------------------------------------
 // Same-set misses into free ways: every client misses new tags of one set in the same
@@ -304,6 +305,162 @@ task t_release_ack_order_deep();
   end_check();
 endtask
 
+// ---------------------------------------------------------------------------------------
+// A miss right behind a maintenance writeback of its set (interface specification,
+// registers: maintenance commands): line X is Dirty in L2 with no L1 copy, in way W; client
+// 0 may allocate into W alone (mask rounds), or into W and a way its own open grant of line Y
+// holds, its GrantAck held back (held rounds). A flush by address of X starts through APB and
+// client 0's AcquireS of Z, a new tag of the set, goes a swept number of cycles after the
+// CMO_CMD write, so that in some round its S0 is one cycle behind the flush's (not visible at
+// the ports). Z may take W only once the flush is done with X: it waits on the set, or, when
+// it comes first, evicts X itself. Z becomes the next round's X (silent E to M, ReleaseData).
+// Checked: golden data of every grant, one grant and one E per acquire, X written to memory
+// once with its latest data, Z read once, DONE with every write's B, inclusion each round,
+// every line read back at the end. Reported: rounds whose acquire waited behind the flush
+// (A to memory read longer than a plain miss's), and boundary rounds, whose acquire waited
+// while the one sent a cycle earlier did not.
+// ---------------------------------------------------------------------------------------
+task csr_write_start(input logic [11:0] addr, input logic [31:0] v, output int opid);
+  apb_req_t q;
+  q.write = 1'b1;
+  q.addr = addr;
+  q.wdata = v;
+  q.strb = 4'hF;
+  q.opid = ++next_op_id;
+  results[q.opid] = '0;
+  apb_q.push_back(q);
+  opid = q.opid;
+endtask
+
+// cycles from an acquire's A handshake (at or after since) to its line's memory read
+function longint a_to_read(input u64 line, input longint since);
+  macq_t acq[$];
+  longint ar = mem_first(MEV_AR, line, since);
+  merge_acquires(line, since, acq);
+  if (acq.size() == 0 || ar < 0) return -1;
+  return ar - acq[0].accepted;
+endfunction
+
+task t_victim_ahead_cmo();
+  int span = 25;  // offsets of the acquire from the CMO_CMD write, per sweep
+  int first_offset = -4;  // the acquire may also go before the command
+  int rounds = (len > 0) ? len : 2 * span;
+  int bank = NBANKS - 1, set = 260 % NSETS;
+  int way = 1, held_way = NWAYS - 1;
+  int hold = 200;  // GrantAck of Y held back: past the whole flush
+  u64 line_x = line_in_set(bank, set, 0);
+  u64 line_y = line_in_set(bank, set, 1);
+  longint plain;
+  int waited = 0, boundary = 0, acquires = 0;
+  int boundary_at[2] = '{-99, -99};
+  logic prev_waited = 1'b1;
+  longint grants0 = 0, acks0 = 0, grants1 = 0, acks1 = 0;
+  string profile = "";
+  op_result_t res;
+  logic [63:0] v;
+  l1_capacity = 64;
+  silent_pct = 0;
+  // a plain miss into a free way, for the A-to-read time
+  begin
+    u64 line_c = line_in_set(bank, (set + 1) % NSETS, 0);
+    longint t = cycle;
+    load(0, line_c, 0, v, res);
+    plain = a_to_read(line_c, t);
+    if (plain < 0) tb_error("calibration miss: no A handshake or memory read seen");
+  end
+  // Y Clean in held_way, X Dirty in way, neither in the L1
+  write_mask(0, 32'(1) << held_way);
+  load(0, line_y, 0, v, res);
+  do_op(0, OP_RELEASE, line_y, res);
+  write_mask(0, 32'(1) << way);
+  store(0, line_x, 0, 64'hCA0E_0000_0000_0000);
+  do_op(0, OP_RELEASE, line_x, res);
+  wait_all_idle();
+  tick(20);
+  for (int c = 0; c < NCL; c++) begin
+    grants0 += mon_grants[c];
+    acks0 += mon_e_count[c];
+  end
+  for (int r = 0; r < rounds; r++) begin
+    int offset = first_offset + r % span;
+    int held = (r / span) % 2;
+    u64 line_z = line_in_set(bank, set, 10 + r);
+    int cmd_id, z_id;
+    longint t0, lat;
+    logic [31:0] status;
+    logic now_waited;
+    string what = $sformatf("round %0d (%s, offset %0d)", r, held ? "held" : "mask", offset);
+    if (r % span == 0) prev_waited = 1'b1;  // no boundary at a sweep's first offset
+    if (held) begin
+      write_mask(0, (32'(1) << way) | (32'(1) << held_way));
+      e_delay_min = hold;
+      e_delay_max = hold;
+      load(0, line_y, 0, v, res);  // an L2 hit: its grant keeps held_way until the E
+      e_delay_min = 0;
+      e_delay_max = 0;
+      acquires++;
+    end else write_mask(0, 32'(1) << way);
+    apb_write_ok(REG_CMO_STATUS, CMO_DONE | CMO_ERROR, "CMO_STATUS clear");
+    apb_write_ok(REG_IRQ_STATUS, IRQ_BIT_CMO_DONE | IRQ_BIT_CMO_ERR, "IRQ_STATUS clear");
+    apb_write_ok(REG_CMO_ADDR_LO, 32'(line_x << 6), "CMO_ADDR_LO");
+    apb_write_ok(REG_CMO_ADDR_HI, 32'((line_x << 6) >> 32), "CMO_ADDR_HI");
+    t0 = cycle;
+    if (offset < 0) begin
+      z_id = push(0, OP_LOAD, line_z, 8 * (r % 8));
+      tick(-offset);
+      csr_write_start(REG_CMO_CMD, 32'((SCOPE_ADDR << 2) | CMO_FLUSH), cmd_id);
+    end else begin
+      csr_write_start(REG_CMO_CMD, 32'((SCOPE_ADDR << 2) | CMO_FLUSH), cmd_id);
+      tick(offset);
+      z_id = push(0, OP_LOAD, line_z, 8 * (r % 8));
+    end
+    acquires++;
+    wait_op(cmd_id, 1000);
+    if (results[cmd_id].value[32]) tb_error($sformatf("%s: CMO_CMD write got PSLVERR", what));
+    cmo_wait(status, 20000);
+    if (status[2:1] != 2'b01) tb_error($sformatf("%s: CMO_STATUS %h, expected DONE", what, status));
+    expect_no_open_writes(what);
+    wait_op(z_id, 20000);
+    if (results[z_id].denied) tb_error($sformatf("%s: AcquireS of Z denied", what));
+    wait_all_idle();
+    tick(20);
+    // X leaves once, by the flush or as Z's victim, with its latest data
+    expect_writes(line_x, t0, 1, what);
+    expect_mem_latest(line_x, what);
+    expect_reads(line_z, t0, 1, what);
+    ref_check_inclusion(1'b1, 0);
+    lat = a_to_read(line_z, t0);
+    if (lat < 0) tb_error($sformatf("%s: no A handshake or memory read of Z seen", what));
+    now_waited = lat > plain + 2;
+    if (now_waited) waited++;
+    if (now_waited && !prev_waited) begin
+      boundary++;
+      boundary_at[held] = offset;
+    end
+    prev_waited = now_waited;
+    profile = {profile, now_waited ? "w" : "."};
+    if (debug) $display("%0d %s: A to read %0d (plain %0d)", cycle, what, lat, plain);
+    if (held) do_op(0, OP_RELEASE, line_y, res);
+    // Z is the next round's X: Dirty in way, no L1 copy
+    store(0, line_z, 0, 64'hCA0E_0000_0000_0000 + u64'(r));
+    do_op(0, OP_RELEASE, line_z, res);
+    wait_all_idle();
+    line_x = line_z;
+  end
+  write_mask(0, 32'((1 << NWAYS) - 1));
+  for (int c = 0; c < NCL; c++) begin
+    grants1 += mon_grants[c];
+    acks1 += mon_e_count[c];
+  end
+  if (grants1 - grants0 != longint'(acquires))
+    tb_error($sformatf("%0d grants for %0d acquires", grants1 - grants0, acquires));
+  if (acks1 - acks0 != longint'(acquires)) tb_error($sformatf("%0d GrantAcks sunk for %0d grants", acks1 - acks0, acquires));
+  if (boundary == 0) tb_error("case not formed: no acquire waited behind the flush with the one a cycle earlier not waiting");
+  details = {details, $sformatf("rounds=%0d plain=%0d waited=%0d boundary=%0d (mask at %0d, held at %0d) profile=%s ",
+                                rounds, plain, waited, boundary, boundary_at[0], boundary_at[1], profile)};
+  end_check();
+endtask
+
 task run_fault2_test(input string name, output logic found);
   found = 1'b1;
   case (name)
@@ -311,6 +468,7 @@ task run_fault2_test(input string name, output logic found);
     "victim_ahead_prefetch": t_victim_ahead_prefetch();
     "victim_ahead_clean_hit": t_victim_ahead_clean_hit();
     "release_ack_order_deep": t_release_ack_order_deep();
+    "victim_ahead_cmo": t_victim_ahead_cmo();
     default: found = 1'b0;
   endcase
 endtask
