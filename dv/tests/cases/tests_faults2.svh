@@ -310,9 +310,9 @@ endtask
 // registers: maintenance commands): line X is Dirty in L2 with no L1 copy, in way W; client
 // 0 may allocate into W alone (mask rounds), or into W and a way its own open grant of line Y
 // holds, its GrantAck held back (held rounds). A flush by address of X starts through APB and
-// client 0's AcquireS of Z, a new tag of the set, goes a swept number of cycles after the
-// CMO_CMD write, so that in some round its S0 is one cycle behind the flush's (not visible at
-// the ports). Z may take W only once the flush is done with X: it waits on the set, or, when
+// client 0's AcquireS of Z, a new tag of the set, goes -4 to 20 cycles from queuing the CMO_CMD
+// write, so that in some round its S0 is one cycle behind the flush's (not visible at the
+// ports). Z may take W only once the flush is done with X: it waits on the set, or, when
 // it comes first, evicts X itself. Z becomes the next round's X (silent E to M, ReleaseData).
 // Checked: golden data of every grant, one grant and one E per acquire, X written to memory
 // once with its latest data, Z read once, DONE with every write's B, inclusion each round,
