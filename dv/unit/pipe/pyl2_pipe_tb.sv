@@ -1,6 +1,6 @@
 // Unit test of the bank pipeline with the real tag and data arrays and a scripted
 // MSHR side: hit, miss, fill, probe, replay, release, victim, error, DMA read,
-// prefetch-training and secondary-miss (join, adopt) cases, checked against expectations worked out from the bank contract.
+// prefetch-training, secondary-miss (join, adopt) and retry cases, checked against expectations worked out from the bank contract.
 
 module pyl2_pipe_tb;
   import pyl2_pkg::*;
@@ -165,6 +165,14 @@ module pyl2_pipe_tb;
   logic merge_join_open;  // the lead found by the cam still takes a join / an adopt
   logic merge_adopt_open;
   way_mask_t set_ways_locked[int];
+  // A retrying MSHR keeps its outcome's way until its replay's outcome, as the MSHR unit
+  // does: the cam reports it, this cycle's outcome bypassed in
+  typedef struct {
+    bit valid;
+    set_t set;
+    way_t way;
+  } kept_way_t;
+  kept_way_t retry_keeps[MSHRS];
 
   function automatic cam_result_t cam_answer(input line_t line, input logic is_replay,
                                              input mshr_id_t own);
@@ -192,6 +200,16 @@ module pyl2_pipe_tb;
     foreach (gacks[i]) begin
       if (gacks[i].line == line) res.line_locked = 1'b1;
       if (set_of(gacks[i].line) == set_of(line)) res.set_locked_ways[gacks[i].way] = 1'b1;
+    end
+    for (int i = 0; i < MSHRS; i++) begin
+      if (retry_keeps[i].valid && retry_keeps[i].set == set_of(line) &&
+          !(is_replay && mshr_id_t'(i) == own)) begin
+        res.set_locked_ways[retry_keeps[i].way] = 1'b1;
+      end
+    end
+    if (mshr.out_valid && mshr.outcome.kind == OUT_RETRY && set_of(mshr.outcome.line) == set_of(line)
+        && !(is_replay && mshr.outcome.mshr == own)) begin
+      res.set_locked_ways[mshr.outcome.way] = 1'b1;
     end
     res.line_waiters = line_waiters;
     if (set_ways_locked.exists(int'(set_of(line)))) begin
@@ -245,6 +263,7 @@ module pyl2_pipe_tb;
     if (!rst_n) begin
       mshr_busy <= '0;
       gack_next <= '0;
+      for (int i = 0; i < MSHRS; i++) retry_keeps[i].valid <= 1'b0;
     end else begin
       if (mshr.alloc_valid) begin
         mshr_busy[mshr.alloc_id] <= 1'b1;
@@ -252,6 +271,9 @@ module pyl2_pipe_tb;
         alloc_cycle.push_back(cycle);
       end
       if (mshr.out_valid) begin
+        retry_keeps[mshr.outcome.mshr].valid <= (mshr.outcome.kind == OUT_RETRY);
+        retry_keeps[mshr.outcome.mshr].set <= set_of(mshr.outcome.line);
+        retry_keeps[mshr.outcome.mshr].way <= mshr.outcome.way;
         outcomes.push_back(mshr.outcome);
         outcome_cycle.push_back(cycle);
         if (mshr.outcome.kind == OUT_DONE || mshr.outcome.kind == OUT_ROW) begin
@@ -808,6 +830,7 @@ module pyl2_pipe_tb;
     expect_true(out.kind == OUT_RETRY, $sformatf("no grant-ack entry: %s", out.kind.name()));
     gack_avail = 1'b1;
     mshr_busy  = '0;
+    retry_keeps[out.mshr].valid = 1'b0;  // that MSHR is dropped, not replayed
     // Two acquires of one line back to back: the second sees the first's grant-ack lock
     fork
       send_a(0, acquire(REQ_ACQUIRE_S, 0, line));
@@ -1812,6 +1835,72 @@ module pyl2_pipe_tb;
     end_test("parity_other_way");
   endtask
 
+  // A clean hit with no free grant-ack entry (OUT_RETRY) waits in its MSHR for the line
+  // in its hit way: the outcome names that way, which the MSHR keeps while it waits, so no
+  // same-set miss evicts the line, neither right behind it (the S3 lock) nor later (the MSHR)
+  task automatic test_retry_way();
+    outcome_t out;
+    outcome_t retry_out;
+    d_msg_t msg;
+    way_t way;
+    int set = 12;  // unused by the other tests
+    int hit_way = 2;  // the third line of an empty set, invalid ways taken first
+    int missing = other_client(0);
+    line_t lines[3];
+    start_test();
+    for (int w = 0; w < 3; w++) begin
+      lines[w] = make_line(900 + w, set);
+      install(0, lines[w], dir_of(lines[w], L2_CLEAN, 1'b0, '0), 64, way);
+      expect_true(way == way_t'(w), $sformatf("invalid-first fill order: way %0d", way));
+    end
+    mshr_busy = '0;
+    // The other client's misses may take only the hit way
+    cfg.part_mask[missing] = '0;
+    cfg.part_mask[missing][hit_way] = 1'b1;
+    gack_avail = 1'b0;
+    fork
+      send_a(0, acquire(REQ_ACQUIRE_S, 0, lines[hit_way]));
+      begin
+        step();
+        send_a(1, acquire(REQ_ACQUIRE_S, missing, make_line(950, set)));
+      end
+    join
+    wait_outcome(retry_out);
+    expect_true(retry_out.kind == OUT_RETRY && retry_out.line == lines[hit_way], $sformatf(
+                "no grant-ack entry: %s", retry_out.kind.name()));
+    expect_true(retry_out.way == way_t'(hit_way), $sformatf("retry way %0d, hit way %0d",
+                                                            retry_out.way, hit_way));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK_SET, $sformatf(
+                "miss right behind the retry: %s way %0d", out.kind.name(), out.way));
+    send_a(1, acquire(REQ_ACQUIRE_S, missing, make_line(951, set)));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_PARK_SET, $sformatf(
+                "miss while the retry waits: %s way %0d", out.kind.name(), out.way));
+    // An entry frees: the replay (its own way lock not seen) still hits, with the line's data
+    gack_avail = 1'b1;
+    begin
+      work_t work = '0;
+      work.kind = WORK_REPLAY;
+      work.mshr = retry_out.mshr;
+      work.req  = acquire(REQ_ACQUIRE_S, 0, lines[hit_way]);
+      send_work(work);
+    end
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE, $sformatf("replay: %s", out.kind.name()));
+    wait_d(msg);
+    expect_true(msg.hdr.opcode == D_GRANT_DATA && msg.hdr.param == MESI_E, "replay grants E");
+    for (int k = 0; k < BEATS; k++) begin
+      expect_true(msg.data[k] == pattern(lines[hit_way], k, 64), $sformatf("replay data beat %0d", k));
+    end
+    expect_true(gacks.size() == 1 && gacks[0].way == way_t'(hit_way), "grant-ack entry on the hit way");
+    gacks.delete();
+    cfg.part_mask[missing] = '0;
+    mshr_busy = '0;
+    wait_quiet();
+    end_test("retry_way");
+  endtask
+
   initial begin
     for (int i = 0; i < 8; i++) begin
       locks[i].valid   = 0;
@@ -1845,6 +1934,7 @@ module pyl2_pipe_tb;
     test_parity_other_way();
     test_merge();
     test_cmo_row();
+    test_retry_way();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
