@@ -401,6 +401,7 @@ module pyl2_pipe_decide
               evt_o.probe = 1'b1;
             end else if (!gack_avail_i) begin
               outcome_o.kind = OUT_RETRY;
+              outcome_o.way = hit_way;  // its MSHR keeps the way while it waits
               lock_o.line_valid = 1'b1;
               lock_o.line_waits = 1'b1;
               lock_o.way_valid = 1'b1;
