@@ -1,6 +1,6 @@
-// Unit test of the bank pipeline with the real tag and data arrays and a scripted
-// MSHR side: hit, miss, fill, probe, replay, release, victim, error, DMA read,
-// prefetch-training, secondary-miss (join, adopt) and retry cases, checked against expectations worked out from the bank contract.
+// Unit test of the bank pipeline with the real tag and data arrays and a scripted MSHR side:
+// hit, miss, fill, probe, replay, retry, release, victim, error, DMA read, prefetch-training
+// and secondary-miss (join, adopt) cases, checked against expectations from the bank contract.
 
 module pyl2_pipe_tb;
   import pyl2_pkg::*;
@@ -207,8 +207,8 @@ module pyl2_pipe_tb;
         res.set_locked_ways[retry_keeps[i].way] = 1'b1;
       end
     end
-    if (mshr.out_valid && mshr.outcome.kind == OUT_RETRY && set_of(mshr.outcome.line) == set_of(line)
-        && !(is_replay && mshr.outcome.mshr == own)) begin
+    if (mshr.out_valid && mshr.outcome.kind == OUT_RETRY &&
+        set_of(mshr.outcome.line) == set_of(line) && !(is_replay && mshr.outcome.mshr == own)) begin
       res.set_locked_ways[mshr.outcome.way] = 1'b1;
     end
     res.line_waiters = line_waiters;
@@ -1891,9 +1891,11 @@ module pyl2_pipe_tb;
     wait_d(msg);
     expect_true(msg.hdr.opcode == D_GRANT_DATA && msg.hdr.param == MESI_E, "replay grants E");
     for (int k = 0; k < BEATS; k++) begin
-      expect_true(msg.data[k] == pattern(lines[hit_way], k, 64), $sformatf("replay data beat %0d", k));
+      expect_true(msg.data[k] == pattern(lines[hit_way], k, 64), $sformatf(
+                  "replay data beat %0d", k));
     end
-    expect_true(gacks.size() == 1 && gacks[0].way == way_t'(hit_way), "grant-ack entry on the hit way");
+    expect_true(gacks.size() == 1 && gacks[0].way == way_t'(hit_way),
+                "grant-ack entry on the hit way");
     gacks.delete();
     cfg.part_mask[missing] = '0;
     mshr_busy = '0;
