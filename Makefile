@@ -57,17 +57,22 @@ lint-%:
 	  -F $(RTL_F)
 	slang --quiet --top pyl2_top $(addprefix -D,$(call defines,$*)) -F $(RTL_F) -F $(SVA_F)
 
-# No opt_clean before check: check reports only undriven bits that are used, so it needs none, and
-# without it check also covers logic that drives nothing. demuxmap before check: check's loop search
-# costs about the square of a cell's port width, and wide $demux cells were a third of it (demuxmap
-# keeps every bit-to-bit path). yosys -d puts each pass's time at the end of elab.log.
+# elab: read_slang elaborates the design flat. No optimization anywhere (--no-proc, then proc
+# -noopt; no opt_clean): folding constants or removing unused logic could only hide a loop or an
+# undriven bit. check's loop search costs about the square of a cell's port width, so wide
+# $demux cells go to comparisons (demuxmap) and wide bitwise cells to 64-bit slices (elab_split.v);
+# both keep every bit-to-bit path and driver. yosys -d puts each pass's time at the end of elab.log.
+ELAB_SPLIT := $(ROOT)/rtl/lint/elab_split.v
+ELAB_WIDE := t:\$$mux t:\$$bwmux %u t:\$$buf %u r:WIDTH>64 %i \
+  t:\$$not t:\$$and %u t:\$$or %u t:\$$xor %u t:\$$xnor %u r:Y_WIDTH>64 %i
 elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(BUILD)/$*
 	@echo "elab $*: $(CONFIG_$*)"
-	yosys -d -q -l $(BUILD)/$*/elab.log -p "read_slang --unroll-limit=1000000 $(addprefix -D,$(call defines,$*)) \
-	  -F $(RTL_F) --top pyl2_top; hierarchy -check -top pyl2_top; proc; flatten; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; demuxmap; check -assert"
+	yosys -d -q -l $(BUILD)/$*/elab.log -p "read_slang --unroll-limit=1000000 --no-proc $(addprefix -D,$(call defines,$*)) \
+	  -F $(RTL_F) --top pyl2_top; hierarchy -check -top pyl2_top; proc -noopt; flatten; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; demuxmap; \
+	  techmap -max_iter 1 -map $(ELAB_SPLIT) $(ELAB_WIDE); check -assert"
 
 # UNIT_FOLDERS: the dv/unit folders that test and coverage run beside the builds ('all' or 'none';
 # .ci/run runs them as their own stage, make units)
