@@ -6,9 +6,9 @@
 module split_mux #(
     parameter WIDTH = 1
 ) (
-    input  [WIDTH-1:0] A,
-    input  [WIDTH-1:0] B,
-    input  [0:0] S,
+    input [WIDTH-1:0] A,
+    input [WIDTH-1:0] B,
+    input [0:0] S,
     output [WIDTH-1:0] Y
 );
   wire _TECHMAP_FAIL_ = WIDTH <= 64;
@@ -73,20 +73,21 @@ endmodule
 (* techmap_celltype = "$not" *)
 module split_not #(
     parameter A_SIGNED = 0,
-    parameter A_WIDTH = 1,
-    parameter Y_WIDTH = 1
+    parameter A_WIDTH  = 1,
+    parameter Y_WIDTH  = 1
 ) (
     input  [A_WIDTH-1:0] A,
     output [Y_WIDTH-1:0] Y
 );
-  wire _TECHMAP_FAIL_ = Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH;
+  localparam SPLIT = Y_WIDTH > 64 && A_WIDTH == Y_WIDTH;
+  wire _TECHMAP_FAIL_ = !SPLIT;
   genvar i;
-  for (i = 0; i < Y_WIDTH; i = i + 64) begin : slice
+  for (i = 0; SPLIT && i < Y_WIDTH; i = i + 64) begin : slice
     localparam W = Y_WIDTH - i < 64 ? Y_WIDTH - i : 64;
     \$not #(
         .A_SIGNED(0),
-        .A_WIDTH(W),
-        .Y_WIDTH(W)
+        .A_WIDTH (W),
+        .Y_WIDTH (W)
     ) part (
         .A(A[i+W-1:i]),
         .Y(Y[i+W-1:i])
@@ -98,24 +99,25 @@ endmodule
 module split_and #(
     parameter A_SIGNED = 0,
     parameter B_SIGNED = 0,
-    parameter A_WIDTH = 1,
-    parameter B_WIDTH = 1,
-    parameter Y_WIDTH = 1
+    parameter A_WIDTH  = 1,
+    parameter B_WIDTH  = 1,
+    parameter Y_WIDTH  = 1
 ) (
     input  [A_WIDTH-1:0] A,
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
-  wire _TECHMAP_FAIL_ = Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH;
+  localparam SPLIT = Y_WIDTH > 64 && A_WIDTH == Y_WIDTH && B_WIDTH == Y_WIDTH;
+  wire _TECHMAP_FAIL_ = !SPLIT;
   genvar i;
-  for (i = 0; i < Y_WIDTH; i = i + 64) begin : slice
+  for (i = 0; SPLIT && i < Y_WIDTH; i = i + 64) begin : slice
     localparam W = Y_WIDTH - i < 64 ? Y_WIDTH - i : 64;
     \$and #(
         .A_SIGNED(0),
         .B_SIGNED(0),
-        .A_WIDTH(W),
-        .B_WIDTH(W),
-        .Y_WIDTH(W)
+        .A_WIDTH (W),
+        .B_WIDTH (W),
+        .Y_WIDTH (W)
     ) part (
         .A(A[i+W-1:i]),
         .B(B[i+W-1:i]),
@@ -128,24 +130,25 @@ endmodule
 module split_or #(
     parameter A_SIGNED = 0,
     parameter B_SIGNED = 0,
-    parameter A_WIDTH = 1,
-    parameter B_WIDTH = 1,
-    parameter Y_WIDTH = 1
+    parameter A_WIDTH  = 1,
+    parameter B_WIDTH  = 1,
+    parameter Y_WIDTH  = 1
 ) (
     input  [A_WIDTH-1:0] A,
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
-  wire _TECHMAP_FAIL_ = Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH;
+  localparam SPLIT = Y_WIDTH > 64 && A_WIDTH == Y_WIDTH && B_WIDTH == Y_WIDTH;
+  wire _TECHMAP_FAIL_ = !SPLIT;
   genvar i;
-  for (i = 0; i < Y_WIDTH; i = i + 64) begin : slice
+  for (i = 0; SPLIT && i < Y_WIDTH; i = i + 64) begin : slice
     localparam W = Y_WIDTH - i < 64 ? Y_WIDTH - i : 64;
     \$or #(
         .A_SIGNED(0),
         .B_SIGNED(0),
-        .A_WIDTH(W),
-        .B_WIDTH(W),
-        .Y_WIDTH(W)
+        .A_WIDTH (W),
+        .B_WIDTH (W),
+        .Y_WIDTH (W)
     ) part (
         .A(A[i+W-1:i]),
         .B(B[i+W-1:i]),
@@ -158,24 +161,25 @@ endmodule
 module split_xor #(
     parameter A_SIGNED = 0,
     parameter B_SIGNED = 0,
-    parameter A_WIDTH = 1,
-    parameter B_WIDTH = 1,
-    parameter Y_WIDTH = 1
+    parameter A_WIDTH  = 1,
+    parameter B_WIDTH  = 1,
+    parameter Y_WIDTH  = 1
 ) (
     input  [A_WIDTH-1:0] A,
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
-  wire _TECHMAP_FAIL_ = Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH;
+  localparam SPLIT = Y_WIDTH > 64 && A_WIDTH == Y_WIDTH && B_WIDTH == Y_WIDTH;
+  wire _TECHMAP_FAIL_ = !SPLIT;
   genvar i;
-  for (i = 0; i < Y_WIDTH; i = i + 64) begin : slice
+  for (i = 0; SPLIT && i < Y_WIDTH; i = i + 64) begin : slice
     localparam W = Y_WIDTH - i < 64 ? Y_WIDTH - i : 64;
     \$xor #(
         .A_SIGNED(0),
         .B_SIGNED(0),
-        .A_WIDTH(W),
-        .B_WIDTH(W),
-        .Y_WIDTH(W)
+        .A_WIDTH (W),
+        .B_WIDTH (W),
+        .Y_WIDTH (W)
     ) part (
         .A(A[i+W-1:i]),
         .B(B[i+W-1:i]),
@@ -188,24 +192,25 @@ endmodule
 module split_xnor #(
     parameter A_SIGNED = 0,
     parameter B_SIGNED = 0,
-    parameter A_WIDTH = 1,
-    parameter B_WIDTH = 1,
-    parameter Y_WIDTH = 1
+    parameter A_WIDTH  = 1,
+    parameter B_WIDTH  = 1,
+    parameter Y_WIDTH  = 1
 ) (
     input  [A_WIDTH-1:0] A,
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
-  wire _TECHMAP_FAIL_ = Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH;
+  localparam SPLIT = Y_WIDTH > 64 && A_WIDTH == Y_WIDTH && B_WIDTH == Y_WIDTH;
+  wire _TECHMAP_FAIL_ = !SPLIT;
   genvar i;
-  for (i = 0; i < Y_WIDTH; i = i + 64) begin : slice
+  for (i = 0; SPLIT && i < Y_WIDTH; i = i + 64) begin : slice
     localparam W = Y_WIDTH - i < 64 ? Y_WIDTH - i : 64;
     \$xnor #(
         .A_SIGNED(0),
         .B_SIGNED(0),
-        .A_WIDTH(W),
-        .B_WIDTH(W),
-        .Y_WIDTH(W)
+        .A_WIDTH (W),
+        .B_WIDTH (W),
+        .Y_WIDTH (W)
     ) part (
         .A(A[i+W-1:i]),
         .B(B[i+W-1:i]),
