@@ -258,12 +258,90 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        variable left without a driver passes both (``read_slang`` drives it
        with x), and lint's Verilator ``-Wall`` (UNDRIVEN) fails it
      - max and solo not run here
+   * - elab: no optimization (``read_slang --no-proc``, ``proc -noopt``),
+       bitwise cells wider than 64 bits cut into 64-bit slices before
+       ``check`` (``rtl/lint/elab_split.v``)
+     - ``check`` was 63 % of the default build's elab (102 of 164 s), most
+       of it in building its bit-to-bit edges, which costs about the
+       square of a cell's width (one copy of the port per edge); the
+       two ``opt_expr`` runs 18 s. Per build below
+     - CPU 29 to 56 % lower on the six builds run (default 161 to 75 s,
+       solo 741 to 328 s), peak memory 5 to 15 % higher (solo 7.62 to
+       8.16 GB); max not run here MAXNOTE
    * - ``victim_choice_ahead`` rounds
      - 20 rounds instead of 48 on the 16-client, 8-bank build (the max build,
        801 s with 48); on min 9,768 against 21,010 cycles and on odd 16,512
        against 35,335, the case formed in both (two memory reads of one set
        within 2 cycles: 11 and 12 times; PF_ISSUED 21 and 22)
      - max not run here
+
+The elab sequence (``make elab-<build>``): ``read_slang`` elaborates the
+whole design flat (every instance its own copy), ``proc -noopt`` lowers the
+processes, a latch fails the ``select -assert-none`` of latch cells,
+``demuxmap`` and the slices of ``rtl/lint/elab_split.v`` narrow the wide
+cells, and ``check -assert`` fails on a combinational loop anywhere in the
+flat design, a bit with two drivers or a used bit with none. Nothing is
+optimized on the way: folding or removing logic could only hide a loop or
+an undriven bit. The slices keep every bit-to-bit path and every driver of
+the cells they replace. yosys's own figures (``End of script`` line of
+``build/<build>/elab.log``; CPU is user + sys), before (the sequence with
+``demuxmap`` and without ``opt_clean``) and after:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - build
+     - before: wall / CPU / peak
+     - after: wall / CPU / peak
+     - run
+   * - min
+     - 13.4 s / 10.6 s / 0.34 GB
+     - 7.6 s / 7.5 s / 0.39 GB
+     - this machine, two builds at a time
+   * - pnr
+     - 20.0 s / 16.2 s / 0.47 GB
+     - 10.5 s / 10.3 s / 0.50 GB
+     - as min
+   * - odd
+     - 35.7 s / 27.6 s / 0.76 GB
+     - 18.1 s / 18.1 s / 0.87 GB
+     - as min
+   * - crowd
+     - 34.6 s / 26.8 s / 0.69 GB
+     - 16.1 s / 16.1 s / 0.74 GB
+     - as min
+   * - default
+     - 164.4 s / 161.1 s / 2.67 GB (``check`` 102 s)
+     - 74.8 s / 75.4 s / 2.89 GB (``check`` 22 s, slices 11 s)
+     - this machine, alone
+   * - solo
+     - 2,161.5 s / 741.0 s / 7.62 GB (``check`` 507 s)
+     - 353.6 s / 328.1 s / 8.16 GB (``check`` 129 s)
+     - before: the clean-clone ``.ci/run`` pinned to two cores, two builds
+       at a time beside its other stages; after: this machine, alone
+   * - max
+     - 2,879.8 s / 1,017.2 s / 10.32 GB (``check`` 547 s)
+     - MAX_AFTER
+     - as solo
+
+On throwaway copies of the tree (min build, ``make elab-min`` of each
+sequence), every planted fault fails both sequences with the same report: a
+latch (``always_latch`` in the CMO engine, caught by the latch select; an
+``always_comb`` leaving ``grant_index_o`` of ``pyl2_rr_arb`` unassigned, a
+loop in each bit of each arbiter: 24), a loop across two units through their
+ports (CSR start into the CMO engine's finish and back: 1), a loop through a
+256-bit mux that crosses its 64-bit slices (1), a second driver on a
+top-level net, on a module's output variable and on bit 100 of a 256-bit
+mux's output (1 each), and a 256-bit net with 156 bits undriven and read
+(156). The known undriven case (known issue ``elab-undriven``:
+``plain_grant`` of ``pyl2_rr_arb`` left without a driver) passes both, as
+``read_slang`` drives a variable without a driver with x. The slices are
+also proved equivalent to the cells they replace (``equiv_simple``, one
+200-bit cell of each kind). ``read_slang --keep-hierarchy`` was tried to run
+the passes once per module: it emits one module per instance (195 on odd),
+so nothing is shared, and ``flatten`` alone took 5.7 of the odd build's
+19 CPU seconds.
 
 Not measured: ``-O0`` or ``-O2`` for the top-level testbench builds,
 ``--threads``, output splitting. The clean-clone ``.ci/run`` of this RTL
