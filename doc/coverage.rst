@@ -267,7 +267,7 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        two ``opt_expr`` runs 18 s. Per build below
      - CPU 29 to 56 % lower on the six builds run (default 161 to 75 s,
        solo 741 to 328 s), peak memory 5 to 15 % higher (solo 7.62 to
-       8.16 GB); max not run here MAXNOTE
+       8.16 GB); max not run after the change
    * - ``victim_choice_ahead`` rounds
      - 20 rounds instead of 48 on the 16-client, 8-bank build (the max build,
        801 s with 48); on min 9,768 against 21,010 cycles and on odd 16,512
@@ -322,8 +322,8 @@ the cells they replace. yosys's own figures (``End of script`` line of
        at a time beside its other stages; after: this machine, alone
    * - max
      - 2,879.8 s / 1,017.2 s / 10.32 GB (``check`` 547 s)
-     - MAX_AFTER
-     - as solo
+     - not run
+     - before: as solo
 
 On throwaway copies of the tree (min build, ``make elab-min`` of each
 sequence), every planted fault fails both sequences with the same report: a
