@@ -204,8 +204,8 @@ def main():
     ap.add_argument("--coverage", action="store_true", help="line, branch and cover-point counts per test run")
     ap.add_argument("--toggle-builds", default="", help="comma-separated builds whose coverage build counts toggles")
     ap.add_argument("--opt", default="-O1", help="C++ optimisation of the testbench build (mutant runs use -O0)")
-    # clang++ at -O1 builds and runs these testbenches faster than g++; g++ is faster at -O0, where
-    # clang's coroutine splitting of the testbench tasks dominates (doc/coverage.rst, CI time)
+    # clang++ builds the big testbench builds in about 60 % of g++'s CPU time and runs them faster
+    # (doc/coverage.rst, CI time)
     ap.add_argument("--cxx", default="clang++", choices=["clang++", "g++"], help="C++ compiler of the testbench build")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)

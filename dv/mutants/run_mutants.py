@@ -121,8 +121,7 @@ def run_tests(dest, kind, folder, config, names, time_limit):
     # runs tests of one build or unit bench on a copy; returns {name: (verdict, detail)}
     if kind == "top":
         cmd = ["python3", "-u", "dv/run_tests.py", "--build-root", os.path.join(dest, "build", "t"), "--jobs", "2",
-               "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names), "--opt=-O0",
-               "--cxx=g++"]  # at -O0 g++ builds these faster than clang++ (doc/coverage.rst, CI time)
+               "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names), "--opt=-O0"]
     else:
         # -O0 C++ (passed through to Verilator's makefile): the benches' runs are short, so compiling
         # dominates; about half the CPU time of the default -Os for the pipe bench
