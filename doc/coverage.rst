@@ -264,12 +264,57 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        against 35,335, the case formed in both (two memory reads of one set
        within 2 cycles: 11 and 12 times; PF_ISSUED 21 and 22)
      - max not run here
+   * - clang++ (Debian's clang 14, installed by ``.ci/run``) for the
+       top-level testbench builds, in place of g++ 12 (``dv/run_tests.py
+       --cxx``, default ``clang++``, through ``dv/verilator_cxx.mk``)
+     - default build as ``make coverage`` builds it, one verilation, then the
+       C++ of the same sources at ``-O1`` (three groups, ``-j3``, no ccache):
+       g++ 1,402 s, clang++ 846 s; one compile's peak memory 2.83 / 0.97 GB.
+       Runs on the two binaries (``rand_mix`` three seeds, ``rand_hot`` two,
+       ``cmo_all_traffic``, ``pf_threshold``, ``victim_choice_ahead``): 218 /
+       167 s, all passed on both, merged coverage data byte for byte the same.
+       Min build (toggles too), same sources: 238 / 273 s, the loss in the group
+       holding the testbench classes (95 / 156 s). Min at ``-O0``, as the mutants'
+       top-level runs build it: 88 / 81 s. With clang++, ``dv/run_tests.py
+       --coverage --toggle-builds min`` (``--jobs 3``), min then default:
+       verilation and build 306 s and 913 s (``.ci/run`` with g++: 3.1 and
+       19.9 minutes), test runs 91 s and 619 s; 105 and 114 passed, one known
+       failing each, as with g++ (min: same verdicts, merged data byte for
+       byte the same); ``dv/coverage/report.py --builds "min default"``
+       passes: 98.5 % of lines, 98.0 % of branches, all cover points
+     - taken: the big builds (max, default, solo) are most of the 91.6 build
+       minutes
+   * - clang++ for the unit benches (``-O0``)
+     - ``make -C dv/unit/csr`` (four configurations, no ccache): g++ 180 s,
+       clang++ 251 s, 11 passed each on both; bank bench, min build: 76 /
+       113 s. At ``-O0`` clang's coroutine splitting of the testbench's timed
+       tasks takes most of a file's time (``CoroSplitPass`` 12 s of the csr
+       bench's 18 s group, g++ 6 s)
+     - not taken: the unit folders and the mutants' unit benches stay on g++
+   * - ccache for Verilator's runtime library (``verilated.cpp``,
+       ``verilated_cov.cpp``, ``verilated_timing.cpp``, ``verilated_threads.cpp``,
+       ``verilated_covergroup.cpp``)
+     - the five compiled in a second object folder of the default build: 5 of
+       5 from the cache (the flags are the same in every coverage build);
+       24 s for the five with clang++
+     - already in ``.ci/run`` (``OBJCACHE=ccache``): one compile serves all
+       seven builds
+   * - precompiled headers, ``OPT_SLOW``, ``OPT_GLOBAL``, output groups
+     - Verilator already precompiles the model header once per build and kind
+       (fast, slow: 3 to 4 s each with clang++ on default); the slow groups
+       (no optimisation) took 13 to 16 s each of clang++'s 846 s, so
+       ``OPT_SLOW`` has nothing left to win; ``OPT_GLOBAL`` (``-Os``) is the
+       runtime library's, from ccache after the first build. Verilator groups
+       the ``.cpp`` files into as many as its ``-j`` (4 in CI)
+     - left as they are
 
-Not measured: ``-O0`` or ``-O2`` for the top-level testbench builds,
-``--threads``, output splitting. The clean-clone ``.ci/run`` of this RTL
-(eight cores): 55.3 minutes wall and 264.5 CPU minutes, lint 3.4, elab 30.8,
-units 40.1, protocol 3.1, formal 8.7, mutants 27.2, coverage 151.2 (known
-issue ``ci-time``).
+Not measured: ``-O0`` or ``-O2`` for the coverage builds, ``--threads``,
+other output split and group sizes, a per-build choice of compiler (min
+builds about 15 % slower with clang++), clang versions other than Debian's
+default. The clean-clone ``.ci/run`` of the RTL before clang++ (eight
+cores): 55.3 minutes wall and 264.5 CPU minutes, lint 3.4, elab 30.8, units
+40.1, protocol 3.1, formal 8.7, mutants 27.2, coverage 151.2 (known issue
+``ci-time``); ``.ci/run`` with clang++ has not been run.
 
 Mutants
 -------
