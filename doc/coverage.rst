@@ -276,11 +276,11 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        Min build (toggles too), same sources: 238 / 273 s, the loss in the group
        holding the testbench classes (95 / 156 s). Min at ``-O0``, as the mutants'
        top-level runs build it: 88 / 81 s. With clang++, ``dv/run_tests.py
-       --coverage --toggle-builds min`` (``--jobs 3``), min then default:
-       verilation and build 306 s and 913 s (``.ci/run`` with g++: 3.1 and
-       19.9 minutes), test runs 91 s and 619 s; 105 and 114 passed, one known
-       failing each, as with g++ (min: same verdicts, merged data byte for
-       byte the same); ``dv/coverage/report.py --builds "min default"``
+       --coverage --toggle-builds min``: min (``--jobs 2``) verilation and
+       build 306 s, test runs 91 s (g++ with ``--jobs 1``: 257 s and 94 s,
+       the same verdicts and merged data byte for byte); default (``--jobs
+       3``) 913 s and 619 s; 105 and 114 passed, one known failing each;
+       ``dv/coverage/report.py --builds "min default"``
        passes: 98.5 % of lines, 98.0 % of branches, all cover points
      - taken: the big builds (max, default, solo) are most of the 91.6 build
        minutes
