@@ -305,7 +305,10 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        (no optimisation) took 13 to 16 s each of clang++'s 846 s, so
        ``OPT_SLOW`` has nothing left to win; ``OPT_GLOBAL`` (``-Os``) is the
        runtime library's, from ccache after the first build. Verilator groups
-       the ``.cpp`` files into as many as its ``-j`` (4 in CI)
+       the ``.cpp`` files into as many as its ``-j`` (4 in CI); ungrouped
+       (``--output-groups 0``), the pipe bench's min build with ccache took
+       80 s in a fresh cache and 31 s in a mutant's copy (m22), against 59 s
+       and 27 s grouped
      - left as they are
 
 Not measured: ``-O0`` or ``-O2`` for the coverage builds, ``--threads``,
