@@ -308,7 +308,8 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        the ``.cpp`` files into as many as its ``-j`` (4 in CI); ungrouped
        (``--output-groups 0``), the pipe bench's min build with ccache took
        80 s in a fresh cache and 31 s in a mutant's copy (m22), against 59 s
-       and 27 s grouped
+       and 27 s grouped; one group (``-j 1``) 51 and 56 s in two fresh caches
+       and 29 s in the copy, within the loaded machine's spread
      - left as they are
 
 Not measured: ``-O0`` or ``-O2`` for the coverage builds, ``--threads``,
