@@ -281,9 +281,13 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        the same verdicts and merged data byte for byte); default (``--jobs
        3``) 913 s and 619 s; 105 and 114 passed, one known failing each;
        ``dv/coverage/report.py --builds "min default"``
-       passes: 98.5 % of lines, 98.0 % of branches, all cover points
-     - taken: the big builds (max, default, solo) are most of the 91.6 build
-       minutes
+       passes: 98.5 % of lines, 98.0 % of branches, all cover points. Max
+       with clang++ (``--jobs 2``, two groups), stopped unfinished: 425 s of
+       verilation, 746 s of finished compiles and one group at 1,133 s, 38.4
+       minutes in all, against 34.1 for the whole g++ build in ``.ci/run``
+       (four groups, another load); g++ on the same max sources not run
+     - taken on the default build's figures; whether it pays on max is not
+       shown (known issue ``ci-time``)
    * - clang++ for the unit benches (``-O0``)
      - ``make -C dv/unit/csr`` (four configurations, no ccache): g++ 180 s,
        clang++ 251 s, 11 passed each on both; bank bench, min build: 76 /
