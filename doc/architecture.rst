@@ -489,7 +489,8 @@ per bank, each {line, way, client, E seen}; an entry is taken before the
 first beat of its grant (clean hit at S2, fill before beat 0) and its index is
 the sink. E clears its entry whenever it arrives, even before the grant's
 fill is written. A clean hit with no free entry continues in its MSHR
-(outcome RETRY) and replays when one frees.
+(outcome RETRY, carrying its hit way, which the MSHR keeps from same-set
+victim choice while it waits) and replays when one frees.
 
 Races the lock resolves:
 

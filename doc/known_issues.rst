@@ -293,9 +293,12 @@ Implementation and test weaknesses
 - ``dma-empty-strobes``: a line that a write burst touches only with beats
   whose strobes are all zero still becomes a line write operation: its L1
   copies get ProbeI, although no byte changes.
-- ``dma-miss-lock``: when S2 sends a DMA miss to its MSHR, the lock cam treats
-  way 0 of that set as locked for one cycle; this only narrows the victim
-  choice of a same-set miss in that cycle.
+- ``dma-miss-lock``: when S2 sends a DMA read miss (``OUT_MISS``) or a DMA
+  write (``OUT_DMA_WRITE``) to its MSHR, the lock cam's bypass treats way 0 of
+  that set as locked for one cycle (neither outcome names a way); this only
+  narrows the victim choice of a same-set op in S1 in that cycle (it takes
+  another way, or parks on the set and replays). Found by reading; no test
+  shows it.
 - ``review``: the prefetcher, its tag-row bit and its S0 rules, the DMA line
   operations and the maintenance engine's set/way and walk rules have not
   been through a design review of their own; the closure changes (merging, D
@@ -315,9 +318,8 @@ Implementation and test weaknesses
   park decided in the pipe after its holder freed replays at once, and set and
   retry waiters have no order check.
 - ``checkers-unproven``: bound assertions not yet shown firing by a deliberate
-  test bug (``dv/faults`` has those that are): ``one_evictor_per_victim``,
-  ``one_mshr_per_line`` (``victim_ignores_locks`` now trips
-  ``directory_includes_holders`` first), the bank D-slot rules other than
+  test bug (``dv/faults`` has those that are): ``one_mshr_per_line``
+  (``victim_ignores_locks`` now trips ``directory_includes_holders`` first), the bank D-slot rules other than
   ``grant_holds_its_entry``, the D-lane rules other than ``lane_one_client``,
   ``message_whole`` and ``lane_beat_in_order``, the fabric's D-return rules,
   the merge rules of the fill-queue and MSHR checkers other than
@@ -333,28 +335,21 @@ Implementation and test weaknesses
   committed and needs writing again. ``make -k -C dv/faults -j2`` ran whole
   in one invocation on this RTL's predecessor (33.5 minutes, 19 caught,
   ``victim_ignores_ahead`` KNOWN) and every script again after the D-lane
-  and wakeup changes (dv/faults/README.rst).
+  and wakeup changes; since then ``victim_ignores_ahead`` is caught by its
+  new test, and the three scripts naming ``pyl2_pipe_decide`` ran again after
+  the retry's way change (dv/faults/README.rst).
 - ``victim-ahead``: the deliberate bug ``victim_ignores_ahead`` (victim
-  choice blind to the ways of the ops in S3 and S4) is not caught by a test,
-  so ``make -C dv/faults`` prints it as KNOWN. It is not equivalent: the lock
-  cam's bypass of the S2 outcome leaves out a CMO writeback (``OUT_CMO_WB``),
-  so a writeback one stage ahead keeps its way from the next op's victim
-  choice only through the ahead term. ``make formal-deep`` (``victim-ahead``,
-  dv/formal/README.rst) finds the trace at step 22 of the formal build: a
-  flush by address of a Dirty line reaches S2, and in the next cycle an
-  AcquireS of another line of the set parks on the set; with the bug it
-  misses with the flushed line as its victim, and ``one_mshr_per_line``
-  fails one cycle later (run by hand on a copy with the bug). No top-level
-  test puts a maintenance line operation one cycle ahead of a same-set miss
-  yet; the case is in dv/faults/README.rst.
-- ``retry-way``: a clean hit that finds no free grant-ack entry
-  (``OUT_RETRY``) carries way 0 in its outcome, because ``pyl2_pipe_decide``
-  sets no way for it (its ``lock_o.way`` is the hit way). While it waits,
-  its MSHR and the cam's bypass keep way 0 of the set, and only the ops in S3
-  and S4 hold its hit way: a same-set miss may evict the line it waits to
-  hit (its replay then misses: one more memory read, no wrong data), and way
-  0 is held for nothing. Found by reading the RTL for the formal lock
-  harness; no test shows it; not fixed.
+  choice blind to the ways of the ops in S3 and S4) is caught by
+  ``victim_ahead_cmo`` (``one_evictor_per_victim`` fires, min; ``make -C
+  dv/faults victim_ignores_ahead``). The lock cam's bypass of the S2 outcome
+  still leaves out a CMO writeback (``OUT_CMO_WB``), so the ahead term alone
+  keeps that way from a miss one stage behind (``make formal-deep``,
+  ``victim-ahead``). The S0 distance between the flush and the acquire is not
+  visible at the ports: the test sweeps the acquire from -4 to 20 cycles
+  around the CMO_CMD write and counts the first offset whose acquire waits
+  behind the flush as the one-stage case; with the bug that round fails
+  (cycle 879 on min). The fault was run on min only; the test passed by hand
+  on min, odd, pnr, default, crowd and solo, and on max only in ``.ci/run``.
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; no cover point
   counts two live writeback entries of one line (R19).

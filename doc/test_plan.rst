@@ -422,6 +422,21 @@ the mutants table. Status as run on the builds named.
      - pass on min, pnr, odd and solo (32 of 32 formed); with
        ``victim_ignores_ahead`` planted, min and pnr take the same cycle
        counts: not caught
+   * - A flush by address one stage ahead of a same-set miss: a line Dirty
+       in the L2 with no L1 copy, the set's other allowed way held (client
+       0's partition mask allows that way only, or that way and one held by
+       its own open grant with GrantAck held back); the flush through APB and
+       a same-set AcquireS swept from -4 to 20 cycles around the CMO_CMD
+       write (50 rounds); golden data, one grant and one E per acquire, the
+       flushed line written once with its latest data, the new line read
+       once, DONE with no write waiting for its B, inclusion each round;
+       formed: the first offset whose acquire waits behind the flush
+     - ``victim_ahead_cmo``
+     - pass on min, odd, pnr, default, crowd and solo (a boundary at offset
+       1 in the mask rounds and 0 in the held rounds on every build run);
+       with ``victim_ignores_ahead`` planted (min) ``one_evictor_per_victim``
+       fires at cycle 879, the mask round at offset 1: caught; max in
+       ``.ci/run`` only
    * - One client holds D ready low while it sends two or three Releases to
        one bank; ReleaseAck count, sink and per-bank order after the hold
      - ``release_ack_order``
@@ -443,6 +458,14 @@ the mutants table. Status as run on the builds named.
        parked DMA read does not stop the holder's replay behind it
      - ``dma_read`` (dv/unit/pipe)
      - pass on min, odd, solo and default
+   * - Pipe bench: a clean hit with no free grant-ack entry retries with its
+       hit way; same-set misses right behind it and later park on the set
+       instead of evicting that way; the replay hits and grants E with the
+       line's data
+     - ``retry_way`` (dv/unit/pipe)
+     - failed on the RTL before the fix (the retry carried way 0, a later
+       same-set miss evicted the hit way and the replay missed); passes on
+       min, odd, solo and default
    * - Pipe bench: a demand miss and the first hit of a prefetched line train
        the prefetcher; a second hit does not
      - ``pf_train`` (dv/unit/pipe)

@@ -426,7 +426,7 @@ module pyl2_formal_lock
     if (rst_ni && out_valid) begin
       if ((out_kind == OUT_PROBE) || (out_kind == OUT_CMO_WB))
         assume (s2_hit && out_way == s2_hit_way);
-      if (out_kind == OUT_RETRY) assume (s2_hit);  // its outcome way is 0 in the RTL, any here
+      if (out_kind == OUT_RETRY) assume (s2_hit);  // the RTL carries the hit way; any way here
       // outcomes by request kind: only a CMO writes back by itself, only a DMA write misses
       // without a fill, and a CMO never misses
       if (out_kind == OUT_CMO_WB) assume (is_cmo(s2_kind) && s2_kind != REQ_CMO_INVAL);
