@@ -148,20 +148,24 @@ Missed targets and unfinished checks
   the row answer of walks were not timed.
 - ``pnr``: the pnr build is 9.1 times the 40,000-cell line, so ``make pnr``
   lays it out unit by unit (syn/README.rst); every unit has its layout
-  wrapper or flat ports. On this RTL three of ten pass (``make pnr-check
+  wrapper or flat ports. On this RTL four of ten pass (``make pnr-check
   PNR_UNIT=<unit> NUM_CORES=2``; no router DRC violation, no unrouted net,
   positive slack at WC and BC): csr (8,693 cells; setup +727.7 / +980.2 ps,
   hold +51.0 / +0.3 ps), cmo (1,047 cells; +1720.7 / +1944.3, hold +58.6 /
-  +3.5) and pf (7,076 cells; +640.3 / +1123.9, hold +59.9 / +3.9). cmo passes
+  +3.5), pf (7,076 cells; +640.3 / +1123.9, hold +59.9 / +3.9) and evict
+  (7,718 cells; +583.2 / +873.7, hold +63.0 / +1.2; its fourth detailed
+  route, the first run whole: 37.9 minutes, 3.4 GB). cmo passes
   with a 5 ps hold repair margin (``HOLD_SLACK_MARGIN`` in syn/config.mk,
   reason there: without it the fast corner missed by 0.3 ps after detailed
   routing, ``phase_q`` through one AND3 to ``finish_q``; 20 ps stopped CTS at
   its buffer limit). tagdir (4,095 cells and 20 macros; the macro rows set a
-  141 x 141 um die) and evict (7,718 cells) reached detailed routing and were
-  stopped at 4.5 and 3.0 GB to stay within the memory the shared machine
-  had; their global-route timing (estimated parasitics, no sign-off figure)
-  has positive setup and hold slack at both corners. mem, mshr, pipe, fabric
-  (with the I/O adapter) and data are not laid out on this RTL; the fabric
+  141 x 141 um die) reached detailed routing and was stopped at 4.5 GB, and
+  mem (17,588 cells) in its second iteration at 5.8 GB (4,886 violations
+  after the first, about 20 minutes an iteration), to stay within the memory
+  the shared machine had; their global-route timing (estimated parasitics, no
+  sign-off figure) has positive setup and hold slack at both corners (mem:
+  setup +379.5 ps WC, hold +5.3 ps BC). mshr, pipe, fabric (with the I/O
+  adapter) and data are not laid out on this RTL; the fabric
   (26,157 flops in the whole build's netlist) and mshr (11,847) are likely
   past the 60,000 cells that take about 18 GB. The data unit's detail routing
   ran out of memory on older RTL. A unit laid out alone sees 30% of the cycle
@@ -177,7 +181,8 @@ Missed targets and unfinished checks
   one miss only: no probe, writeback, DMA transfer, APB access or error, no
   SDF timing, and no run of the default build's netlist (syn/README.rst).
 - ``release``: release 1.0 is not claimed: ``make synth`` has not finished
-  on this RTL, ``make pnr`` has laid out three units of ten (csr, cmo, pf),
+  on this RTL, ``make pnr`` has laid out four units of ten (csr, cmo, pf,
+  evict),
   completion of every acquire is not proved and the protocol model's full
   configuration has not run to completion; the gate-level test passes
   (``gatesim``).
@@ -213,14 +218,20 @@ Implementation and test weaknesses
   RTL before the lanes too; no planted fault has shown that it fails on a D
   return that blocks a bank. It runs with the bank checker's completion bound
   raised to 20,000 cycles, as it holds one client's D for 10,000.
-- ``elab-max``: ``make elab`` of the max build took 1,585 s (889 s of user
-  CPU) and 10.35 GB peak, and of the solo build 1,294 s (651 s) and 7.63 GB
-  (yosys's own figures, in the ``.ci/run`` of this RTL, two builds at a time
-  beside the other stages); the other five builds stay under 3 GB (default
-  174 s). Before this RTL's elab sequence (``demuxmap`` before ``check``, no
-  ``opt_clean``; doc/coverage.rst) max took 1,700 s and 11.77 GB. The cost
-  follows BANKS x MSHRS (the fill queues' and MSHRs' line-wide flops and their
-  selects); these two builds are most of the elab stage's 30.8 CPU minutes.
+- ``elab-max``: ``make elab`` of the max build took 1,084 s wall (551 s of
+  CPU, user + sys) and 11.49 GB peak, and of the solo build 444 s (318 s) and
+  8.16 GB, in the ``.ci/run`` of this RTL (yosys's own figures; the two now
+  run one after the other, the five small builds beside max; the machine
+  shared with a layout and a second CI run). The run before, on the previous
+  elab sequence: max 2,880 s (1,017 s) and 10.32 GB, solo 2,162 s (741 s) and
+  7.62 GB, pinned to two cores. The sequence now runs no optimization and
+  cuts bitwise cells wider than 64 bits into 64-bit slices before ``check``
+  (doc/coverage.rst, CI time), whose loop search cost the square of a cell's
+  width; peak memory is ``check``'s and 5 to 15 % higher with the slices.
+  What is left follows BANKS x MSHRS: ``read_slang`` emits every bank
+  instance separately, so ``check``, ``proc_prune`` and ``proc_mux`` work on
+  each bank's line-wide fill-queue and MSHR arrays once per bank. The other
+  five builds stay under 3 GB (default 156 s wall, 83 s CPU, 2.89 GB).
 - ``elab-undriven``: ``make elab`` does not find a variable that nothing
   drives: ``read_slang`` drives it with x, so yosys's ``check`` sees a driver
   (a planted one in ``pyl2_rr_arb``, min build, passed the old and the new

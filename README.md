@@ -74,7 +74,7 @@ UNIT_FOLDERS=none` in place of `make test` (the same top-level tests, verdicts
 and known-failure matching, on builds that also count coverage); coverage
 starts once elab is done, the rest side by side; it prints each stage's wall
 and CPU time. Release 1.0 is not claimed: `make synth` has
-not finished on this RTL, `make pnr` has laid out three of the ten units (csr, cmo, pf), and
+not finished on this RTL, `make pnr` has laid out four of the ten units (csr, cmo, pf, evict), and
 completion of every acquire is proved only for the early ones; the
 gate-level test (`make pnr-gatesim`) passes. `doc/known_issues.rst` is
 the list.
@@ -122,7 +122,7 @@ build unless noted); the figures below were taken with its runner
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (`.ci/run` below: 15.5 minutes wall, 27.2 CPU minutes; doc/coverage.rst) |
 | CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not met (known issue `ci-time`): clean clone, eight cores, 55.3 minutes wall and 264.5 CPU minutes: lint 3.4, elab 30.8 (26.9 wall), units 40.1 (25.5 wall), protocol 3.1, formal 8.7, mutants 27.2, coverage 151.2 (26.5 wall); the run before 74.3 minutes and 403.0 CPU minutes; not measured on two cores |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not finished on this RTL (in synthesis after 2.5 hours; known issue `synth`); last, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: of ten units three pass on this RTL (csr, cmo, pf: 0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below, known issue `pnr`); tagdir and evict were stopped in detailed routing to stay within the machine's memory; on older RTL tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive slack at both corners |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met: of ten units four pass on this RTL (csr, cmo, pf, evict: 0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below, known issue `pnr`); tagdir and mem were stopped in detailed routing to stay within the machine's memory; on older RTL tagdir (4,060 cells, 20 macros) routed with 0 DRC violations and positive slack at both corners |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 363,565 cells; reset and one miss only, known issue `gatesim`) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
@@ -134,10 +134,10 @@ included; syn/README.rst says why unit by unit):
 |---|---|---|---|---|---|---|---|
 | csr | 8,693 | 1,272 | +727.7 / +980.2 | +51.0 / +0.3 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
 | pf | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
-| mem | 17,588 | 2,369 | | | | | synthesized only |
+| mem | 17,588 | 2,369 | | | | | detailed route stopped in its second iteration at 5.8 GB (4,886 violations after the first); global-route estimate setup +379.5 (WC), hold +5.3 (BC) |
 | tagdir | 4,095 with 20 macros | 7,367 | | | | | detailed route stopped at 4.5 GB (the macros set a 141 x 141 um die); global-route estimate setup +846.2 / +1131.5, hold +82.0 / +14.4 |
 | cmo | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`, hold repair margin 5 ps) |
-| evict | 7,718 | 1,260 | | | | | detailed route stopped at 3.0 GB in its second iteration; global-route estimate setup +593.1 / +863.9, hold +64.3 / +6.4 |
+| evict | 7,718 | 1,260 | +583.2 / +873.7 | +63.0 / +1.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=evict`) |
 | mshr | | | | | | | not run |
 | pipe | | | | | | | not run |
 | fabric with the I/O adapter | | | | | | | not run |
