@@ -113,7 +113,7 @@ def applies(test, build_name, cfg):
     return build_name in test["builds"]
 
 
-def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1", toggle=False, cxx="clang++"):
+def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1", toggle=False):
     out = os.path.join(build_root, name, "tb")
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
@@ -123,8 +123,6 @@ def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1", toggle=Fals
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
     cmd += [os.path.join(TB, f) for f in TB_FILES]
-    if cxx == "clang++":  # Verilator's makefile is set up for g++; dv/verilator_cxx.mk switches it
-        cmd[1:1] = ["-MAKEFLAGS", "-f " + os.path.join(ROOT, "dv", "verilator_cxx.mk")]
     if coverage:  # RTL lines, branches and cover points; dv/coverage/coverage.vlt leaves the testbench out
         # counters on branches split always blocks that Verilator otherwise orders as one
         cmd[1:1] = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", os.path.join(COVERAGE, "coverage.vlt")]
@@ -204,9 +202,6 @@ def main():
     ap.add_argument("--coverage", action="store_true", help="line, branch and cover-point counts per test run")
     ap.add_argument("--toggle-builds", default="", help="comma-separated builds whose coverage build counts toggles")
     ap.add_argument("--opt", default="-O1", help="C++ optimisation of the testbench build (mutant runs use -O0)")
-    # clang++ builds the big testbench builds in about 60 % of g++'s CPU time and runs them faster
-    # (doc/coverage.rst, CI time)
-    ap.add_argument("--cxx", default="clang++", choices=["clang++", "g++"], help="C++ compiler of the testbench build")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
     builds = parse_builds(args.build)
@@ -257,7 +252,7 @@ def main():
         order = sorted(builds, key=lambda b: -b[1]["CLIENTS"] * b[1]["BANKS"] * b[1]["WAYS"] * b[1]["KIB"])
         toggles = args.toggle_builds.split(",")
         futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage, args.opt,
-                                  name in toggles, args.cxx): (name, cfg)
+                                  name in toggles): (name, cfg)
                 for name, cfg in order}
         for fut in cf.as_completed(futs):
             name, cfg = futs[fut]

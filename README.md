@@ -147,7 +147,5 @@ included; syn/README.rst says why unit by unit):
 
 Verilator 5.052, slang, Yosys with `read_slang`, rumur, SymbiYosys,
 OpenROAD-flow-scripts on ASAP7, Icarus Verilog. No tool named in the
-requirements has been replaced. rumur and clang (the top-level testbench
-builds compile with clang++: measured faster to build and to run than g++ 12 on
-the default build, doc/coverage.rst; `dv/run_tests.py --cxx g++` gives g++)
-are installed from their Debian packages by `.ci/run`.
+requirements has been replaced. rumur is installed from its Debian package
+by `.ci/run`.
