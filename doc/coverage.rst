@@ -274,9 +274,9 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        against 35,335, the case formed in both (two memory reads of one set
        within 2 cycles: 11 and 12 times; PF_ISSUED 21 and 22)
      - max not run here
-   * - clang++ (Debian's clang 14, installed by ``.ci/run``) for the
-       top-level testbench builds, in place of g++ 12 (``dv/run_tests.py
-       --cxx``, default ``clang++``, through ``dv/verilator_cxx.mk``)
+   * - clang++ (Debian's clang 14) for the top-level testbench builds, in
+       place of g++ 12 (tried through a makefile read after Verilator's that
+       swapped the compiler and its flags; removed again)
      - default build as ``make coverage`` builds it, one verilation, then the
        C++ of the same sources at ``-O1`` (three groups, ``-j3``, no ccache):
        g++ 1,402 s, clang++ 846 s; one compile's peak memory 2.83 / 0.97 GB.
@@ -295,9 +295,18 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        with clang++ (``--jobs 2``, two groups), stopped unfinished: 425 s of
        verilation, 746 s of finished compiles and one group at 1,133 s, 38.4
        minutes in all, against 34.1 for the whole g++ build in ``.ci/run``
-       (four groups, another load); g++ on the same max sources not run
-     - taken on the default build's figures; whether it pays on max is not
-       shown (known issue ``ci-time``)
+       (four groups, another load); g++ on the same max sources not run.
+       A clean-clone ``.ci/run`` with clang++ on every build (eight cores,
+       beside the two-core run below and a layout) passed, with its seven
+       builds at crowd 1,097, default 1,017, max 2,593, min 374, odd 421, pnr
+       390 and solo 1,236 CPU seconds (7,129 in all; one max file took about
+       20 CPU minutes alone), against g++ in the two-core run of the same
+       hour 554, 1,814, 2,433, 265, 388, 303 and 1,710 (7,468), and in the
+       eight-core run before 416, 1,194, 2,047, 185, 289, 206 and 1,160
+       (5,497); its coverage stage took 199.6 CPU minutes
+     - not taken: clang++ wins on the bank-heavy default and solo builds and
+       loses on the five others, and the machine's load moved the totals
+       more than the compiler did; a per-build choice is not built
    * - clang++ for the unit benches (``-O0``)
      - ``make -C dv/unit/csr`` (four configurations, no ccache): g++ 180 s,
        clang++ 251 s, 11 passed each on both; bank bench, min build: 76 /
@@ -395,12 +404,11 @@ so nothing is shared, and ``flatten`` alone took 5.7 of the odd build's
 19 CPU seconds.
 
 Not measured: ``-O0`` or ``-O2`` for the coverage builds, ``--threads``,
-other output split and group sizes, a per-build choice of compiler (min
-builds about 15 % slower with clang++), clang versions other than Debian's
-default. The clean-clone ``.ci/run`` of the RTL before clang++ (eight
-cores): 55.3 minutes wall and 264.5 CPU minutes, lint 3.4, elab 30.8, units
-40.1, protocol 3.1, formal 8.7, mutants 27.2, coverage 151.2 (known issue
-``ci-time``); ``.ci/run`` with clang++ has not been run.
+other output split and group sizes, a per-build choice of compiler, clang
+versions other than Debian's default. CPU time on this machine depends on
+its load as much as on these levers: the same g++ builds took 5,497 CPU
+seconds in an eight-core run and 7,468 in the run pinned to two cores
+beside other work (known issue ``ci-time`` gives the runs).
 
 Mutants
 -------
