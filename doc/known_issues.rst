@@ -89,33 +89,47 @@ Missed targets and unfinished checks
   the FILL pass, a superset of the RTL's window (which closes at the first R
   beat); the model merges some bank passes into single steps
   (dv/protocol/README.rst).
-- ``ci-time``: the 200-CPU-minute budget is not met after two attempts.
-  ``.ci/run`` on a clean clone of this RTL (eight cores, empty HOME, beside
-  layout and formal runs of other work) passed in 55.3 minutes wall and 264.5
-  CPU minutes: lint 3.4 (1.9 wall), elab 30.8 (26.9 wall; max and solo most
-  of it, ``elab-max``), units 40.1 (25.5 wall), protocol 3.1, formal 8.7,
-  mutants 27.2 (15.5 wall), ``make coverage`` 151.2 (26.5 wall: the seven
-  testbench builds 91.6 CPU minutes, max 34.1, default 19.9, solo 19.3, crowd
-  6.9, odd 4.8, pnr 3.4, min 3.1; the 736 test runs about 59). The run
-  before, on the previous RTL: 74.3 minutes and 403.0 CPU minutes. Levers
-  taken this time (doc/coverage.rst, CI time): elab with ``demuxmap`` and
-  without ``opt_clean``, unit folders at ``-O0`` and as their own stage,
-  ccache shared between the mutants' baseline and the unit folders,
-  ``victim_choice_ahead`` at 20 rounds on max; the machine's load differed
-  between the runs, so not all of the drop is theirs. Tried and not
-  merged: the fill queue's line payload behind a register-file wrapper cut
-  the max testbench's generated C++ by only 3.9 %, because Verilator emits
-  the bank's code once per bank instance (its interfaces are reached by
-  absolute reference), and the equivalence proof of mutant m14 over the new
-  storage did not finish eqy's partition in 15 minutes. What is left is the
-  per-bank copies of the bank in the max and solo testbenches (a bank
-  reached through flat ports, or Verilator's hierarchical verilation of
-  one bank, would build it once) and the max and solo elab. Not measured
-  pinned to two cores: at 264.5 CPU minutes two cores would need over two
-  hours, past CI's limit.
-- ``coverage``: met. ``make coverage`` in that ``.ci/run`` (all seven builds
-  merged, 736 test runs): 99.0 % of lines (676 of 683) and 98.1 % of branches
-  (1,087 of 1,108), all 16 cover points hit
+- ``ci-time``: the 200-CPU-minute budget is not met after three attempts,
+  and two cores do not finish within CI's 120 minutes. Measured on clean
+  clones with an empty HOME (stage CPU is user + sys; wall in brackets):
+
+  - pinned to two cores (``taskset -c 0,1 bash .ci/run``, the previous
+    landing, RTL and scripts before this one's elab sequence; five other
+    jobs on the other six cores and, for its last 80 minutes, an eight-core
+    ``.ci/run``): passed in 191.8 minutes wall and 356.1 CPU minutes: lint
+    3.4 (4.8), elab 34.3 (49.0), units 40.9 (65.8), protocol 3.2 (5.0),
+    formal 10.4 (14.4), mutants 28.1 (32.7), coverage 235.8 (138.0; the
+    seven testbench builds 124.5, the 736 runs 110.4);
+  - eight cores, the previous landing, beside layout and formal runs: 55.3
+    minutes and 264.5 CPU minutes (lint 3.4, elab 30.8, units 40.1, protocol
+    3.1, formal 8.7, mutants 27.2, coverage 151.2: builds 91.6, runs about
+    59);
+  - eight cores, this RTL with the new elab sequence and clang++ for the
+    testbench builds (since taken out), beside the two-core run and a
+    layout: 75.7 minutes and 308.9 CPU minutes (lint 3.5, elab 17.5 (26.3),
+    units 44.7, protocol 3.3, formal 9.9, mutants 30.4, coverage 199.6: builds
+    118.8, runs 79.8); 737 top-level runs passed, 6 known.
+
+  The same work took 37 % more CPU time pinned beside other jobs than on
+  eight cores (the builds 5,497 and 7,468 CPU seconds), so the figures
+  measure the machine's load as much as the checks. The elab sequence of
+  this landing halved elab's CPU (30.8 and 34.3 to 17.5; ``elab-max``).
+  Levers taken before: elab with ``demuxmap`` and without ``opt_clean``,
+  unit folders at ``-O0`` and as their own stage, ccache shared between the
+  mutants' baseline and the unit folders, ``victim_choice_ahead`` at 20
+  rounds on max. Tried and not taken: clang++ for the testbench builds
+  (faster on default and solo, slower on the five others; doc/coverage.rst),
+  the fill queue's line payload behind a register-file wrapper (3.9 % less
+  C++ on max). What is left is the bank's code, which Verilator emits once
+  per bank instance (its functions reach the interfaces by absolute
+  reference; in the default build's generated C++ the four banks' copies are
+  82 of 161 MB); building it once needs Verilator's hierarchical
+  verilation of a bank with flat ports and testbench monitors without
+  package state or references out of the bank.
+- ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of this
+  RTL (all seven builds merged, 743 test runs, built with clang++ there; the
+  g++ builds gave the same figures in the run before): 99.0 % of lines (676 of 683)
+  and 98.1 % of branches (1,087 of 1,108), all 16 cover points hit
   (``cover_flush_under_traffic_mask_change`` 128 times,
   ``cover_inject_two_array_writes`` 634), control-state toggles 203 of 248
   bits (min build only). Unit benches are not merged;
