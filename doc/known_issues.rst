@@ -374,7 +374,8 @@ Implementation and test weaknesses
   around the CMO_CMD write and counts the first offset whose acquire waits
   behind the flush as the one-stage case; with the bug that round fails
   (cycle 879 on min). The fault was run on min only; the test passed by hand
-  on min, odd, pnr, default, crowd and solo, and on max only in ``.ci/run``.
+  on min, odd, pnr, default, crowd, solo and max (boundary at offsets 1 and
+  0 on every build).
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; no cover point
   counts two live writeback entries of one line (R19).

@@ -432,11 +432,10 @@ the mutants table. Status as run on the builds named.
        once, DONE with no write waiting for its B, inclusion each round;
        formed: the first offset whose acquire waits behind the flush
      - ``victim_ahead_cmo``
-     - pass on min, odd, pnr, default, crowd and solo (a boundary at offset
-       1 in the mask rounds and 0 in the held rounds on every build run);
+     - pass on min, odd, pnr, default, crowd, solo and max (a boundary at
+       offset 1 in the mask rounds and 0 in the held rounds on every build);
        with ``victim_ignores_ahead`` planted (min) ``one_evictor_per_victim``
-       fires at cycle 879, the mask round at offset 1: caught; max in
-       ``.ci/run`` only
+       fires at cycle 879, the mask round at offset 1: caught
    * - One client holds D ready low while it sends two or three Releases to
        one bank; ReleaseAck count, sink and per-bank order after the hold
      - ``release_ack_order``
