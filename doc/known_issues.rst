@@ -427,4 +427,6 @@ Implementation and test weaknesses
   logic: the simulation checkers moved to ``rtl/`` repeat their formal
   harness copies (``pyl2_mshr_line_sva`` and ``pyl2_formal_mshr_check``,
   ``pyl2_dir_sva`` and ``pyl2_formal_dir_check``), and the prefetch miss
-  decision repeats the acquire miss decision in ``pyl2_pipe_decide``.
+  decision repeats the acquire miss decision in ``pyl2_pipe_decide``;
+  ``rtl/lint/elab_split.v`` (elab's techmap) repeats one slice module per
+  cell type, as techmap picks its module by cell type.
