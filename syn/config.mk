@@ -22,11 +22,13 @@ export SDC_FILE = $(PYL2_ROOT)/syn/constraint.sdc
 # Instances whose elaborated bodies match share one module (slang makes one per instance)
 export SYNTH_CANONICALIZE_TCL = $(PYL2_ROOT)/syn/merge_modules.tcl
 # Hierarchical synthesis (make synth): the banks' shared module is kept whole and mapped
-# once, everything else is flattened into the top; OpenROAD flattens the netlist on reading
+# once, and each unit keeps its module so the stat report gives cells and area per unit;
+# the rest is flattened into its parent; OpenROAD flattens the netlist on reading
 ifeq ($(PYL2_HIER),1)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-export PYL2_KEEP_MODULES = pyl2_bank
+export PYL2_KEEP_MODULES = pyl2_bank pyl2_data pyl2_tagdir pyl2_pipe pyl2_mshr pyl2_evict \
+  pyl2_fillq pyl2_pf pyl2_bank_dma pyl2_d_lanes pyl2_fabric pyl2_dma pyl2_mem pyl2_cmo pyl2_csr
 endif
 
 MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
