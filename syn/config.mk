@@ -55,9 +55,13 @@ export PYL2_MACRO_CHANNEL = 10
 # Macro-dominated units: the core follows the macro pairs instead of 2.5 times the macro area
 # (utilization counts the macros; make pnr-floorplan: data 526 x 526 to 417 x 355 um, tagdir
 # 141 x 141 to 230 x 61 um), as detailed-route memory follows the die area
+# data: at 75 % with 10 um channels global route did not converge (horizontal overflow in the
+# channel between the two macro rows, where M1 to M4 stop at the macros): 20 um channels and
+# the core sized to the wider pairs (8 pairs of 60.7 um by 2 rows of 166.6 um)
 ifeq ($(PYL2_TOP),pyl2_data_flat)
-export CORE_UTILIZATION = 75
-export CORE_ASPECT_RATIO = 0.85
+export CORE_UTILIZATION = 60
+export CORE_ASPECT_RATIO = 0.72
+export PYL2_MACRO_CHANNEL = 20
 endif
 ifeq ($(PYL2_TOP),pyl2_tagdir_flat)
 export CORE_UTILIZATION = 57
@@ -84,3 +88,8 @@ export SKIP_LAST_GASP = 1
 # (phase_q to finish_o: +1.9 to -0.3). 5 ps covers that; 20 ps buffered nearly every short
 # path (each sits about 2 ps above the 50 ps uncertainty) and hit the buffer limit in CTS
 export HOLD_SLACK_MARGIN = 5
+# evict: detailed routing took over 12 ps of BC hold slack from the net of a placement buffer
+# to three macro read addresses in one pin channel (w_beat_q to raddr_in: -7.6 ps with 5 ps)
+ifeq ($(PYL2_TOP),pyl2_evict)
+export HOLD_SLACK_MARGIN = 15
+endif
