@@ -130,6 +130,85 @@ def read_stat(stat_file):
     return cells, macros, (float(area[-1]) if area else None)
 
 
+MODULE_HEADER = re.compile(r"^=== (.+?) ===$")
+LOCAL_CELLS = re.compile(r"^\s*(\d+)\s+([\d.E+\-]+)\s+cells$")
+SUBMODULE_LINE = re.compile(r"^\s*(\d+)\s+\S+\s{3}(\S+)$")
+
+
+def read_units(stat_file):
+    """Cells and area per kept module of a hierarchical stat report, submodules included:
+    {unit: (instances, cells, area)}, the unit being the RTL name before '$'."""
+    sections = {}
+    name = None
+    in_submodules = False
+    for line in stat_file.read_text().splitlines():
+        header = MODULE_HEADER.match(line)
+        if header:
+            name = None if header.group(1) == "design hierarchy" else header.group(1)
+            if name:
+                sections[name] = {"cells": None, "area": None, "children": []}
+            in_submodules = False
+            continue
+        if name is None:
+            continue
+        found = LOCAL_CELLS.match(line)
+        if found:
+            sections[name]["cells"] = int(found.group(1))
+            sections[name]["area"] = 0.0 if found.group(2) == "-" else float(found.group(2))
+        elif line.strip().endswith("submodules"):
+            in_submodules = True
+        elif in_submodules and SUBMODULE_LINE.match(line):
+            count, child = SUBMODULE_LINE.match(line).groups()
+            sections[name]["children"].append((child, int(count)))
+        elif not line.strip():
+            in_submodules = False
+    if len(sections) < 2:
+        return {}
+    for module, section in sections.items():
+        if section["cells"] is None:
+            fail(f"no cell count for module {module} in {stat_file}")
+        for child, _ in section["children"]:
+            if child not in sections:
+                fail(f"submodule {child} of {module} has no section in {stat_file}")
+    children = {child for section in sections.values() for child, _ in section["children"]}
+    tops = [module for module in sections if module not in children]
+    if len(tops) != 1:
+        fail(f"no single top module in {stat_file}: {tops}")
+
+    totals = {}
+
+    def total(module):
+        if module not in totals:
+            section = sections[module]
+            cells, area = section["cells"], section["area"]
+            for child, count in section["children"]:
+                child_cells, child_area = total(child)
+                cells += count * child_cells
+                area += count * child_area
+            totals[module] = (cells, area)
+        return totals[module]
+
+    instances = {tops[0]: 1}
+    pending = [tops[0]]
+    while pending:
+        module = pending.pop()
+        for child, count in sections[module]["children"]:
+            if child not in instances:
+                pending.append(child)
+            instances[child] = instances.get(child, 0) + count * instances[module]
+    units = {}
+    for module in sections:
+        if module == tops[0]:
+            continue
+        unit = module.lstrip("\\").split("$", 1)[0]
+        cells, area = total(module)
+        previous = units.get(unit, (0, 0, 0.0))
+        units[unit] = (previous[0] + instances[module], cells, area)
+    top_cells, top_area = total(tops[0])
+    units[tops[0].lstrip("\\").split("$", 1)[0] + " (whole)"] = (1, top_cells, top_area)
+    return units
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, help="folder with the reports")
@@ -152,6 +231,12 @@ def main():
                      + ", ".join(f"{n} x{c}" for n, c in sorted(macros.items())))
         if area is not None:
             lines.append(f"cell area: {area:.1f} um^2")
+        units = read_units(Path(args.stat))
+        if units:
+            lines.append("cells and area per unit (one instance, its submodules and macros "
+                         "included; instances):")
+            for unit, (count, unit_cells, unit_area) in units.items():
+                lines.append(f"  {unit:24s} {unit_cells:9d} {unit_area:12.1f} um^2  x{count}")
 
     worst = {}
     for corner in CORNERS:
