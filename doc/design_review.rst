@@ -32,10 +32,15 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        nowhere to go, C stalls, and the acks the two entries wait for sit
        behind it: deadlock, or lost data if sunk anyway.
      - critical
-     - Probe and release data always go into the line's own way (inclusion
-       keeps it until the eviction is done); a writeback entry is taken only
-       after all acks and frees on memory B alone.
-     - top: ``rand_evict``, ``evict_modified`` on min and crowd; bank: ``evict_dirty``, ``random_stress``; protocol: ``eviction`` run (deadlock check)
+     - Probe and release data go into the line's own way (inclusion keeps it
+       until the eviction is done); a Release meeting a live fill entry merges
+       into that entry instead (R14). A writeback entry is taken only after
+       all acks and frees on memory B alone.
+     - top: ``rand_evict`` (every build), ``evict_modified`` (every build
+       with two clients); bank: ``evict_dirty``, ``random_stress``;
+       protocol: ``make -C dv/protocol eviction`` (deadlock check; outside
+       CI, last run on the previous model, liveness unfinished: known issue
+       ``protocol-model``)
    * - R2
      - A fill sends GrantData while the MSHR still waits on a slow victim; the
        client's E arrives before any grant-ack entry exists and is dropped as
@@ -45,7 +50,14 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - The grant-ack entry is taken before the first grant beat and its index
        is the sink; E is recorded whenever it arrives; the line stays locked
        while any holder lives.
-     - mshr unit: ``test_early_e``; bank: ``release_after_fill``; mshr checker: grant-ack entries freed only by E
+     - mshr unit: ``early_e``; bank: ``release_after_fill``; top:
+       ``release_before_fill_slow_victim`` (E and the Release come while the
+       fill waits 300 cycles on its victim; fails as "case not formed"
+       otherwise); mshr checker: ``gack_freed_only_by_e``,
+       ``gack_freed_by_its_e``, ``e_always_sunk``. No assertion bounds an
+       entry's life: a lost one shows only as a hang of the next acquire of
+       its line (each test's end check rereads every line it touched; known
+       issue ``review-r2-bound``)
    * - R3
      - AMOSWAP to a line Modified in an L1: the recalled data lands in the
        MSHR but the read-modify-write reads the stale array beat; a DMA read
@@ -53,7 +65,11 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - critical
      - The array holds the one copy of a present line: probe data is written
        there before any data pass.
-     - top: ``amo_shared3``, ``rand_amo`` (AMO part); ``dma_read_dirty_l1`` (DMA part)
+     - top: ``amo_basic`` (its first AMO, an AMOSWAP from client 1 on the
+       line client 0 holds Modified; old value checked against the golden
+       memory; every build with two clients), ``rand_amo`` (AMO part);
+       ``dma_read_dirty_l1`` (DMA part). ``amo_shared3`` holds no Modified
+       copy at its AMO (client 0's M turns S at the first load)
    * - R4
      - A 4-byte DMA write to an uncached line goes to memory with strobes; an
        AcquireS of that line before B takes 60 never-loaded bytes from the
@@ -69,15 +85,18 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - major
      - Client rule: a line under AcquireM fromS is kept until the grant;
        the L1 model and the protocol model check it.
-     - protocol: ``upgrade_drop`` seeded bug caught; top: ``upgrade``, ``upgrade_race`` (L1 model rule check); bank: ``upgrade``
+     - protocol: ``upgrade_drop`` seeded bug caught (``make -C dv/protocol
+       mutants``, outside CI); top: ``upgrade``, ``upgrade_race`` (L1 model
+       rule check); bank: ``upgrade``
    * - R6
      - Both memory ports deliver an R beat to one bank in the same cycle
        while a ProbeAckData beat arrives: three writes into a one-write-port
        buffer with RREADY high.
      - critical
      - R beats land in a per-bank fill queue in flops with one write path per
-       port; C data goes to the array; RREADY is low only while the fill
-       queue is full.
+       port; C data goes to the array (a Release meeting a live fill merges
+       into its entry, R14); a read starts only with a fill credit, so RREADY
+       stays high (R13).
      - bank: ``miss_burst``, ``random`` (both memory lanes to one bank at once); top: ``bench_miss_bw``
    * - R7
      - R beat 0 OKAY leaves as an undenied GrantData M; beat 1 returns SLVERR
@@ -111,17 +130,21 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - The MSHR is reserved when the acquire enters S0 and frees at the last
        R beat (or when its victim is done), handing grant and fill write to
        its fill-queue entry: about 70 cycles plus queueing.
-     - top: ``bench_miss_bw`` (78.1 % with fill credits, 80.7 % before; target
-       missed: known issue ``targets``)
+     - top: ``bench_miss_bw`` (``make test``, default build): 85.62 % of
+       the two ports, target 85 %
    * - R11
      - Hit bandwidth: FIFO D outputs into eight client ports saturate near
        0.82 beat a cycle per bank; tag sub-bank conflicts cap the pipe near
        0.89; L1 release traffic would exceed the D budget.
      - major
-     - The bank D output is a pool each client's return arbiter takes from;
-       S0 takes the first A candidate with free sub-bank slots; the hit test's
-       L1s drop clean lines silently and measure after warm-up.
-     - top: ``bench_hit_bw`` (103 B/cycle)
+     - D messages wait in the bank's slots (DPOOL pipe slots, FILLQ fill
+       slots); each client's D return asks one bank a cycle and the bank's
+       lane select serves up to DLANES = 2 beats a cycle, one client each
+       (architecture, section 3); S0 takes the first A candidate with free
+       sub-bank slots; the hit test's L1s drop clean lines silently and
+       measure after warm-up.
+     - top: ``bench_hit_bw`` (``make test``, default build): 112.7 B/cycle,
+       target 96
    * - R12
      - Worst wait: 256 sources on 4 MSHRs in the crowd build wait about 4,650
        cycles; min with two writeback entries and a long random memory
@@ -130,7 +153,8 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - The 2,000-cycle target is the min build's; crowd has 8 MSHRs and
        reports its worst wait; the writeback buffer has MSHRS entries; the
        saturating test's latency range is fixed before measuring.
-     - top: ``bench_worst_wait`` on min (334 cycles), ``bench_worst_wait_report`` on crowd (1,502 cycles)
+     - top (``make test``): ``bench_worst_wait`` on min, 318 cycles, target
+       2,000; ``bench_worst_wait_report`` on crowd, 1,739 cycles (reported)
    * - R13
      - Default build, 16 misses in flight on one bank, four fill-queue lines:
        the memory interleaves R bursts; all four lines hold partial bursts,
@@ -138,7 +162,8 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        stays low and the partial bursts' remaining beats sit behind it on the
        same port: deadlock.
      - critical
-     - One fill-queue line per MSHR (FILLQ = MSHRS) and a read is issued only
+     - FILLQ = MSHRS + 4 fill-queue lines per bank (the four for finished
+       fills waiting on their FILL pass or D slot) and a read is issued only
        with a fill credit, so every R beat has a place and RREADY never
        needs to drop. The credit also counts entries whose MSHR has freed:
        without it the pnr build hung when new reads of freed MSHRs took the
@@ -148,11 +173,13 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - bank: ``miss_burst`` (interleaved bursts, default build); top:
        ``interleaved_r_beats`` (memory returns the first beat of every
        outstanding burst before any second beat); mshr unit:
-       ``test_fill_credit`` (fills held by D, no AR without a credit);
+       ``fill_credit`` (fills held by D, no AR without a credit);
        fill-queue checker: ``memory_r_never_held`` and
        ``fill_credits_account_for_every_entry`` (with the credit check
-       removed from a copy, the first fires on the pnr hang and the second
-       in the mshr unit test)
+       removed from a copy, the first fired on the pnr hang and the second
+       in the mshr unit test: a run by hand on the RTL of the fix, when
+       FILLQ was MSHRS; no ``dv/faults`` script repeats it, known issue
+       ``checkers-unproven``)
    * - R14
      - A fill's GrantData completes before the fill is written (the victim is
        slow); the client stores and sends ReleaseData; the data is absorbed
@@ -162,8 +189,9 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        directory image); a Release merged after the FILL pass was loaded makes
        the entry write the line again. (The protocol model now uses this fix
        too: merging needs grants before the FILL pass.)
-     - bank: ``release_after_fill``; mshr unit: ``test_release_merge``;
-       protocol: ``fill_overwrites_release`` seeded bug caught; top:
+     - bank: ``release_after_fill``; mshr unit: ``release_merge``;
+       protocol: ``fill_overwrites_release`` seeded bug caught (``make -C
+       dv/protocol mutants``, outside CI); top:
        ``release_before_fill_slow_victim``, ``release_before_fill_fast_victim``
    * - R15
      - Scrub reads a beat of a line whose owner holds it Modified and corrects
@@ -203,7 +231,10 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        issued becomes urgent, and while one is urgent only urgent candidates
        (and C and MSHR work) issue.
      - pipe unit: ``s0_fairness``; top: ``s0_starvation`` (worst hit
-       latency of the squeezed client within its bound)
+       latency of the squeezed client within its bound). Neither reaches the
+       case: the pattern does not form, so neither can fail on the fault,
+       and no top-level build has one bank, 256-bit data and three clients
+       (known issue ``s0-fairness``)
    * - R18
      - Fill credits all taken by fills waiting on D; a miss of L matches
        writeback entry E and waits for a credit to forward; E gets its B and
@@ -248,7 +279,9 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - minor
      - Cost stated per invalid way, valid way, dirty line, probe and park
        (interface specification, section 6; architecture, maintenance).
-     - none (documentation)
+     - no test: a documentation fix; ``cmo_all`` and ``cmo_all_traffic``
+       report walk times in cycles, and pipe slots are not seen at the
+       ports (known issue ``cmo-walk-time``)
    * - R22
      - Client 0's AcquireS misses into fill entry F, client 1 joins (cap S);
        the FILL pass writes sharers {0, 1} while F still waits to send both
@@ -271,8 +304,11 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - F keeps one live sharer vector in event order (a grant sets, a merged
        Release clears), which the FILL pass writes; a rejoin cannot happen,
        as a grant and so a Release come only after the window has shut.
-     - top: ``merge_release_rejoin``; mshr unit: ``join`` (primary's Release
-       merged before the FILL); checker ``fill_sharers_cover_requesters``
+     - mshr unit: ``join`` (primary's Release merged before the FILL);
+       checker ``fill_sharers_cover_requesters``. top:
+       ``merge_release_rejoin`` does not reach the case, which cannot form,
+       and fails on every build (known issue
+       ``test:merge_release_rejoin@all``)
    * - R24
      - Crowd build: client 15's AcquireM parks behind F; clients 1 to 5 join,
        take S, drop silently and join again faster than F's D slot drains
@@ -295,8 +331,12 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - pipe unit: ``cmo_row`` (answer with a scripted lock, per op kind);
        cmo unit: ``whole_cache``, ``whole_cache_full_rows``,
        ``whole_cache_empty_rows`` (one row op per set, one set/way operation
-       per named way); top: ``cmo_flush_granted_fill_pending`` (whole-cache
+       per named way). top: ``cmo_flush_granted_fill_pending`` (whole-cache
        and set/way flush with the granted line's victim answer held back)
+       does not reach the case: its held way still holds the valid victim,
+       so the row op names it anyway, and it passes with the row-op fault
+       in (known issue ``checkers-unproven``); only ``cmo_row``'s scripted
+       lock holds an invalid way
 
 
 Maintenance engine and merging, as built
@@ -319,20 +359,22 @@ hole or hang was found; the findings are below (line numbers of the RTL this
 section was written on).
 
 The cases are top-level tests in ``dv/tests/cases/tests_review_cmo.svh``,
-listed for min and default. Run on min only (the test list's seeds and three
-more each, the same results): six pass, ``review_cmo_flush_fill_bad_way``
-failed (M1; it passes on min and default since the fix). Two were shown to fail on a
-planted fault in a copy: without the waiter check of a join
+listed for min and default; all seven pass on both in CI (``make coverage``,
+which runs the tests of ``make test``). ``review_cmo_flush_fill_bad_way``
+failed on min before the M1 fix. Three more seeds of each were run on min
+only, with the same results. Two were shown to fail on min on a planted
+fault in a copy: without the waiter check of a join
 (``pyl2_pipe_decide.sv`` line 130) ``review_cmo_waiter_blocks_join`` fails
 (the primary gets S); with the set/way park blind to the cam's held ways (line
 238) ``review_cmo_walk_merged_fill`` fails in both rounds (the merged line is
 still held at DONE), and so does ``cmo_flush_granted_fill_pending``;
 ``review_cmo_walk_gack_held`` still passes there, as its by-address pass parks
-on the grant-ack entry's line lock. Not done: the default build, the unit
-benches, and timing: the S2 merge check (known issues, ``timing-miss-path``)
-and the walk's take path (S0's ``cmo_take_o``, ``pyl2_pipe_s0_arb.sv`` line
-394, sets the engine's offer register, row-queue pop and next request in the
-same cycle, ``pyl2_cmo.sv`` lines 139 to 143) are not timed.
+on the grant-ack entry's line lock. Not done: the planted faults on
+default, the unit benches, and timing: the S2 merge check (known issues,
+``timing-miss-path``) and the walk's take path (S0's ``cmo_take_o``,
+``pyl2_pipe_s0_arb.sv`` line 394, sets the engine's offer register, row-queue
+pop and next request in the same cycle, ``pyl2_cmo.sv`` lines 139 to 143) are
+not timed.
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +414,7 @@ same cycle, ``pyl2_cmo.sv`` lines 139 to 143) are not timed.
      - Add the row to the interface's table (adopted by an AcquireS: a later
        AcquireS joins, both S; by an AcquireM: it waits).
      - ``review_merge_adopt_then_join`` (accepts both readings; one memory
-       read, PF_USEFUL once): both S in 3 of 3 rounds on min
+       read, PF_USEFUL once): both S in 3 of 3 rounds on min and default
    * - M3
      - A set/way operation parked on a held way (OUT_PARK_WAY) is woken by
        every holder of its set that frees (``pyl2_mshr_wake.sv`` line 72,
@@ -382,27 +424,32 @@ same cycle, ``pyl2_cmo.sv`` lines 139 to 143) are not timed.
        entries every few cycles, costs a slot per free. The interface's walk
        table (section 6) counts one slot per wait.
      - minor
-     - Count one slot per wake in the table, or wake a PARK_WAY waiter only
-       when its own way frees.
-     - none: pipe slots are not seen at the ports;
-       ``review_cmo_walk_gack_held`` reaches the park with no other traffic
+     - Proposed, not taken: count one slot per wake in the table, or wake a
+       PARK_WAY waiter only when its own way frees (known issue
+       ``cmo-park-way``).
+     - no test: pipe slots are not seen at the ports.
+       ``review_cmo_walk_gack_held`` reaches the park with no other traffic,
+       and the pipe unit's ``cmo_held_way`` checks the park at S2, but
+       neither counts wakes
    * - M4
      - The architecture's table of ``pyl2_pipe_mshr_if`` (section 3) lists
        the outcomes DONE, PARK, PARK_SET, MISS, PROBE, RETRY, JOIN and ADOPT;
        the RTL also has RELINE, CMO_WB, DMA_WRITE, DMA_ERR, PARK_WAY and ROW
        (``pyl2_pkg.sv`` lines 380 to 393).
      - minor
-     - List them.
-     - none (documentation)
+     - Fixed: the table lists all fourteen (architecture, section 3).
+     - no test: a documentation fix
    * - M5
      - No bound checker covers a maintenance operation or command:
        ``pyl2_bank_progress_sva`` bounds client acquires, ``pyl2_cmo_sva``
        counts operations but does not bound them; a stuck operation shows
        only as a test's BUSY time-out.
      - minor
-     - A completion bound per MSHR holding a maintenance operation (as for
-       acquires) and on BUSY while nothing issues.
-     - none (checker)
+     - Proposed, not taken: a completion bound per MSHR holding a
+       maintenance operation (as for acquires) and on BUSY while nothing
+       issues (known issue ``checkers``).
+     - no test or checker: a stuck operation fails only the test that waits
+       for its DONE (BUSY time-out)
    * - M6
      - ``merge_adopt_prefetch`` passes whether its demand adopts the fill or
        waits behind it and hits the prefetched line after the FILL pass (E or
@@ -427,9 +474,10 @@ and the MSHR unit (probes of L1 copies, invalidation, partial writes, same-ID
 order, errors), worked case by case against the interface specification and
 the architecture page, at the sizes of the seven test builds. Line numbers are
 those of the reviewed RTL. The top-level tests named are in
-``dv/tests/cases/tests_review_pf.svh``, listed for min and default and run on
-min; the passing ones were also run on min against a copy of the RTL with the
-rule they check removed, and failed there.
+``dv/tests/cases/tests_review_pf.svh``, listed for min and default, and pass
+on both in CI (``make coverage``, which runs the tests of ``make test``); the
+ones that passed from the start were also run on min against a copy of the
+RTL with the rule they check removed, and failed there.
 
 .. list-table::
    :header-rows: 1
@@ -458,8 +506,10 @@ rule they check removed, and failed there.
        from S0, so beat 0 at S1 and beat k at S1 + k) into a register in
        ``pyl2_bank_dma``; the MSHR side reads one beat ahead into its W
        FIFO likewise.
-     - none: a timing path; needs the bank and the I/O adapter synthesized
-       and timed together
+     - no run: a timing path; it needs the bank and the I/O adapter
+       synthesized and timed together, and ``make synth`` has no netlist of
+       this RTL (known issues ``timing-dma-lookup``, ``dma-buffers``,
+       ``synth``)
    * - P2
      - The architecture page (section 7, DMA line operations, booking) says
        a stream of DMA hits delays fill-entry read beats, write-miss W
@@ -467,10 +517,12 @@ rule they check removed, and failed there.
        82-111 holds new DMA requests out of S0 once one of those users has
        waited 8 cycles, until it is served.
      - minor
-     - Proposed: the architecture page states the hold (8 cycles, then no
-       DMA request enters S0 until the waiting user is served).
-     - none (documentation); ``dma_hit_stream`` makes the traffic, the
-       hold is not visible at the ports
+     - Fixed: the architecture page states the hold (section 7, DMA line
+       operations: 8 cycles, then no DMA request enters S0 until the
+       waiting user is served).
+     - no test: the hold is not visible at the ports; ``dma_hit_stream``
+       makes the traffic and bounds client operations at 2,000 cycles, but
+       does not show that the hold engages (known issue ``dma-guard``)
    * - P3
      - The interface specification (registers: prefetcher, partition masks)
        calls a prefetch a miss with no client and gives no mask for it; the
@@ -483,12 +535,14 @@ rule they check removed, and failed there.
        log of a prefetch's fill (``pyl2_fillq.sv`` 572), where the
        specification's "fields that do not apply read 0" asks for 0.
      - minor
-     - Proposed: the specification says a prefetch allocates among the
-       ways of the client whose misses trained its stream, that an adopter
-       keeps the line where the prefetch put it, and that a prefetch's
-       error log names that client.
-     - none until the specification fixes a rule: a test written from it
-       has no expected way today
+     - Proposed, not taken: the specification says a prefetch allocates
+       among the ways of the client whose misses trained its stream, that an
+       adopter keeps the line where the prefetch put it, and that a
+       prefetch's error log names that client (known issue
+       ``prefetch-client``).
+     - no test: the specification gives a prefetch no mask, so a test
+       written from it has no expected way; the log's CLIENT field (0 by
+       the specification) is not tested
    * - P4
      - Victim policy. A prefetch takes its victim as a demand miss does
        (``pyl2_pipe_decide.sv`` 528-547): a line an L1 holds, even
@@ -499,12 +553,14 @@ rule they check removed, and failed there.
        the set waits for. Legal by the specification (registers:
        prefetcher), so no fault.
      - minor
-     - Proposed: a prefetch takes only an invalid way or a Clean way with
-       no sharers (else it is dropped) and leaves the PLRU bits as they are.
-     - top: ``pf_victim_in_l1`` (min: each of two prefetches into sets
-       full of client 1's Modified lines took one of them: 2 probes, 2
-       writebacks, data correct; fails with the prefetch's eviction
-       removed)
+     - Not taken: a prefetch still takes its victim as a demand miss does
+       and makes its line most recently used (architecture, section 12;
+       known issue ``pf-victims``). Proposed: only an invalid way or a
+       Clean way with no sharers (else dropped), PLRU bits left as they are.
+     - top: ``pf_victim_in_l1`` (min and default: each of two prefetches
+       into sets full of client 1's Modified lines took one of them: 2
+       probes, 2 writebacks, data correct; on min it fails with the
+       prefetch's eviction removed)
    * - P5
      - A DMA write miss that met writeback entry e waits for e by index
        (``pyl2_mshr_dma.sv`` 101, 223, 242): when e frees on its B, e is
@@ -515,10 +571,12 @@ rule they check removed, and failed there.
        victim's B, and again each time the coincidence repeats. No data is
        harmed; the wait has no bound.
      - minor
-     - Proposed: clear the wait when the entry frees (``wb_live`` low), or
-       wait on the line (the entry's line against the request's).
-     - none at the top level: the one-cycle coincidence cannot be set up
-       from the ports; a bank-bench or formal check can
+     - Proposed, not taken: clear the wait when the entry frees
+       (``wb_live`` low), or wait on the line (the entry's line against the
+       request's) (known issue ``dma-wb-wait``).
+     - no test: the one-cycle coincidence cannot be set up from the ports,
+       and the bank bench and the formal bank harness tie the DMA port off
+       (known issue ``dma-bank-bench``)
    * - P6
      - The interface specification (section 3.6, secondary misses) lists
        no waiter condition for an adopt, and its rule "once a request waits
