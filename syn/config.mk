@@ -72,6 +72,14 @@ endif
 ifeq ($(PYL2_TOP),pyl2_dma_issue)
 export CORE_UTILIZATION = 25
 endif
+# Likewise the pipe (5,934 port bits: 4,156 positions at 40 %) and the MSHR control part
+# (4,427 port bits: 4,064 positions at 40 %)
+ifeq ($(PYL2_TOP),pyl2_pipe_flat)
+export CORE_UTILIZATION = 18
+endif
+ifeq ($(PYL2_TOP),pyl2_mshr_ctrl_flat)
+export CORE_UTILIZATION = 32
+endif
 # The I/O adapter's two sides are each past 40,000 cells, mostly their 16 line buffers in
 # flops (write 61,946 cells, read 52,183): laid out alone at 8 buffers (33,280 and 28,449)
 ifneq ($(filter pyl2_dma_write pyl2_dma_read,$(PYL2_TOP)),)
