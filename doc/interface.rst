@@ -258,9 +258,13 @@ C8. Clean lines (S, E) may be dropped silently; E to M is silent. M data
 
 L2 (home) rules:
 
-H1. C and E are always sunk. ``c_ready``/``e_ready`` may be low only while the
-    fabric takes another client's message to the same bank; they never wait on
-    A, B, D or memory.
+H1. C and E are always sunk. ``c_ready``/``e_ready`` may be low while the
+    fabric takes another client's message to the same bank; ``c_ready`` also
+    while a Release(Data) at the head of the bank's C waits for a D-pool slot
+    for its ReleaseAck (the D pool: four D messages per bank that the pipe
+    answers itself, hits, ReleaseAcks and AtomicAcks, shared by all clients),
+    and the bank's C messages behind it (other clients' ProbeAcks included)
+    wait with it. They never wait on A, B or memory.
 H2. No probe goes to client X for line L while X has a grant of L not yet
     acknowledged by E. At most one probe per line is outstanding to a client.
 H3. A bank accepts an A only with an MSHR reserved for it; an accepted A is
@@ -274,8 +278,12 @@ Why no wait cycle can form:
 
 - D always drains (C2).
 - B drains while C drains (C3), and C drains (H1).
-- C and E drain: banks take them at top priority, their data goes into the
-  array, and ReleaseAck goes on D, which drains.
+- E drains: a bank sinks one every cycle.
+- C drains: banks take it at top priority and its data goes into the array.
+  A Release also needs a D-pool slot for its ReleaseAck (H1): the pool's
+  messages take their beats from the arrays within a few cycles and drain
+  (C2), and a freed slot goes to the waiting Release first, so that wait is
+  bounded by the D holds of the clients whose messages fill the pool.
 - Memory B always drains (BREADY high).
 - Memory R drains: a fill-queue entry frees by sending its grant (D) and
   writing the array, which waits only on its victim's probes (B, C) and a
@@ -774,13 +782,14 @@ n > 0, also one slot every n cycles under load.
 -----------------------
 
 Targets of the requirements, on the default build, measured by ``make test``
-(the wait target on the min build). No figure is measured yet.
+(the wait target on the min build). Measured figures are in the README
+(Measured results), each with its make target.
 
 ==========================  =================================================  ==============
 target                      condition                                          limit
 ==========================  =================================================  ==============
 idle load hit latency       A handshake = cycle 0 to first D beat valid        12 cycles
-                            (planned 9)
+                            (10 by design)
 hit bandwidth               uniform random hits from 8 clients, after warm-up  >= 96 B/cycle
 miss bandwidth              streaming read misses, 8 clients, 64-cycle memory  >= 85% of the
                             model without backpressure                         ports' read BW
