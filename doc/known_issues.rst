@@ -6,7 +6,8 @@ weaknesses. Each entry starts with a stable name; failing tests appear as
 ``test:<name>@<build>`` (``@all`` for every build) and the test runner
 (``dv/run_tests.py``) reports them as known instead of failing the run;
 unit tests appear as ``unit:<folder>/<test>@<config>``; a coverage shortfall
-appears as ``coverage:<line|branch|cover point>`` (doc/coverage.rst).
+appears as ``coverage:<line|branch|cover point>`` (Coverage and mutants,
+Coverage).
 
 Failing tests
 -------------
@@ -32,8 +33,9 @@ Missed targets and unfinished checks
   still open at 27), also with one A per client. The harness's random walks
   measure waits up to 52 cycles on one line and 88 on three, so N is 53 and
   90 (measured, not derived). Two complete miss, eviction, writeback and
-  refill sequences appear by step 69 in the shortest walk found (``make
-  walk``); BMC finds none within 24 steps, and shorter traces than 69 are not
+  refill sequences appear by step 69 in the shortest walk found (``make -C
+  dv/formal walk``, in ``make formal-deep``); BMC finds none within 24
+  steps, and shorter traces than 69 are not
   ruled out. BMC (``bmc3`` after ``scorr``) reaches depth 35 on one line (1,360 s)
   and 30 on three (9,191 s of abc, then stopped at its 170-minute
   timeout, still short of the first writeback near step 33), each step 1.4 to 1.7 times the last, against the
@@ -51,7 +53,7 @@ Missed targets and unfinished checks
   cycles, in every test: a hang bound; the hot-line and one-set tests of the
   default build wait past 2,000 cycles by design, and the min build's
   2,000-cycle target is measured by ``bench_worst_wait``).
-- ``formal``: ``make formal`` (dv/formal/README.rst) proves by k-induction,
+- ``formal``: ``make formal`` (Formal checks, Proofs) proves by k-induction,
   unbounded, one MSHR per line for request and victim lines on the MSHR file,
   work issue and line-lock cam, with the pipe reduced to its lock rule and its
   victim choice over an abstract tag array and fill queue (MSHRS 2; MSHRS 4 in
@@ -85,55 +87,54 @@ Missed targets and unfinished checks
   dv/protocol eviction`` (2 clients, one MSHR, 2 requests outstanding) last
   explored to the end on the previous model (4,273,385 states, no invariant,
   assertion or deadlock failure; its liveness pass was stopped unfinished)
-  and takes past the 3 CPU-minutes CI may add. The model admits joins until
+  and is too long for CI. The model admits joins until
   the FILL pass, a superset of the RTL's window (which closes at the first R
-  beat); the model merges some bank passes into single steps
-  (dv/protocol/README.rst).
-- ``ci-time``: the 200-CPU-minute budget is not met after three attempts,
-  and two cores do not finish within CI's 120 minutes. Measured on clean
-  clones with an empty HOME (stage CPU is user + sys; wall in brackets):
+  beat); the model merges some bank passes into single steps (Protocol
+  model, Reductions).
+- ``ci-time``: CI aims at half an hour (requirements, verification and
+  sign-off); it takes about an hour on eight cores. Measured on clean clones
+  with an empty HOME (stage CPU minutes, user + sys; wall in brackets):
 
-  - pinned to two cores (``taskset -c 0,1 bash .ci/run``, the previous
-    landing, RTL and scripts before this one's elab sequence; five other
-    jobs on the other six cores and, for its last 80 minutes, an eight-core
-    ``.ci/run``): passed in 191.8 minutes wall and 356.1 CPU minutes: lint
-    3.4 (4.8), elab 34.3 (49.0), units 40.9 (65.8), protocol 3.2 (5.0),
-    formal 10.4 (14.4), mutants 28.1 (32.7), coverage 235.8 (138.0; the
-    seven testbench builds 124.5, the 736 runs 110.4);
-  - eight cores, the previous landing, beside layout and formal runs: 55.3
-    minutes and 264.5 CPU minutes (lint 3.4, elab 30.8, units 40.1, protocol
-    3.1, formal 8.7, mutants 27.2, coverage 151.2: builds 91.6, runs about
-    59);
-  - eight cores, this RTL with the new elab sequence and clang++ for the
-    testbench builds (since taken out), beside the two-core run and a
+  - eight cores, 3f05cb3, beside two layouts and a synthesis: passed in 62.8
+    minutes wall and 302.3 CPU minutes (lint 3.5, elab 17.8, units 46.2,
+    protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6: builds
+    116.2, runs 71.5); 765 top-level runs passed, 6 known, 570 unit tests
+    passed;
+  - eight cores, earlier RTL with the current elab sequence and clang++ for
+    the testbench builds (since taken out), beside the two-core run and a
     layout: 75.7 minutes and 308.9 CPU minutes (lint 3.5, elab 17.5 (26.3),
-    units 44.7, protocol 3.3, formal 9.9, mutants 30.4, coverage 199.6: builds
-    118.8, runs 79.8); 737 top-level runs passed, 6 known.
-
-  - eight cores, this landing's RTL and tests, beside two layouts and a
-    synthesis: passed in 62.8 minutes and 302.3 CPU minutes (lint 3.5, elab
-    17.8, units 46.2, protocol 3.4, formal 9.8, mutants 33.0, test and
-    coverage 188.6: builds 116.2, runs 71.5 with 28 new top-level runs);
-    765 top-level runs passed, 6 known.
+    units 44.7, protocol 3.3, formal 9.9, mutants 30.4, coverage 199.6:
+    builds 118.8, runs 79.8); 737 top-level runs passed, 6 known;
+  - eight cores, earlier RTL and the elab sequence before, beside layout and
+    formal runs: 55.3 minutes and 264.5 CPU minutes (lint 3.4, elab 30.8,
+    units 40.1, protocol 3.1, formal 8.7, mutants 27.2, coverage 151.2:
+    builds 91.6, runs about 59);
+  - pinned to two cores (``taskset -c 0,1 bash .ci/run``), the same RTL and
+    scripts, with five other jobs on the other six cores and, for its last
+    80 minutes, an eight-core ``.ci/run``: passed in 191.8 minutes wall and
+    356.1 CPU minutes: lint 3.4 (4.8), elab 34.3 (49.0), units 40.9 (65.8),
+    protocol 3.2 (5.0), formal 10.4 (14.4), mutants 28.1 (32.7), coverage
+    235.8 (138.0; the seven testbench builds 124.5, the 736 runs 110.4).
 
   The same work took 37 % more CPU time pinned beside other jobs than on
   eight cores (the builds 5,497 and 7,468 CPU seconds), so the figures
-  measure the machine's load as much as the checks. The elab sequence of
-  this landing halved elab's CPU (30.8 and 34.3 to 17.5; ``elab-max``).
+  measure the machine's load as much as the checks. The current elab
+  sequence halved elab's CPU (30.8 and 34.3 to 17.5; ``elab-max``).
   Levers taken before: elab with ``demuxmap`` and without ``opt_clean``,
   unit folders at ``-O0`` and as their own stage, ccache shared between the
   mutants' baseline and the unit folders, ``victim_choice_ahead`` at 20
   rounds on max. Tried and not taken: clang++ for the testbench builds
-  (faster on default and solo, slower on the five others; doc/coverage.rst),
-  the fill queue's line payload behind a register-file wrapper (3.9 % less
-  C++ on max). What is left is the bank's code, which Verilator emits once
-  per bank instance (its functions reach the interfaces by absolute
-  reference; in the default build's generated C++ the four banks' copies are
-  82 of 161 MB); building it once needs Verilator's hierarchical
-  verilation of a bank with flat ports and testbench monitors without
-  package state or references out of the bank.
-- ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of this
-  RTL (all seven builds merged, 771 test runs): 99.0 % of lines (681 of 688)
+  (faster on default and solo, slower on the five others; Coverage and
+  mutants, CI time), the fill queue's line payload behind a register-file
+  wrapper (3.9 % less C++ on max). What is left is the bank's code, which
+  Verilator emits once per bank instance (its functions reach the
+  interfaces by absolute reference; in the default build's generated C++
+  the four banks' copies are 82 of 161 MB); building it once needs
+  Verilator's hierarchical verilation of a bank with flat ports and
+  testbench monitors without package state or references out of the bank.
+- ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
+  3f05cb3 (all seven builds merged, 771 test runs): 99.0 % of lines (681 of
+  688)
   and 98.3 % of branches (1,093 of 1,112), all 16 cover points hit
   (``cover_flush_under_traffic_mask_change`` 128 times,
   ``cover_inject_two_array_writes`` 634), control-state toggles 205 of 250
@@ -219,6 +220,10 @@ Missed targets and unfinished checks
 Implementation and test weaknesses
 ----------------------------------
 
+- ``pipe-stages``: the requirements name a four-stage lookup pipeline; the
+  pipe has six stages, S0 to S5, as a 3.1 ns cycle allows one macro read per
+  stage (tag row S1, data S3) and ECC decode takes its own (S4)
+  (architecture, bank pipeline and departures).
 - ``merge-window``: joins and adopts are accepted from the primary's S2 miss
   until its fill takes its first R beat, not until the FILL pass as first
   planned (architecture, departures): a request reaching S2 after the first
@@ -237,8 +242,9 @@ Implementation and test weaknesses
   Adopt is reached at the top level by ``merge_adopt_prefetch`` (4 of 4 rounds
   met the prefetch in flight); ``bench_adopt_latency`` demands every prefetch
   read it sees while the read is in flight (352 adopting demands on
-  default). ``merge_join_fill_pass``'s sweep around the first R beat joined 0
-  and parked 40 on the builds run (both legal). The order check of the merge
+  default). ``merge_join_fill_pass``'s sweep around the first R beat joined 12
+  and parked 28 on every build (both legal; the six builds with two or more
+  clients, ``.ci/run`` of 3f05cb3). The order check of the merge
   tests is off where acquires may wait outside the bank (groups larger than
   MSHRS, ``merge_gack_short``, the sweep), and the one-read check assumes no
   DMA read and no clean prefetched line evicted unseen.
@@ -250,16 +256,25 @@ Implementation and test weaknesses
   RTL before the lanes too; no planted fault has shown that it fails on a D
   return that blocks a bank. It runs with the bank checker's completion bound
   raised to 20,000 cycles, as it holds one client's D for 10,000.
-- ``elab-max``: ``make elab`` of the max build took 1,084 s wall (551 s of
-  CPU, user + sys) and 11.49 GB peak, and of the solo build 444 s (318 s) and
-  8.16 GB, in the ``.ci/run`` of this RTL (yosys's own figures; the two now
-  run one after the other, the five small builds beside max; the machine
-  shared with a layout and a second CI run). The run before, on the previous
-  elab sequence: max 2,880 s (1,017 s) and 10.32 GB, solo 2,162 s (741 s) and
-  7.62 GB, pinned to two cores. The sequence now runs no optimization and
-  cuts bitwise cells wider than 64 bits into 64-bit slices before ``check``
-  (doc/coverage.rst, CI time), whose loop search cost the square of a cell's
-  width; peak memory is ``check``'s and 5 to 15 % higher with the slices.
+- ``c-waits-on-dpool``: a Release(Data) at a bank's C head waits for a D-pool
+  slot for its ReleaseAck, and the bank's C messages behind it wait with it
+  (interface specification, rule H1). One client holding D low while the
+  bank's D pool (four messages) is full stalls that bank's C, other clients'
+  ProbeAcks included, until it takes D. Not a deadlock (C2 bounds the hold),
+  but the pool has no per-client share. The C bound checks
+  (``c_head_taken_in_bound``, ``c_accepted_in_bound``) leave this wait out,
+  and no test forms it (``d_lane_hold``'s holder has one hit, one miss and
+  one Release in flight). Found by reading.
+- ``elab-max``: ``make elab`` of the max build took 888 s wall (556 s of
+  CPU, user + sys) and 11.52 GB peak, and of the solo build 438 s (332 s) and
+  8.17 GB, in the ``.ci/run`` of 3f05cb3 (yosys's own figures; solo runs
+  after the others, the five small builds beside max). The run before, on
+  the previous elab sequence: max 2,880 s (1,017 s) and 10.32 GB, solo 2,162
+  s (741 s) and 7.62 GB, pinned to two cores. The sequence now runs no
+  optimization and cuts bitwise cells wider than 64 bits into 64-bit slices
+  before ``check`` (Coverage and mutants, CI time), whose loop search cost
+  the square of a cell's width; peak memory is ``check``'s and 5 to 15 %
+  higher with the slices.
   What is left follows BANKS x MSHRS: ``read_slang`` emits every bank
   instance separately, so ``check``, ``proc_prune`` and ``proc_mux`` work on
   each bank's line-wide fill-queue and MSHR arrays once per bank. The other
@@ -276,20 +291,20 @@ Implementation and test weaknesses
   set) and operates only on the ways its answer names, but the engine is
   still one A candidate in S0's round-robin with at most MSHRS/2 operations
   per bank in flight (row ops included), so a walk slows with its bank's
-  demand traffic. Flush walk times, CMO_CMD to DONE in cycles, one seed each
-  (``dv/run_tests.py --only cmo_all,cmo_all_traffic``, the runner of
-  ``make test``), before the row walk and now:
+  demand traffic. Flush walk times, CMO_CMD to DONE in cycles, one seed each,
+  before the row walk and now (``make coverage`` in the ``.ci/run`` of
+  3f05cb3):
 
   =======  ==============================  ==============================
   build    ``cmo_all`` (idle), before/now  ``cmo_all_traffic``, before/now
   =======  ==============================  ==============================
-  min      4,140 / 1,335                   11,880 / 4,650
-  odd      not recorded / 909              33,738 / 4,083
-  pnr      not recorded / 807              57,633 / 8,637
-  solo     not recorded / 120              303 / 183
+  min      4,140 / 1,335                   11,880 / 4,893
+  odd      not recorded / 909              33,738 / 3,840
+  pnr      not recorded / 807              57,633 / 8,310
+  solo     not recorded / 120              303 / 189
   crowd    not recorded / 231              137,433 / 13,338
   default  not recorded / 798              59,958 / 5,394
-  max      16,413 / 1,566                  time-out / 8,304
+  max      16,413 / 1,566                  time-out / 11,433
   =======  ==============================  ==============================
 
   The pipe-slot count of the interface specification (section 6) is worked
@@ -303,6 +318,11 @@ Implementation and test weaknesses
   while its own way is held, so one wait can cost many pipe slots, where the
   interface's walk table counts one (design review M3; slots are not seen at
   the ports).
+- ``cmo-invalidate-traffic``: invalidate, by address, by set/way and for the
+  whole cache, runs idle only (``cmo_addr``, ``cmo_setway``, ``cmo_all``);
+  under traffic only clean and flush are tested (``cmo_all_traffic``,
+  ``cmo_setway_mask``), while the requirements ask it of every maintenance
+  command.
 - ``tag-parity-inject``: the ``err_tag_*`` tests rely on two readings of the
   specification: a Release's directory update is a tag-row write
   (``err_tag_cmo`` makes its second flip with one), and a whole-cache clean
@@ -337,10 +357,15 @@ Implementation and test weaknesses
   latency figure is measured, and no target is set.
 - ``dma-buffers``: the adapter's 32 line buffers (16 read, 16 write: 64 bytes
   each, write strobes, per-word read errors) are flops, with one read mux per
-  bank on the write side; they have not been synthesized or timed.
+  bank on the write side: synthesized in the pnr build (``make pnr-synth``;
+  the two sides alone 52,183 and 61,946 cells, ``make pnr-unit-synth``), not
+  timed across the bank and the adapter.
 - ``dma-empty-strobes``: a line that a write burst touches only with beats
   whose strobes are all zero still becomes a line write operation: its L1
   copies get ProbeI, although no byte changes.
+- ``dma-full-write-holder``: a full-strobe DMA write to a line an L1 holds
+  is reached only by ``dma_random`` (random strobes beside client traffic);
+  the directed ``dma_write_dirty_l1`` writes partial lines.
 - ``dma-miss-lock``: when S2 sends a DMA read miss (``OUT_MISS``) or a DMA
   write (``OUT_DMA_WRITE``) to its MSHR, the lock cam's bypass treats way 0 of
   that set as locked for one cycle (neither outcome names a way); this only
@@ -367,8 +392,8 @@ Implementation and test weaknesses
   ``pf_victim_in_l1`` passes with data checked).
 - ``dma-wb-wait``: a DMA write miss waits on a writeback entry by index and
   can end up waiting for an unrelated victim that reuses the entry (design
-  review P5): a longer wait, no data harm; not reachable from the ports on
-  purpose.
+  review P5): no data harm, but the wait has no bound, as the one-cycle
+  coincidence can repeat. No test: it cannot be set up from the ports.
 - ``prefetch-client``: a prefetch uses the partition mask of the client that
   trained its stream and names that client in a prefetch fill's error log,
   while the interface calls a prefetch a miss with no client (design review
@@ -383,12 +408,17 @@ Implementation and test weaknesses
 - ``checkers``: the port-level single-writer check (an associative array)
   runs in simulation only. ``c_head_taken_in_bound`` and
   ``c_accepted_in_bound`` do not count cycles in which a Release waits on a
-  full D pool, so that wait has no bound assertion.
+  full D pool, so that wait has no bound assertion (``c-waits-on-dpool``).
   ``line_waiters_in_arrival_order`` checks the wake logic's line wakes only: a
   park decided in the pipe after its holder freed replays at once, and set and
   retry waiters have no order check. No checker bounds the completion of a
   maintenance operation or command (design review M5): a stuck one shows as a
   test's BUSY time-out only.
+- ``review-r2-bound``: no assertion bounds a grant-ack entry's life (design
+  review R2): ``gack_freed_only_by_e`` and ``gack_freed_by_its_e`` are safety
+  rules; a lost entry shows only as a hang of the next acquire of its line,
+  which each test's end check makes by rereading every line it touched (up
+  to 4,096).
 - ``checkers-unproven``: bound assertions not yet shown firing by a deliberate
   test bug (``dv/faults`` has those that are): ``one_mshr_per_line``
   (``victim_ignores_locks`` now trips ``directory_includes_holders`` first), the bank D-slot rules other than
@@ -400,7 +430,8 @@ Implementation and test weaknesses
   maintenance engine's row rules, the memory R, port, lane and one-burst
   rules, the A/C/E and DMA handshakes, the FIFO valid/ready rules. Since
   then sixteen more faults are caught by their named check
-  (dv/faults/README.rst), each run alone: ``one_mshr_per_line`` (new test
+  (Deliberate test bugs for the bound checkers), each run alone:
+  ``one_mshr_per_line`` (new test
   ``acquire_during_eviction``), the bank D slot's ``slot_held_until_done``,
   ``grant_sink_names_bank``, the D lanes' ``lane_only_when_asked``,
   ``lane_beat_written``, ``lane_last_by_opcode`` and
@@ -427,7 +458,7 @@ Implementation and test weaknesses
   ``victim_ignores_ahead`` KNOWN) and every script again after the D-lane
   and wakeup changes; since then ``victim_ignores_ahead`` is caught by its
   new test, and the three scripts naming ``pyl2_pipe_decide`` ran again after
-  the retry's way change (dv/faults/README.rst).
+  the retry's way change (Deliberate test bugs for the bound checkers).
 - ``victim-ahead``: the deliberate bug ``victim_ignores_ahead`` (victim
   choice blind to the ways of the ops in S3 and S4) is caught by
   ``victim_ahead_cmo`` (``one_evictor_per_victim`` fires, min; ``make -C
@@ -438,9 +469,9 @@ Implementation and test weaknesses
   visible at the ports: the test sweeps the acquire from -4 to 20 cycles
   around the CMO_CMD write and counts the first offset whose acquire waits
   behind the flush as the one-stage case; with the bug that round fails
-  (cycle 879 on min). The fault was run on min only; the test passed by hand
-  on min, odd, pnr, default, crowd, solo and max (boundary at offsets 1 and
-  0 on every build).
+  (cycle 879 on min). The fault was run on min only; the test passes on all
+  seven builds (boundary at offsets 1 and 0 on each; ``make coverage`` in the
+  ``.ci/run`` of 3f05cb3).
 - ``wb-forward-credits``: ``wb_forward_after_b`` cannot see at the ports
   that every fill credit was taken while a reread waited; no cover point
   counts two live writeback entries of one line (R19).
@@ -449,7 +480,8 @@ Implementation and test weaknesses
   registered copies, or ``$past`` of a port indexed by the genvar.
 - ``s0-fairness``: the starvation pattern of design review R17 did not form
   with this pipe's timing either before or after S0's skip counters; the
-  counters are a guard no test has shown to be needed.
+  counters are a guard no test has shown to be needed. No top-level build
+  has one bank, 256-bit data and three clients, the finding's case.
 - ``tag-row``: the tag row carries one ``prefetched`` bit per way
   (PF_USEFUL): in the default build a tag sub-bank is 591 bits wide instead of
   575, 10 macros of 128x64 instead of 9 by the RAM wrapper's table.
@@ -459,10 +491,17 @@ Implementation and test weaknesses
 - ``prefetch-streams``: one stream per client and bank (``PF_STREAMS`` =
   CLIENTS, indexed by the client): a client that interleaves two strided
   streams in one bank keeps retraining its one stream. The 16-client
-  prefetcher (crowd build, unit alone, synthesis and netlist timing run by
-  hand through ORFS, no make target) has 26,133 cells against 7,076 in the
+  prefetcher (crowd build, unit alone, synthesis and netlist timing through
+  ORFS; measured by hand, no target) has 26,133 cells against 7,076 in the
   pnr build, worst setup slack +720 ps and +913 ps.
+- ``pf-throttle-middle``: PF_THRESHOLD is tested at its ends only:
+  ``pf_threshold`` sets MSHRS and 63 (no prefetch) and PF_EN off, and the
+  other prefetch tests run at 0 or 1; no test checks that a value between
+  limits the MSHRs prefetches take.
 - ``sram-tables``: the two RAM wrappers repeat their macro tables.
+- ``regs-header-unchecked``: ``include/pyl2_regs.h`` is written by hand; no
+  build or test compares its offsets and fields with ``pyl2_pkg`` (they agree
+  by reading).
 - ``pipe-bench-dma``: the pipe bench's ``dma_read`` reaches a DMA read
   parked on a locked line with the holder's replay two stages behind only
   with 256-bit data; on odd (128-bit) it passes without reaching that case.
@@ -474,21 +513,21 @@ Implementation and test weaknesses
   matching can read it; no mutant names it.
 - ``rand-inject-two-writes``: ``rand_inject``'s one-bank phase (AMOs beside
   fill, release and probe data writes) reaches an armed injection meeting two
-  data-array writes in one cycle (``cover_inject_two_array_writes``: min 18
-  and 9, default 159 and 164 hits per seed; solo and max not run by hand, the
-  merged ``make coverage`` of ``.ci/run`` counts them all). Which write takes
+  data-array writes in one cycle (``cover_inject_two_array_writes``: 634
+  hits over all seven builds in ``make coverage`` of the ``.ci/run`` of
+  3f05cb3; measured by hand, no target: min 18 and 9, default 159 and 164 per
+  seed). Which write takes
   the flip is not visible at the ports, so a fault arming both is caught only
   by the arrays bench's ``data_inject_every_write_kind``.
-- ``mutants``: ``m03`` is proved through a proof-only wrapper that reads the
-  engine's error only with ``finish_o``, as the register block does (argued
-  from the register block's source, not proved with it); ``m07`` is proved on
-  the min build only, with the DMA write line buffers' storage cut from both
-  designs; ``m14``'s proof cuts the fill-data flops to one shared input in
-  both designs; ``m16`` is waived by reading, not proved. The 30 drawn lines
-  date from before later RTL changes; the runner finds each old text
-  near its drawn line.
-- ``duplicates``: the duplicates report over one landing's changes lists 80
-  pairs, mostly same-shape port lists and checker heads; with real repeated
+- ``mutants``: ``m07`` is proved on the min build only, with the DMA write
+  line buffers' storage cut from both designs; ``m14``'s proof cuts the
+  fill-data flops to one shared input in both designs; ``m20`` is proved from
+  reset on the min build; ``m03`` (its eqy run stops in the partition step)
+  and ``m16`` are waived by reading, not proved. The 30 drawn lines date
+  from before later RTL changes; the runner finds each old text near its
+  drawn line.
+- ``duplicates``: a duplicate-code scan of the changes before 3f05cb3 lists
+  80 pairs, mostly same-shape port lists and checker heads; with real repeated
   logic: the simulation checkers moved to ``rtl/`` repeat their formal
   harness copies (``pyl2_mshr_line_sva`` and ``pyl2_formal_mshr_check``,
   ``pyl2_dir_sva`` and ``pyl2_formal_dir_check``), and the prefetch miss
@@ -498,5 +537,5 @@ Implementation and test weaknesses
   (``syn/pyl2_*_flat.sv``) repeat the port lists of the modules they wrap,
   and ``pyl2_mshr_ctrl_flat`` repeats ``pyl2_mshr``'s wiring of its control
   modules; ``pyl2_fabric_flat`` and ``pyl2_mshr_flat`` (whole units, past the
-  line, kept for their cell counts) overlap the part wrappers (77 pairs over
-  the changes of this landing, ``duplicates --change``).
+  line, kept for their cell counts) overlap the part wrappers (77 pairs in a
+  scan of the changes up to b43f5cf).
