@@ -433,7 +433,7 @@ tag/dir             4 one-port sub-banks, sub-bank = ``set[1:0]``; row   4 x 128
 data                4 one-port sub-banks; word = one beat + (72,64)      4 x 4,096 words x 288 bits
                     SECDED per 64 bits; word address {set[SET_W-1:2],    = 4,718,592 bits
                     way, beat}; a line is BEATS consecutive words
-fill queue          flops, FILLQ lines, one write path per memory port   16 lines, 8,192 data bits
+fill queue          flops, FILLQ lines, one write path per memory port   20 lines, 10,240 data bits
 writeback buffer    1R1W register file, WB_ENTRIES lines of BEATS words  16 lines, 8,192 data bits
                     plus poison per word
 C ingress           flops, CINGRESS lines                                2 lines, 1,024 bits
@@ -785,9 +785,10 @@ reader, so the figure is taken after warm-up.
 
 Miss bandwidth. Two ports at one beat a cycle carry one line a cycle; 85%
 needs 0.85 lines a cycle, so with 64 MSHRs the mean hold must stay under
-64 / 0.85 = 75.3 cycles. Hold = S0..S2 (3) + AR out (1) + memory (64) +
-second beat (1) + hand-off (1) = 70 cycles plus queueing: 0.91 lines a cycle,
-leaving 5 cycles for S0 waits, port arbitration and R queueing. This rests on
+64 / 0.85 = 75.3 cycles. Hold = S0..S2 (2) + S2 to AR (1) + memory (64) +
+second beat (1) + hand-off (1) + free to S0 (0) = 69 cycles plus queueing:
+0.93 lines a cycle, leaving 6 cycles for S0 waits, port arbitration and R
+queueing (phase table below). This rests on
 AR from S2, reservation at S0 entry and release at the last R beat; an MSHR
 held until E (about 78 cycles) would give 0.82. Each miss costs up to three
 S0 passes (A, a victim's ProbeAck, fill write): 0.64 of the pipe at the
@@ -831,10 +832,11 @@ AXI4 memory model (random latency and backpressure, fixed 64-cycle mode,
 error and poison injection), DMA model, APB driver, golden memory with a
 per-line coherence order and the four invariants, bound checkers per unit,
 test inputs in ``dv/tests/cases/``. ``dv/protocol/``: the rumur model for the
-invariants and deadlock freedom, run by ``make protocol`` in three reduced
-configurations (its README says which and why). The bank has its own
-testbench in ``dv/unit/bank``; the arrays, MSHR unit, pipe, fabric, memory
-ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
+invariants and deadlock freedom, run by ``make protocol`` in two reduced
+configurations (races, io; a two-line one, eviction, outside CI; Protocol
+model, Configurations). The bank has its own testbench in ``dv/unit/bank``;
+the arrays, MSHR unit, pipe, fabric, memory ports, registers, prefetcher,
+maintenance engine and I/O adapter have unit tests in ``dv/unit/<unit>``.
 
 
 11. Departures from the reference architecture
@@ -866,6 +868,19 @@ ports, registers and prefetcher have unit tests in ``dv/unit/<unit>``.
        of its Releases
      - C has no source field, so this is how a client matches a ReleaseAck
        to its Release
+   * - pipe stages (section 4)
+     - six stages, S0 to S5, where the requirements name a four-stage
+       lookup pipeline
+     - a 3.1 ns cycle allows one macro read per stage: the tag row read
+       (S1) and the data read (S3) take one each, ECC decode its own (S4),
+       and S5 registers the corrected beat
+   * - Release and its ReleaseAck (section 4)
+     - a Release(Data) at the C head waits for a D-pool slot for its
+       ReleaseAck, and the bank's C messages behind it wait too (interface
+       specification, rule H1)
+     - S0 books the ReleaseAck's D slot with the Release so its pass never
+       stalls; D drains (C2) and a freed slot goes to the waiting Release
+       first, so the wait is bounded (known issue ``c-waits-on-dpool``)
    * - AMO unit
      - the AMO ALU (pyl2_amo) sits in the data arrays' read-modify-write
        path
@@ -968,10 +983,10 @@ request and all budgets; training stops.
 
 Per stream the update is its own logic (the client decodes to its stream);
 the only select over all streams is the round-robin pick into the request
-register. ``pyl2_pf`` alone, synthesized and timed by hand with the ORFS flow
-of ``syn/config.mk`` and the SDC (netlist only, no make target): pnr build,
-7,076 cells, worst setup slack +913 ps at the slow corner (+1,643 ps register
-to register); crowd build (16 clients), 26,133 cells, +720 ps (+1,491 ps).
+register. ``pyl2_pf`` alone, pnr build, laid out by ``make pnr-check
+PNR_UNIT=pf``: 7,076 cells, worst setup slack +640.3 ps at the slow corner.
+Crowd build (16 clients), synthesis and netlist timing with the same flow
+and SDC, measured by hand, no target: 26,133 cells, +720 ps.
 
 Pipe: S0 takes a prefetch only when no C, MSHR work, due scrub or A candidate
 goes, no A candidate is urgent, its tag sub-bank is free and ``can_alloc_pf``
