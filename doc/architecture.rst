@@ -153,7 +153,7 @@ The fabric keeps a message's beats together and a client's messages to one
 bank in arrival order.
 
 pyl2_dslot_if #(SLOTS) (bank -> its lane select): D messages
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ==========  ===  ===================  ======================================================
 signal      dir  type                 meaning
