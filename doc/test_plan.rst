@@ -1,22 +1,20 @@
 Test plan
 =========
 
-Last full run: ``.ci/run`` on a clean clone with this landing's tests and
-the atomic-replay fix, all seven builds: 1,112 passed (589 top-level runs and
-the unit benches' tests), none failed, two listed known failures
-(``bench_miss_bw`` on default, ``cmo_all_traffic`` on max;
-doc/known_issues.rst). Status lines below that name fewer builds were read
-from earlier runs.
+Last full run: the ``.ci/run`` of 3f05cb3 on a clean clone (RTL and tests
+unchanged since), all seven builds: 765 top-level runs passed, 6 known
+failures (``merge_release_rejoin`` on the six builds with two or more
+clients; known issues, failing tests), none failed; 570 unit-bench tests
+passed (``make units``). Status columns below are of that run; a unit-bench
+row names the configurations its folder runs.
 
 Review cases, error injection and scrub
 ---------------------------------------
 
 Top-level tests (``dv/tests/cases``) written for the design-review cases and
 the error-injection and scrub behaviour of the interface specification
-(registers: ERR_INJECT; errors: scrub). Status is the last full ``make test`` run
-read for this table: the default, min, odd and pnr builds (max, solo and
-crowd were still running when it was written). A build with fewer clients than a test needs skips it (testlist
-clients column).
+(registers: ERR_INJECT; errors: scrub). A build with fewer clients than a
+test needs skips it (testlist clients column).
 
 .. list-table::
    :header-rows: 1
@@ -31,47 +29,48 @@ clients column).
        requester stores and releases at once; a later reader sees the store
      - ``release_before_fill_slow_victim`` (probe answer held 300 cycles),
        ``release_before_fill_fast_victim``
-     - pass on default, min, odd and pnr (both variants)
+     - pass on the six builds with two or more clients (both variants)
    * - Interleaved R beats: one memory port returns the first beat of every
        outstanding burst before any second beat, with more misses in flight
        to one bank than MSHRS/4; every grant arrives with the right data
      - ``interleaved_r_beats``
-     - with the fill credit, pass on default, min, odd, pnr, solo and crowd
-       (max not rerun since)
+     - pass on all seven builds (with the fill credit)
    * - S0 starvation: one bank, clients 0 and 1 hit sets of tag sub-bank 0,
        client 2 sets of sub-bank 1, clean hits back to back, four in flight
        per client; client 1's worst A-valid to first-beat latency stays
        within 12 + 2 x (11 other requests) x BEATS cycles
      - ``s0_starvation`` (3 clients or more)
-     - pass on default, odd and pnr (min has two clients: skipped)
+     - pass on the five builds with three or more clients; client 1's worst
+       latency with four in flight 29 cycles (default, max, bound 56) and 51
+       (pnr, odd, crowd, bound 100)
    * - Single-bit error on a dirty victim: ERR_INJECT armed before the
        ReleaseData; the eviction writes golden data to memory; CE log
        (kind, bank, set, way, address, count 1), IRQ CE and ``irq_o``
      - ``ecc_single_bit``
-     - pass on default, min, odd and pnr
+     - pass on all seven builds
    * - Double-bit error on a dirty victim: the writeback beat carries WUSER
        poison; UE log DATA_UE, IRQ UE
      - ``ecc_double_bit_victim``
-     - pass on default, min, odd and pnr
+     - pass on all seven builds
    * - Scrub queue: a single-bit error injected into a fill is corrected on
        the first read (one CE) and rewritten; a later read logs nothing
      - ``scrub_queue``
-     - pass on default, min, odd and pnr
+     - pass on all seven builds
    * - Scrub walk: with SCRUB_EN the walk logs an injected error once and
        rewrites it; a further pass and a read log nothing new
      - ``scrub_walk``
-     - pass on default, min, odd and pnr
+     - pass on all seven builds
    * - Scrub rewrite against newer release data: the walk runs while the
        owner of lines whose L2 copies carry injected single-bit errors
        writes them back again and again; the newest data survives (the
        exact cycle race is a unit-level case)
      - ``scrub_race``
-     - pass on default, min, odd and pnr
+     - pass on all seven builds
    * - Flush done while a dirty line is still on its way to memory: a
        whole-cache or set/way flush reports DONE only when every writeback
        live when its last line operation finished has its memory B
      - top: ``cmo_done_after_b``; cmo unit: ``whole_cache_slow_b``
-     - top: pass on min and odd; cmo unit: pass on min, odd and default
+     - top: pass on all seven builds; cmo unit: pass on min, odd and default
        (engine with stand-in banks)
    * - Random traffic with single-bit injections at random times and banks,
        then a phase with the injection re-armed 1 to 8 cycles after each
@@ -82,30 +81,28 @@ clients column).
        CE per controlled injection. An injection meeting two array writes in
        one cycle is counted by ``cover_inject_two_array_writes``
      - ``rand_inject`` (two seeds)
-     - with the AMO one-bank phase: pass on min, pnr, odd, crowd and default
-       (two seeds each; the cover point hit 9 to 164 times a run); all seven
-       builds in ``make coverage``
+     - pass on all seven builds, two seeds each, with the AMO one-bank phase
+       (the cover point: 634 hits in the merged coverage)
    * - Tag parity on acquires (ERR_INJECT TAG and WAY, the flip made by one
        hit's row write): a hit on the bad way and a miss into its set get
        Grant denied; UE log TAG_PARITY with bank, set, way, client; IRQ UE and
        ``irq_o``; a hit on another way of the set is served, and after its row
        write the bad way and the miss are served; WAY = WAYS flips nothing
      - ``err_tag_acquire``
-     - fails on min, pnr, odd and default on main's RTL (tag side of the injection
-       not built: ARM stays 1); waiting on that RTL (known issue)
+     - pass on all seven builds
    * - Tag parity on DMA: a read (SLVERR on every beat), a full and a
        partial write (B SLVERR, nothing written) of the line in the bad way;
        a read of another way of the set OKAY; read and write OKAY after the
        row is written again
      - ``err_tag_dma``
-     - as ``err_tag_acquire``
+     - pass on all seven builds
    * - Tag parity on maintenance: flush and clean by address of the line in
        the bad way end with ERROR and CMO_ERR, log TAG_PARITY, write nothing;
        a clean of another way of the set ends DONE and clears it, the flush
        then writes the line back; a whole-cache clean meeting a bad way ends
        with ERROR and still cleans every other line
      - ``err_tag_cmo``
-     - as ``err_tag_acquire``
+     - pass on all seven builds
 
 
 DMA port, maintenance commands, prefetcher
@@ -121,8 +118,7 @@ word of the golden line (memory beats read with RUSER poison or an RRESP error
 count as poisoned), and B is SLVERR when one of the burst's lines had an
 errored memory B while the burst was open; anything else must be OKAY. The
 error tests also state each beat's expected response from the words they
-poisoned. Status: as each row says, with the DMA port, maintenance engine and
-prefetcher built.
+poisoned.
 
 .. list-table::
    :header-rows: 1
@@ -135,78 +131,78 @@ prefetcher built.
        reads memory); hit reads no memory; a four-line INCR half present;
        DMA_READS counts line operations
      - ``dma_read_hit_miss``
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - DMA write miss: full line written to memory with no read, partial
        line with strobes; B after the memory B; no allocation; write hit
        merges into L2 with no memory write; DMA_WRITES
      - ``dma_write_hit_miss``
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - Narrow (sizes 0..4), unaligned, line-crossing INCR, WRAP 2/4/8/16,
        FIXED, random and empty strobes; absent and present lines; reads of
        every burst kind against per-byte expected data, then acquires
      - ``dma_narrow``
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - Order per ID with slow memory: a same-ID hit after a miss is answered
        after it (writes and reads); different IDs complete
      - ``dma_id_order``
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - Read of a line M (and E) in an L1 returns the L1's data; owner to S;
        a later store is seen by the next read
      - ``dma_read_dirty_l1``
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - Partial DMA write to a line dirty in an L1 (requirements corner case):
        merged over the L1's data, owner invalidated, no memory write
      - ``dma_write_dirty_l1``
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - Partial DMA write miss, then AcquireS or AcquireM of the line before
        its memory B: merged bytes over old memory data, no AR before that B
      - ``dma_write_miss_acquire``
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - Refused bursts (4 KiB-crossing INCR, WRAP of 3 or unaligned, FIXED of
        17, AxBURST 3, AxSIZE 5 and 7) between legal ones: SLVERR, no probe, no
        memory access, no change, one DMA protocol error each, counters count
        legal line operations only
      - ``dma_refused``
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - Random legal bursts beside random client traffic on the same lines;
        DMA writes placed in each line's golden order; reads checked against
        the versions since their AR; counters against line operations
      - ``dma_random`` (two seeds)
-     - passes (min, odd, solo, crowd)
+     - pass on all seven builds
    * - DMA read of a line in the writeback buffer (memory B delayed 2,000
        cycles) takes the victim's data with no memory read; a DMA partial
        write of it writes memory only after the victim's B, merged over it
      - ``dma_wb_race``
-     - passes (min, odd, pnr, solo, crowd, default)
+     - pass on all seven builds
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with
        no memory access; a read gets SLVERR on exactly the beats in a poisoned
        memory beat, as a miss and as a hit; a write miss whose memory write
-       fails gets B SLVERR, and OKAY once memory answers OKAY. (Until now the
-       test checked a placeholder port that answered SLVERR to every burst.)
+       fails gets B SLVERR, and OKAY once memory answers OKAY. (An earlier version
+       checked a placeholder port that answered SLVERR to every burst.)
      - ``dma_slverr``
-     - passes (min, odd, pnr, solo, crowd, default)
+     - pass on all seven builds
    * - Read miss with an RRESP error, then RUSER poison, on each memory beat
        in turn: whole-line, one-byte, one-word and two-line reads get SLVERR on
        exactly the beats in the errored memory beat and right data elsewhere;
        one memory read per DMA read (no allocation); UE log MEM_READ or
        POISON_IN with bank, set and address
      - ``dma_read_miss_error``
-     - passes (min, odd, pnr, solo, crowd, default)
+     - pass on all seven builds
    * - Read hit of a double-bit word (ERR_INJECT into a released dirty line),
        a RUSER-poisoned fill and an RRESP-errored fill: whole-line, narrow and
        WRAP reads get SLVERR on exactly the beats whose bytes meet a bad word;
        no memory read; UE log DATA_UE
      - ``dma_read_hit_error``
-     - passes (min, odd, pnr, solo, crowd, default)
+     - pass on all seven builds
    * - Write miss whose memory write gets BRESP SLVERR (full line, partial,
        and the middle line of a three-line burst whose other lines hit): B
        SLVERR after the memory B, the hit lines written and not sent to
        memory; a burst of hits and a miss with memory OKAY get OKAY; UE log
        MEM_WRITE
      - ``dma_write_miss_error``
-     - passes (min, odd, pnr, solo, crowd, default)
+     - pass on all seven builds
    * - Poison under partial DMA writes into a present line with every word
        poisoned (RUSER fill): a word written whole clears, also from two
        beats of one burst; 4 bytes, an empty-strobe beat, or two 4-byte
@@ -214,7 +210,7 @@ prefetcher built.
        words. A double-bit word stays bad under a 4-byte write and is cleared
        by an 8-byte one
      - ``dma_partial_poison``
-     - passes (min, odd, pnr, solo, crowd, default)
+     - pass on all seven builds
    * - Back-to-back DMA read hits against misses: one bank takes one-beat
        DMA read hits with AR on consecutive cycles and RREADY high, a write
        miss every 64th, while clients (up to half the MSHRs, one operation
@@ -223,96 +219,96 @@ prefetcher built.
        checked. Whether the S0 hold of DMA requests engages is not visible at
        the ports and was not measured; the run reports the DMA R beats it got
      - ``dma_hit_stream``
-     - passes (min, odd, pnr, solo, crowd, default); DMA R beats a cycle
-       during the stream 0.38, 0.15, 0.12, 0.44, 0.12, 0.16; worst client
-       wait 76 to 114 cycles
+     - pass on all seven builds; DMA R beats a cycle during the stream 0.37
+       (min), 0.15 (odd), 0.12 (pnr), 0.44 (solo), 0.12 (crowd), 0.15
+       (default), 0.04 (max); worst client wait 72 to 183 cycles
    * - Clean, flush, invalidate by address of lines M in an L1, Dirty in L2
        only, E, shared and absent: memory contents, L1 states, memory writes
        per line, reread hit or miss, WRITEBACKS
      - ``cmo_addr``
-     - pass on min, pnr, odd, solo, crowd and default
+     - pass on all seven builds
    * - By set/way with lines placed by partition mask; empty way; SET and BANK
        bits above the build ignored; WAY >= WAYS and reserved OP or SCOPE end
        with ERROR and no probe, write or state change
      - ``cmo_setway`` (WAY >= WAYS not expressible with 16 ways)
-     - pass on min, pnr, odd, solo, crowd, default and max (odd rerun
-       after CMO_SETWAY kept WAY bit 19; before, ways 8..11 went to way - 8)
+     - pass on all seven builds (odd since CMO_SETWAY kept WAY bit 19; before,
+       ways 8..11 went to way - 8)
    * - Whole-cache flush, clean, invalidate over lines in every bank
      - ``cmo_all``
-     - pass on min, pnr, odd, solo, crowd, default and max
+     - pass on all seven builds
    * - Whole-cache flush and clean under random traffic: lines outside the
        traffic written back (and gone) at DONE
      - ``cmo_all_traffic``
-     - pass on min, pnr, odd, solo, crowd and default (max: runner
-       time-out, known issue)
+     - pass on all seven builds (flush times: known issue ``cmo-walk-time``)
    * - Set/way flushes under traffic in one set while partition masks change
        (requirements corner case): one to three PART_MASK writes between each
        flush's CMO_CMD write and DONE (a write followed by a status read that
        still shows BUSY counts as in flight; none in a run fails it); a dirty
        line pinned in way 0 flushed at the end
      - ``cmo_setway_mask``
-     - before the in-flight writes: pass on min, pnr, odd, solo, crowd,
-       default and max; with them: pass on min, pnr, odd and default (46, 32,
-       33 and 80 mask writes seen in flight); solo, crowd, max not run yet
+     - pass on all seven builds, with 40 (max, solo) to 78 (default) mask
+       writes seen in flight
    * - DONE only after the B of every writeback (memory B delayed 1,500
        cycles): by address, set/way, whole cache, and a demand victim's
        writeback started just before the command
      - ``cmo_done_after_b``
-     - pass on min, pnr, odd, solo, crowd, default and max
+     - pass on all seven builds
    * - CMO_CMD written while BUSY: PSLVERR, CMO_CMD keeps the running
        command, neither refused invalidate runs
      - ``cmo_busy``
-     - pass on min, pnr, odd, solo, crowd and default
+     - pass on all seven builds
    * - A sequential read stream (stride 1, sequential in every bank) and a
        stride of two bank-local indices in one bank, with PF_EN and
        PF_THRESHOLD 1: PF_ISSUED (and for stride 1 PF_USEFUL) above 0; HITS + MISSES = acquires; memory reads =
        MISSES + PF_ISSUED; no read outside the stream's pages
      - ``pf_stream``
-     - with the prefetcher: pass on min (stride 1: 250 of 256 acquires hit
-       prefetched lines), odd and default
+     - pass on all seven builds (stride 1: 208 to 250 of 256 acquires hit
+       prefetched lines)
    * - PF_THRESHOLD = MSHRS and 63, and PF_EN off: no prefetch; register reset
        and width
      - ``pf_threshold``
-     - pass on min; with the prefetcher: pass on min, odd and default
+     - pass on all seven builds
    * - Random traffic with PF_EN and a streaming client over shared lines:
        golden data, PF_ISSUED above 0
      - ``pf_random``
-     - with the prefetcher: pass on min, odd and default
+     - pass on all seven builds
    * - Read of a line in the writeback buffer (memory B delayed 3,000
        cycles): AcquireS and AcquireM get the data with no memory read
      - ``wb_forward``
-     - pass on min and odd
+     - pass on all seven builds
    * - A reread of a dirty victim while fill credits are all taken (70 %
        random D backpressure, R 150..300 cycles) and its write gets a fast
        B (1..3 cycles), the entry then free for the next dirty victim:
        client AcquireS and DMA reads get the victim's data
      - ``wb_forward_after_b``
-     - pass on min, pnr, odd, default, max and solo (crowd not run)
+     - pass on all seven builds
    * - Two writeback entries of one line (memory B delayed 3,000 cycles):
        a clean by address or an eviction makes the first, client 0 stores
        again and the line is evicted into the second; a client or DMA read
        gets the second's data with no memory read, and memory ends with it
      - ``wb_two_entries_same_line``
-     - pass on min, pnr, odd, default, max and solo (crowd not run)
+     - pass on all seven builds
    * - Flush while a fill waits for its victim (victim's probe answer held
        500 cycles, grant and store before it): whole cache, set/way of the
        fill's way, by address; then the same with the line released before
        the command. At DONE memory holds the store, no L1 holds the line
      - ``cmo_flush_pending_fill``
-     - pass on min, pnr, odd, solo, crowd, default and max (solo runs the
-       first three rounds only: one client)
+     - pass on all seven builds (solo runs the first three rounds only: one
+       client)
 
 Not covered yet by these tests: a maintenance command ended with ERROR by a
-BRESP error (the tag parity case is ``err_tag_cmo``, and the DMA SLVERR of a
-tag parity error ``err_tag_dma``, both waiting on the tag-parity injection
-RTL); that lines allocated behind a whole-cache walk are left alone; that a prefetch is dropped for a present or locked line and that a
-demand waits behind its line's prefetch (both seen only through memory-read
-counts and golden data). DMA reads are checked per line operation (a read's
+BRESP error at the top level (the tag parity case is ``err_tag_cmo``, and
+the DMA SLVERR of a tag parity error ``err_tag_dma``); an invalidate under
+traffic (known issue ``cmo-invalidate-traffic``); a middle PF_THRESHOLD
+(``pf-throttle-middle``); that lines allocated behind a whole-cache walk are
+left alone; that a prefetch is dropped for a present or locked line and
+that a demand waits behind its line's prefetch (both seen only through
+memory-read counts and golden data). DMA reads are checked per line operation (a read's
 run of beats in one line): every beat of it must fit one version of the line,
 one that was the latest at some time since the AR; which version (the
 operation's serialization point) is not known at the ports. With this check
 the DMA tests (and ``wb_forward_after_b``, ``wb_two_entries_same_line``,
-``err_dma_bad``) pass on min, pnr, odd and default.
+``err_dma_bad``) pass on all seven builds.
 
 The DMA tests were also run against the testbench's behavioral L2
 (``tb_l2_stub``, built with ``TB_STUB``; one burst at a time, misses
@@ -367,7 +363,7 @@ Same-set misses, ReleaseAck order, mutant tests
 
 Top-level tests written to reach cases that planted faults (``dv/faults``)
 and mutants (``dv/mutants``) showed unreached, and unit-bench tests named by
-the mutants table. Status as run on the builds named.
+the mutants table.
 
 .. list-table::
    :header-rows: 1
@@ -381,7 +377,7 @@ the mutants table. Status as run on the builds named.
        masks; golden data, one grant and one E per acquire, one memory read
        per missed line, inclusion, no tag in two ways
      - ``miss_same_set_b2b``
-     - pass on min, pnr, odd, solo, crowd and default
+     - pass on all seven builds
    * - Victim choice with same-set ops one and two stages ahead: every set
        full, every client's mask one or two ways; client 0 streams reads in
        one bank with PF_EN and PF_THRESHOLD 0, and after each demand the other
@@ -391,35 +387,36 @@ the mutants table. Status as run on the builds named.
        and one E per acquire, inclusion each round; formed: memory reads of
        two lines of one set within 1 and 2 cycles, one of them a prefetch
      - ``victim_choice_ahead``
-     - pass on min, pnr and odd (44 to 45 prefetches; four or five pairs of
-       reads within one cycle, each with a prefetch, 24 to 41 within two);
-       does not catch ``victim_ignores_ahead`` on min (dv/faults/README.rst);
-       failed on default (testbench fault: burst tags overlapped between
-       rounds with eight clients; fixed, not rerun); solo, crowd, max not run
+     - pass on all seven builds (max at 20 rounds); 5 to 46 prefetches, up to
+       five pairs of reads within one cycle, each with a prefetch, 17 to 85
+       within two; does not catch ``victim_ignores_ahead`` on min (Deliberate
+       test bugs for the bound checkers); a testbench fault on default (burst
+       tags overlapping between rounds with eight clients) was fixed
    * - Same-set misses into free ways: every client misses new tags of one
        set at once while the set has invalid ways (never used, or Clean lines
        released by their holder); golden data, one grant and one E per
        acquire, one memory read per missed line, inclusion, reread golden;
        formed: memory reads of the burst within 2 cycles
      - ``victim_ahead_free_ways``
-     - pass on min (54 close reads), pnr (132), odd (123) and solo (52); with
-       ``victim_ignores_ahead`` planted, min and pnr take the same cycle
-       counts: not caught
+     - pass on all seven builds (close reads: min 54, pnr 132, odd 123, solo
+       52, default 270, crowd 304, max 354); with ``victim_ignores_ahead``
+       planted, min and pnr take the same cycle counts: not caught
    * - A prefetch between same-set acquires of a free set: client 0's third
        stride-one miss confirms its stream, another client misses new tags of
        the first prefetched line's set 0 to 9 cycles later; inclusion each
        round, one read per line, one grant and one E per acquire; formed:
        PF_ISSUED and an acquire's read within 1 cycle of the prefetch's
      - ``victim_ahead_prefetch``
-     - pass on min (160 prefetches, 19 reads within 1 cycle), pnr (160, 26),
-       odd (160, 18) and solo (7 rounds: 11, 5); with ``victim_ignores_ahead`` planted, min and pnr
+     - pass on all seven builds (160 prefetches and 18 to 26 reads within 1
+       cycle on min, pnr, odd, default and max; crowd 15 rounds: 60 and 7; solo
+       7 rounds: 11 and 5); with ``victim_ignores_ahead`` planted, min and pnr
        take the same cycle counts: not caught
    * - A miss right behind a clean hit of its set, its one allowed way
        holding the hit's unacknowledged grant (0 to 3 cycles behind, AcquireS
        and AcquireM hits); no probe against an open grant, inclusion, one
        grant and one E per acquire; formed: hit with no read, miss read once
      - ``victim_ahead_clean_hit``
-     - pass on min, pnr, odd and solo (32 of 32 formed); with
+     - pass on all seven builds (32 of 32 formed); with
        ``victim_ignores_ahead`` planted, min and pnr take the same cycle
        counts: not caught
    * - A flush by address one stage ahead of a same-set miss: a line Dirty
@@ -432,27 +429,27 @@ the mutants table. Status as run on the builds named.
        once, DONE with no write waiting for its B, inclusion each round;
        formed: the first offset whose acquire waits behind the flush
      - ``victim_ahead_cmo``
-     - pass on min, odd, pnr, default, crowd, solo and max (a boundary at
-       offset 1 in the mask rounds and 0 in the held rounds on every build);
-       with ``victim_ignores_ahead`` planted (min) ``one_evictor_per_victim``
-       fires at cycle 879, the mask round at offset 1: caught
+     - pass on all seven builds (a boundary at offset 1 in the mask rounds and
+       0 in the held rounds on each); with ``victim_ignores_ahead`` planted
+       (min) ``one_evictor_per_victim`` fires at cycle 879, the mask round at
+       offset 1: caught
    * - One client holds D ready low while it sends two or three Releases to
        one bank; ReleaseAck count, sink and per-bank order after the hold
      - ``release_ack_order``
-     - pass on min, pnr, odd, solo, crowd and default
+     - pass on all seven builds
    * - As ``release_ack_order``, one bank, four to six Releases and
        ReleaseDatas waiting while D is held, more than the client's D return
        holds, so the bank picks the order of the rest
      - ``release_ack_order_deep``
-     - pass on min, pnr, odd and solo (6 of 6 rounds formed); catches
+     - pass on all seven builds (6 of 6 rounds formed); catches
        ``d_return_youngest`` on min
    * - Three atomics miss into one set where each client may use one way;
        each completes, its line read once
      - ``amo_miss_one_way``
-     - failed on min, pnr, odd, solo, crowd and default (each fill evicted
-       by another atomic's miss before its read-modify-write); with the fix
-       (an atomic replays once its fill entry frees) passes on min, pnr and
-       odd
+     - failed on min, pnr, odd, solo, crowd and default on the RTL before the
+       fix (each fill evicted by another atomic's miss before its read-modify-
+       write); with the fix (an atomic replays once its fill entry frees)
+       passes on all seven builds
    * - Pipe bench: DMA read hit beats and done carry the request's tag; a
        parked DMA read does not stop the holder's replay behind it
      - ``dma_read`` (dv/unit/pipe)
@@ -508,10 +505,9 @@ counts are the specification's tables. Memory latency is fixed (300 to 784
 cycles) so that every acquire of a group reaches its bank inside the merge
 window, unless a row says otherwise.
 
-Status on the RTL with merging, lanes and walks by row (``make coverage`` in
-``.ci/run``, all seven builds): every test of this section passes on every
-build but ``merge_release_rejoin`` (its case cannot form, all builds; in the
-known-issues list). ``bench_merge_stream`` (default) printed 1.00 reads
+Status in the ``.ci/run`` of 3f05cb3: every test of this section passes on
+every build it runs on but ``merge_release_rejoin`` (its case cannot form,
+every build; known issues, failing tests). ``bench_merge_stream`` (default) printed 1.00 reads
 per line, 134.60 cycles to the first beat for primaries and 134.92 for merged
 secondaries; ``bench_pf_gain`` (default) 0.03 and 0.13 lines a cycle for one
 client with PF_EN off and on, 0.21 and 0.69 for eight; ``bench_adopt_latency``
@@ -598,18 +594,18 @@ shown that it fails on a D return that blocks a bank.
        reads per distinct line (must be 1.00), mean A-to-first-D cycles of
        primaries and of secondaries accepted before the primary's grant
      - ``bench_merge_stream`` (default)
-     - architecture changes, merging figures
+     - architecture, section 7 (secondary misses); README, Measured results
    * - One client walking fresh pages a line at a time, PF_EN, 64-cycle
        memory, demanding each prefetch read seen at the memory port while it
        is in flight: mean A-to-first-D cycles of demands that met their
        prefetch in flight, against plain misses; fails if none met one or
        PF_USEFUL rose by less than their number
      - ``bench_adopt_latency`` (default)
-     - architecture changes, merging figures
+     - architecture, section 7 (secondary misses); README, Measured results
    * - One client, then eight, streaming with two acquires in flight each,
        PF_EN off and on: lines granted a cycle
      - ``bench_pf_gain`` (default)
-     - known issue ``prefetch-gain``
+     - requirements, pyl2_pf (a reported figure); README, Measured results
    * - Client 0 holds D low 10,000 cycles with a hit, a miss and a Release
        answered meanwhile; the others run loads and stores in the same banks:
        none waits more than 2,000 cycles for D; client 0's answers arrive
