@@ -32,7 +32,7 @@ left no data file (unless the run is a listed known failure, which the report
 names), the merged file has a line it cannot read, there are no line, branch,
 cover or toggle points, or an exclusion is stale or matches no point. A
 shortfall against the target (lines or branches below 90 %, a cover point not
-hit) that doc/known_issues.rst lists as ``coverage:line``,
+hit) that the known-issues list names as ``coverage:line``,
 ``coverage:branch`` or ``coverage:<cover point>`` is printed as
 ``KNOWN`` and does not fail the target, as a listed failing test does not fail
 ``make test``; missing or unreadable data always fails. The
@@ -171,7 +171,7 @@ under-count.
 Measured
 ~~~~~~~~
 
-``make coverage`` in the clean-clone ``.ci/run`` of this RTL (all seven
+``make coverage`` in the clean-clone ``.ci/run`` of 3f05cb3 (all seven
 builds merged, 771 top-level test runs, unit benches not merged; target 90 %):
 
 ======  ================  ==================
@@ -200,10 +200,10 @@ coverage.
 CI time
 -------
 
-``.ci/run`` runs four groups side by side, each stage in its own subshell:
+``.ci/run`` runs three groups side by side, each stage in its own subshell:
 lint then elab (two builds at a time, as the max build's elaboration needs
-about 12 GB); protocol, formal and mutants; the unit folders (``make units``);
-and, once elab is done, ``make coverage`` with ``JOBS=$(nproc)`` and
+about 12 GB); protocol, formal and mutants; the unit folders (``make
+units``). Once elab is done, ``make coverage`` follows with ``JOBS=$(nproc)`` and
 ``UNIT_FOLDERS=none``, which takes the place of ``make test`` (one verilation
 per build gives the verdicts and the coverage). It prints each stage's wall and
 CPU minutes (user + sys of the stage's children, from the shell's ``times``)
@@ -265,15 +265,16 @@ Levers, measured in CPU seconds (user + sys) on the loaded machine:
        of it in building its bit-to-bit edges, which costs about the
        square of a cell's width (one copy of the port per edge); the
        two ``opt_expr`` runs 18 s. Per build below
-     - CPU 29 to 56 % lower on the six builds run (default 161 to 75 s,
-       solo 741 to 328 s), peak memory 5 to 15 % higher (solo 7.62 to
-       8.16 GB); max not run after the change
+     - CPU 29 to 56 % lower on every build (default 161 to 75 s, solo 741
+       to 328 s, max 1,017 to 556 s), peak memory 5 to 15 % higher (solo
+       7.62 to 8.16 GB, max 10.32 to 11.52 GB)
    * - ``victim_choice_ahead`` rounds
      - 20 rounds instead of 48 on the 16-client, 8-bank build (the max build,
        801 s with 48); on min 9,768 against 21,010 cycles and on odd 16,512
        against 35,335, the case formed in both (two memory reads of one set
        within 2 cycles: 11 and 12 times; PF_ISSUED 21 and 22)
-     - max not run here
+     - max at 20 rounds: 277 CPU seconds in the ``.ci/run`` of 3f05cb3
+       (71 pairs of reads within 2 cycles, PF_ISSUED 17)
    * - clang++ (Debian's clang 14) for the top-level testbench builds, in
        place of g++ 12 (tried through a makefile read after Verilator's that
        swapped the compiler and its flags; removed again)
@@ -382,8 +383,9 @@ the cells they replace. yosys's own figures (``End of script`` line of
        at a time beside its other stages; after: this machine, alone
    * - max
      - 2,879.8 s / 1,017.2 s / 10.32 GB (``check`` 547 s)
-     - not run
-     - before: as solo
+     - 888 s / 556 s / 11.52 GB
+     - before: as solo; after: the eight-core ``.ci/run`` of 3f05cb3, the
+       five small builds beside it
 
 On throwaway copies of the tree (min build, ``make elab-min`` of each
 sequence), every planted fault fails both sequences with the same report: a
@@ -396,9 +398,9 @@ top-level net, on a module's output variable and on bit 100 of a 256-bit
 mux's output (1 each), and a 256-bit net with 156 bits undriven and read
 (156). The known undriven case (known issue ``elab-undriven``:
 ``plain_grant`` of ``pyl2_rr_arb`` left without a driver) passes both, as
-``read_slang`` drives a variable without a driver with x. The slices are
-also proved equivalent to the cells they replace (``equiv_simple``, one
-200-bit cell of each kind). ``read_slang --keep-hierarchy`` was tried to run
+``read_slang`` drives a variable without a driver with x. The slices were
+checked equivalent to the cells they replace on one 200-bit cell of each
+kind (``equiv_simple``, run by hand, no make target). ``read_slang --keep-hierarchy`` was tried to run
 the passes once per module: it emits one module per instance (195 on odd),
 so nothing is shared, and ``flatten`` alone took 5.7 of the odd build's
 19 CPU seconds.
@@ -480,12 +482,9 @@ tests (below).
 Measured
 ~~~~~~~~
 
-One ``make mutants`` on a clean clone (four at a time, on the shared machine
-under load): 23 minutes, the named tests' baseline included; all 30 faults
-had a verdict. ``m03`` and ``m14`` were proved after that run (their proofs
-alone: under 10 seconds and 2 minutes), ``m16`` waived. With the later fill
-queue change (an atomic replays once its fill entry frees) ``m14``,
-``m18`` and ``m19`` were run again.
+``make mutants`` in the eight-core ``.ci/run`` of 3f05cb3 (four at a time,
+beside the other stages): 13.9 minutes wall and 33.0 CPU minutes, the named
+tests' baseline included; all 30 faults had a verdict.
 
 =======  =====  ======  ======  ======  ====
 unit     share  killed  proved  waived  open
@@ -502,12 +501,10 @@ pipe     9      9       0       0       0
 all      30     25      3       2       0
 =======  =====  ======  ======  ======  ====
 
-That table is of the last run of each row on this RTL: the ``.ci/run`` of
-this landing's RTL (the rows but ``m03`` and ``m24``) and a run of those two
-after their fixes (``dv/mutants/run_mutants.py --only``). ``m24``'s drawn
-line (a DMA read's park) had moved past another line with the same text, so
-the runner's nearest-line rule mutated a maintenance park instead, which its
-test does not reach; the table now names the line where the DMA park is.
+``m24``'s drawn line (a DMA read's park) had moved past another line with
+the same text, so the runner's nearest-line rule mutated a maintenance park
+instead, which its test does not reach; the table now names the line where
+the DMA park is.
 ``m03``'s eqy proof stops in eqy's partition step since the engine has its
 row-answer queue, so ``m03`` is waived with the same argument (its note).
 
