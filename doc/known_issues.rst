@@ -23,10 +23,10 @@ Failing tests
 Missed targets and unfinished checks
 ------------------------------------
 
-- ``formal-progress``: bounded completion is proved for the first acquires
+- ``formal-progress``: bounded completion is checked for the first acquires
   only: the ``progress`` task (one line, no atomics, MSHRS 2, memory and
-  clients answering at once, bound 22 cycles) passes to depth 28, which covers
-  the As accepted by cycle 3 (not by 6, as stated before: an A's age counts
+  clients answering at once, bound 22 cycles) passes BMC to depth 28, which
+  covers the As accepted by cycle 3 (not by 6: an A's age counts
   from the cycle after acceptance and the clocked assertion reports a step
   late). 22 is no bound of the design: one step deeper a legal trace breaks it
   (an AcquireM accepted in cycle 4 behind the other client's AcquireS miss,

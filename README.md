@@ -32,19 +32,21 @@ make lint elab test     # all seven builds; give CLIENTS= BANKS= WAYS= KIB= MSHR
 make coverage           # make test on coverage builds, then lines, branches, cover points, toggles merged
 make protocol           # rumur model check of the client protocol
 make formal             # SymbiYosys proofs and bounded checks, and their SVA in Verilator
-make formal-deep        # the longer proofs, not in CI (dv/formal/README.rst)
+make formal-deep        # the longer proofs, not in CI (Formal checks, Proofs)
 make mutants            # the 30 planted faults of dv/mutants/mutants.tsv, each on a copy
 make units              # the unit benches of dv/unit alone (make test runs them too)
 ```
 
-`make synth` synthesizes and times the full default design; `make pnr` routes
-the one-bank, 256 KiB, four-client build (the `pnr` row below) from the same
-config and SDC.
+`make synth` synthesizes and times the full default design. `make pnr`
+synthesizes the one-bank, 256 KiB, four-client build (the `pnr` row below)
+whole and lays out one unit of it (`PNR_UNIT`, default `data`): the build is
+past 40,000 cells, so it is laid out unit by unit from the same config and
+SDC (layout table below).
 
-Documents: `doc/interface.rst` (ports and registers, the specification to
-verify from), `doc/architecture.rst`, `doc/design_review.rst`,
-`doc/known_issues.rst`. Software sees the registers through
-`include/pyl2_regs.h`.
+Documents, in `doc/`: the interface specification (ports and registers, the
+specification to verify from), the architecture, the design review, the test
+plan, coverage and mutants, and the known issues. Software sees the
+registers through `include/pyl2_regs.h`.
 
 ## State
 
@@ -101,8 +103,8 @@ SOURCE_BITS (1..6, default 4) can be given on the make line too.
 ## Measured results
 
 Performance figures are printed by the benchmarks of `make test` (default
-build unless noted); the figures below were taken with its runner
-(`dv/run_tests.py`) on the RTL of this README.
+build unless noted); those below are from the `.ci/run` of 3f05cb3, whose
+RTL and tests are those of this README. The other rows name their run.
 
 | figure | target | result |
 |---|---|---|
@@ -114,15 +116,15 @@ build unless noted); the figures below were taken with its runner
 | demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | 65.96 cycles for 352 demands that met their prefetch in flight, against 73.22 for 32 plain misses |
 | prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
 | one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 566 (max) |
-| max build elaboration (`make elab`, yosys's figures in `.ci/run`) | reported | 888 s (556 s CPU) and 11.52 GB peak (solo 438 s, 332 s and 8.17 GB, run after max; the other builds under 3 GB); with the elab sequence before this RTL's 2,880 s (1,017 s) and 10.32 GB in a two-core run |
+| max build elaboration (`make elab`, yosys's figures in the `.ci/run` of 3f05cb3) | reported | 888 s (556 s CPU) and 11.52 GB peak (solo 438 s, 332 s and 8.17 GB, run after max; the other builds under 3 GB); with the elab sequence before this RTL's 2,880 s (1,017 s) and 10.32 GB in a two-core run |
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,893 cycles; odd 909 / 3,840; pnr 807 / 8,310; solo 120 / 189; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 11,433 (before: over the runner's limit) |
-| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished: stopped itself at its 6 GB cap after 5,808 s on 2 threads with 72,350,000 states explored, 402.3 million rules fired, 16.9 million queued, no violation; liveness not reached (known issue `protocol-model`); bounded at 25 steps from reset: explored to the end, no violation, every cover hit; `make protocol`: races (128,588 states) and io (218,827 states, with liveness) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI, previous model): 4,273,385 states without a violation, liveness unfinished (dv/protocol/README.rst) |
-| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles for the acquires accepted by cycle 3 only, every acquire not proved (known issue `formal-progress`): three-line BMC to depth 30, and, assuming bounded completions from the harness's free inputs, every allocated MSHR frees within 265 cycles (k-induction, `make formal-deep`, `lock.progress`); victim choice with and without the ways ahead differs at step 22 (`make formal-deep`, `victim-ahead`: known issue `victim-ahead`); `make formal` in the `.ci/run` of this RTL: pass, 9.9 CPU minutes |
-| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 99.0% of lines (681 of 688), 98.3% of branches (1,093 of 1,112), 16 of 16 cover points, 771 test runs (the eight-core `.ci/run` of this RTL) |
-| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the eight-core `.ci/run` of this RTL: 13.9 minutes wall, 33.0 CPU minutes; doc/coverage.rst) |
-| CI time (`.ci/run`, stage times printed at its end) | <= 200 CPU minutes; aim 30 minutes on eight cores | not met (known issue `ci-time`, three attempts): eight cores, this RTL, clean clone, empty HOME, beside two layouts and a synthesis: passed in 62.8 minutes wall and 302.3 CPU minutes: lint 3.5, elab 17.8, units 46.2, protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6 (765 top-level runs passed, 6 known, 570 unit tests passed); earlier, with clang++ builds (since taken out), 75.7 minutes and 308.9 CPU minutes; two landings back on eight cores 55.3 minutes and 264.5 CPU minutes, and pinned to two cores (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
+| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished: stopped itself at its 6 GB cap after 5,808 s on 2 threads with 72,350,000 states explored, 402.3 million rules fired, 16.9 million queued, no violation; liveness not reached (known issue `protocol-model`); bounded at 25 steps from reset (`make -C dv/protocol full FULL_THREADS=1 FULL_RUMUR_OPTS='--set-capacity 68719476736 --bound 25'`): explored to the end, no violation, every cover hit; `make protocol`: races (128,588 states) and io (218,827 states, with liveness) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI, previous model): 4,273,385 states without a violation, liveness unfinished (Protocol model, Results) |
+| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles by BMC to depth 28, for the acquires accepted by cycle 3 only, every acquire not proved (known issue `formal-progress`): three-line BMC to depth 30, and, assuming bounded completions from the harness's free inputs, every allocated MSHR frees within 265 cycles (k-induction, `make formal-deep`, `lock.progress`); victim choice with and without the ways ahead differs at step 22 (`make formal-deep`, `victim-ahead`: known issue `victim-ahead`); `make formal` in the `.ci/run` of 3f05cb3: pass, 9.8 CPU minutes |
+| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 99.0% of lines (681 of 688), 98.3% of branches (1,093 of 1,112), 16 of 16 cover points, 771 test runs (the eight-core `.ci/run` of 3f05cb3) |
+| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the eight-core `.ci/run` of 3f05cb3: 13.9 minutes wall, 33.0 CPU minutes; Coverage and mutants, Mutants) |
+| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 3f05cb3, clean clone, empty HOME, beside two layouts and a synthesis: passed in 62.8 minutes wall and 302.3 CPU minutes: lint 3.5, elab 17.8, units 46.2, protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6 (765 top-level runs passed, 6 known, 570 unit tests passed); earlier, with clang++ builds (since taken out), 75.7 minutes and 308.9 CPU minutes; on earlier RTL on eight cores 55.3 minutes and 264.5 CPU minutes, and pinned to two cores (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not met: no netlist of this RTL (known issue `synth`): the run of this session was stopped after 2 hours 15 minutes in ABC, which was mapping the bank once per bank (a canonicalize fault, fixed); last complete, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, mem, tagdir and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); csr passed on the RTL before its PROBES input; evict misses hold at BC by 7.6 ps with the macro pairs (it passed with the macro rows); data's global route did not converge; pipe and the other parts of mshr and fabric (syn/README.rst, Layout parts) are not laid out yet |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only, known issue `gatesim`) |
