@@ -258,9 +258,9 @@ Implementation and test weaknesses
   raised to 20,000 cycles, as it holds one client's D for 10,000.
 - ``c-waits-on-dpool``: a Release(Data) at a bank's C head waits for a D-pool
   slot for its ReleaseAck, and the bank's C messages behind it wait with it
-  (interface specification, rule H1). One client holding D low while the
-  bank's D pool (four messages) is full stalls that bank's C, other clients'
-  ProbeAcks included, until it takes D. Not a deadlock (C2 bounds the hold),
+  (interface specification, rule H1). One client holding D low while its
+  messages fill the bank's D pool (four) stalls that bank's C, other
+  clients' ProbeAcks included, until it takes D. Not a deadlock (C2 bounds the hold),
   but the pool has no per-client share. The C bound checks
   (``c_head_taken_in_bound``, ``c_accepted_in_bound``) leave this wait out,
   and no test forms it (``d_lane_hold``'s holder has one hit, one miss and
