@@ -16,6 +16,10 @@ CONFIG_odd     := 3 2 12 768 6 128 40 4
 CONFIG_solo    := 1 8 4 128 32 256 40 4
 CONFIG_crowd   := 16 1 16 128 8 128 40 4
 CORNERS := min max pnr odd solo crowd
+# lint only: the smallest and largest sets per bank and the ADDR_BITS and SOURCE_BITS limits,
+# which no test build reaches (doc/known_issues.rst, sizes-untested)
+CONFIG_sets16  := 2 8 16 128 16 256 56 6
+CONFIG_sets32k := 8 1 4 8192 16 256 32 1
 
 CONFIG_KEYS := CLIENTS BANKS WAYS KIB MSHRS DATA_BITS ADDR_BITS SOURCE_BITS
 GIVEN := $(strip $(foreach k,$(CONFIG_KEYS),$(if $(filter command line,$(origin $(k))),$(k))))
@@ -35,6 +39,7 @@ ifneq ($(GIVEN),)
   BUILDS := custom
 else
   BUILDS ?= default $(CORNERS)
+  LINT_ONLY := sets16 sets32k
 endif
 
 # defines for a build name
@@ -46,16 +51,21 @@ RTL_F := $(ROOT)/rtl/pyl2.f
 SVA_F := $(ROOT)/rtl/pyl2_sva.f
 VLT := $(ROOT)/rtl/lint/verilator.vlt
 
-.PHONY: all lint elab test units coverage mutants protocol formal formal-deep synth pnr clean
+.PHONY: all lint lint-illegal elab test units coverage mutants protocol formal formal-deep synth pnr clean
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS) $(LINT_ONLY)) lint-illegal
 lint-%:
 	@mkdir -p $(BUILD)/$*
 	@echo "lint $*: $(CONFIG_$*)"
 	verilator --lint-only -Wall --top-module pyl2_top $(VLT) $(addprefix +define+,$(call defines,$*)) \
 	  -F $(RTL_F)
 	slang --quiet --top pyl2_top $(addprefix -D,$(call defines,$*)) -F $(RTL_F) -F $(SVA_F)
+
+# Each illegal combination of dv/illegal/builds.txt must stop slang's elaboration with its own
+# $fatal message and no other
+lint-illegal:
+	python3 $(ROOT)/dv/illegal/check_illegal.py --list $(ROOT)/dv/illegal/builds.txt --rtl $(RTL_F)
 
 # elab: read_slang elaborates the design flat. No optimization anywhere (--no-proc, then proc
 # -noopt; no opt_clean): folding constants or removing unused logic could only hide a loop or an

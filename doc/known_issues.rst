@@ -500,3 +500,29 @@ Implementation and test weaknesses
   modules; ``pyl2_fabric_flat`` and ``pyl2_mshr_flat`` (whole units, past the
   line, kept for their cell counts) overlap the part wrappers (77 pairs over
   the changes of this landing, ``duplicates --change``).
+- ``illegal-builds``: ``make lint`` (``lint-illegal``) elaborates the 22
+  illegal builds of dv/illegal/builds.txt with slang and passes only if each
+  stops with exactly its listed ``$fatal`` messages and every ``$fatal`` in
+  the RTL is reached: 22 of 22 and 10 of 10 on this RTL, 9.7 s CPU. Slang
+  rather than Verilator, which reports an elaboration ``$fatal`` as the
+  warning ``USERFATAL`` (a waiver could hide it) and took 35 s CPU for one
+  such build. Each case changes one to three keys of the default build
+  (``mem_err_srcs`` a parameter of ``pyl2_mem`` alone). The 16..32768 limits
+  on sets per bank can't be reached while KIB, WAYS and BANKS are all in
+  range, so those two cases also carry the KIB message. Several illegal builds
+  also give range or width errors beside their ``$fatal`` (CLIENTS=0,
+  CLIENTS=17, BANKS=0, DATA_BITS=512); the check reads only the ``$fatal``
+  messages.
+- ``sizes-untested``: 16 and 32,768 sets per bank, ADDR_BITS 32 and 56 and
+  SOURCE_BITS 1 and 6 are linted, not simulated, in the whole design: builds
+  ``sets16`` and ``sets32k`` of ``make lint`` (README, Configurations),
+  Verilator -Wall and slang, both passing on this RTL (51.0 s and 11.4 s CPU).
+  Slang's one warning there, on sets32k, a shift past the sink width in
+  ``pyl2_pipe_decide`` (``sink_of``), is printed for every one-bank build
+  (min, pnr and crowd too) and is harmless, as the one bank's index is 0.
+  Neither is run by ``make elab``, ``make test`` or ``make coverage``: a
+  testbench build costs 10 to 20 CPU minutes, and CI is over its time budget
+  (``ci-time``). The smallest set count simulated is solo's 64, the largest
+  max's 1,024; every top-level test build has ADDR_BITS 40 and SOURCE_BITS 4
+  (only the csr and pf unit benches run ADDR_BITS 32 and 56, on those units
+  alone).

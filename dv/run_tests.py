@@ -49,16 +49,32 @@ def run_timed(cmd, log_path, cwd, timeout=None, cpu_limit=None):
     return (None if expired.is_set() else proc.returncode), cpu
 
 
+def named_builds():
+    # the Makefile's named builds (CONFIG_<name> := values), so that a make-line build with the
+    # same parameters runs as that build: its tests, run lengths and known failures
+    named = {}
+    with open(os.path.join(ROOT, "Makefile")) as f:
+        for m in re.finditer(r"^CONFIG_(\w+)\s*:=\s*([\d ]+)$", f.read(), re.M):
+            named.setdefault(tuple(int(v) for v in m.group(2).split()), m.group(1))
+    if not named:
+        sys.exit("FAIL no named builds (CONFIG_<name> := ...) in the Makefile")
+    return named
+
+
 def parse_builds(specs):
+    # -> (name, parameters, folder); the folder under --build-root keeps the name given
+    named = named_builds()
     builds = []
     for spec in specs:
-        name, _, values = spec.partition(":")
+        given, _, values = spec.partition(":")
         vals = values.split()
         if len(vals) == len(KEYS) - 2:
             vals += ["40", "4"]  # ADDR_BITS and SOURCE_BITS of every make build
         if len(vals) != len(KEYS):
             sys.exit(f"bad --build '{spec}': need name:{' '.join(KEYS)}")
-        builds.append((name, dict(zip(KEYS, (int(v) for v in vals)))))
+        cfg = dict(zip(KEYS, (int(v) for v in vals)))
+        name = named.get(tuple(cfg[k] for k in KEYS), given)
+        builds.append((name, cfg, given))
     return builds
 
 
@@ -113,8 +129,8 @@ def applies(test, build_name, cfg):
     return build_name in test["builds"]
 
 
-def verilate(build_root, name, cfg, jobs, coverage=False, opt="-O1", toggle=False):
-    out = os.path.join(build_root, name, "tb")
+def verilate(build_root, folder, cfg, jobs, coverage=False, opt="-O1", toggle=False):
+    out = os.path.join(build_root, folder, "tb")
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
            "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
@@ -202,12 +218,22 @@ def main():
     ap.add_argument("--coverage", action="store_true", help="line, branch and cover-point counts per test run")
     ap.add_argument("--toggle-builds", default="", help="comma-separated builds whose coverage build counts toggles")
     ap.add_argument("--opt", default="-O1", help="C++ optimisation of the testbench build (mutant runs use -O0)")
+    ap.add_argument("--list", action="store_true", help="print each build's name and test runs, build nothing")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
     builds = parse_builds(args.build)
     tests = read_testlist()
     if args.only:
         tests = [t for t in tests if t["name"] in args.only.split(",")]
+    for name, cfg, folder in builds:
+        given = f" (given as {folder})" if folder != name else ""
+        print(f"build {name}{given}: {' '.join(f'{k}={cfg[k]}' for k in KEYS)}", flush=True)
+        if args.list:  # test names, with ':<seeds>' where a test runs more than one seed
+            chosen = [t for t in tests if applies(t, name, cfg)]
+            print(f"  {len(chosen)} tests, {sum(t['seeds'] for t in chosen)} runs: "
+                  + " ".join(t["name"] + (f":{t['seeds']}" if t["seeds"] > 1 else "") for t in chosen), flush=True)
+    if args.list:
+        return 0
     known = read_known()
     known_units = read_known("unit")
     os.makedirs(args.build_root, exist_ok=True)
@@ -216,8 +242,8 @@ def main():
     passed = failed = known_failed = 0
 
     # compile builds a few at a time; a build's tests start as soon as it is ready
-    def tests_of(name, cfg, binary):
-        logdir = os.path.join(args.build_root, name, "tb", "logs")
+    def tests_of(name, cfg, folder, binary):
+        logdir = os.path.join(args.build_root, folder, "tb", "logs")
         os.makedirs(logdir, exist_ok=True)
         runs = []
         for t in tests:
@@ -251,11 +277,11 @@ def main():
         # largest builds first: their builds and runs are the longest, so they set the wall time
         order = sorted(builds, key=lambda b: -b[1]["CLIENTS"] * b[1]["BANKS"] * b[1]["WAYS"] * b[1]["KIB"])
         toggles = args.toggle_builds.split(",")
-        futs = {build_pool.submit(verilate, args.build_root, name, cfg, jobs, args.coverage, args.opt,
-                                  name in toggles): (name, cfg)
-                for name, cfg in order}
+        futs = {build_pool.submit(verilate, args.build_root, folder, cfg, jobs, args.coverage, args.opt,
+                                  name in toggles): (name, cfg, folder)
+                for name, cfg, folder in order}
         for fut in cf.as_completed(futs):
-            name, cfg = futs[fut]
+            name, cfg, folder = futs[fut]
             ok, binary, log, build_cpu = fut.result()
             cpu[("(verilate)", name)] = build_cpu
             if not ok:
@@ -263,7 +289,7 @@ def main():
                 failed += 1
                 continue
             print(f"built {name}", flush=True)
-            test_futs += [test_pool.submit(run_one, *r) for r in tests_of(name, cfg, binary)]
+            test_futs += [test_pool.submit(run_one, *r) for r in tests_of(name, cfg, folder, binary)]
 
     for fut in cf.as_completed(test_futs):
         build_name, tag, verdict, detail, figures, run_cpu = fut.result()

@@ -97,6 +97,15 @@ Legal: CLIENTS 1..16, BANKS 1/2/4/8, WAYS 4..16, KIB 128..8192, MSHRS 4..32,
 DATA_BITS 128/256, sets per bank a power of two in 16..32768. Anything else
 stops elaboration with a message. ADDR_BITS (32..56, default 40) and
 SOURCE_BITS (1..6, default 4) can be given on the make line too.
+`make lint` elaborates a value just past each end of each range, and sets per
+bank neither exact nor a power of two, and checks that each stops with its own
+message (`lint-illegal`, dv/illegal/builds.txt; known issue `illegal-builds`).
+It also lints two builds that no test build reaches: `sets16` (CLIENTS 2,
+BANKS 8, WAYS 16, KIB 128, ADDR_BITS 56, SOURCE_BITS 6) and `sets32k` (BANKS 1,
+WAYS 4, KIB 8192, ADDR_BITS 32, SOURCE_BITS 1; other keys as in the default
+build); they are linted, not simulated (known issue `sizes-untested`). A
+make-line build with the parameters of a named build runs as that build, with
+its tests.
 
 ## Measured results
 
