@@ -89,6 +89,8 @@ endif
 # mostly line payload in flops): laid out alone at 4 entries
 ifeq ($(PYL2_TOP),pyl2_fillq)
 export SYNTH_SLANG_ARGS += -G ENTRIES=4
+# 4,088 port bits: 3,920 positions at 40 %
+export CORE_UTILIZATION = 35
 endif
 export SKIP_LAST_GASP = 1
 # Hold repair (CTS and global route) sees estimated parasitics; on the cmo unit detailed
