@@ -133,6 +133,7 @@ def read_stat(stat_file):
 MODULE_HEADER = re.compile(r"^=== (.+?) ===$")
 LOCAL_CELLS = re.compile(r"^\s*(\d+)\s+([\d.E+\-]+)\s+cells$")
 SUBMODULE_LINE = re.compile(r"^\s*(\d+)\s+\S+\s{3}(\S+)$")
+MODULE_AREA = re.compile(r"^\s*Chip area for module '.+': ([\d.]+)$")  # full precision
 
 
 def read_units(stat_file):
@@ -152,9 +153,12 @@ def read_units(stat_file):
         if name is None:
             continue
         found = LOCAL_CELLS.match(line)
-        if found:
+        if MODULE_AREA.match(line):
+            sections[name]["area"] = float(MODULE_AREA.match(line).group(1))
+        elif found:
             sections[name]["cells"] = int(found.group(1))
-            sections[name]["area"] = 0.0 if found.group(2) == "-" else float(found.group(2))
+            if sections[name]["area"] is None:
+                sections[name]["area"] = 0.0 if found.group(2) == "-" else float(found.group(2))
         elif line.strip().endswith("submodules"):
             in_submodules = True
         elif in_submodules and SUBMODULE_LINE.match(line):
