@@ -140,37 +140,36 @@ Missed targets and unfinished checks
   ``cover_inject_two_array_writes`` 634), control-state toggles 205 of 250
   bits (min build only). Unit benches are not merged;
   continuous assignments carry no line point.
-- ``synth``: ``make synth`` (full default build, hierarchical) has not run
-  to its end on this RTL. The run of this session, on the previous landing's
-  RTL, was stopped after 2 hours 15 minutes in ABC: the canonicalize hook
-  had left the four banks as four modules (the S0 arbiter's ROM tables name
-  their memory in a quoted ``MEMID`` that ``merge_modules.py`` did not
-  number), so the coarse passes worked on four banks (69 minutes to the
-  first ABC call) and ABC mapped the bank four times (56 minutes for the
-  first). The hook now numbers quoted generated names too: on this RTL the
-  four banks share one module again (canonicalize log: one bank kept, 310
-  modules merged against 301). A run with the fix was started and stopped
-  after 8 minutes, to leave the machine to CI, the layouts and the gate-level
-  test's synthesis: neither run reached a netlist, so there is no cell count
-  or slack of this RTL's default build.
-  The summary prints cells and area for the whole netlist only, not per
-  unit (``syn/timing_summary.py``): per unit needs the units kept as modules
-  in the hierarchical synthesis. The last complete figures (1,181,992 cells,
-  424 macros, worst setup slack +860.8 ps slow corner) are of RTL without
-  the DMA port, maintenance engine, prefetcher, merging and D lanes.
-- ``timing-miss-path``: three changed units were synthesized and timed alone
-  (ORFS synthesis and netlist STA with ``PYL2_TOP`` set to the unit, default
-  build, the SDC's port delays, pin loads only): ``pyl2_mem_rd`` +640.2 ps
-  (slow corner) and +930.2 ps (fast); ``pyl2_mshr_file`` +681.6 and +951.1;
-  ``pyl2_fillq`` +196.3 and +707.8 (``r_tag_i`` to ``last_beat_o``, 21
-  levels). With the R register slice passing a beat through when empty, one
-  path runs from the port's RID through the ID table, the fill queue's entry
-  match and the last-beat hand-off into the MSHR file's allocation registers;
-  by the unit runs' logic times it may not close at 3.1 ns end to end. Not
-  timed as a whole; if it fails, the R slice keeps its flop and the hand-off
-  moves a cycle. ``pyl2_d_lanes``, ``pyl2_d_return``, the merge check at S2
-  (R lane valid and tag against the primary's MSHR, then the decision) and
-  the row answer of walks were not timed.
+- ``synth``: ``make synth`` (default build, hierarchical, the units kept as
+  modules) runs end to end on this RTL but misses setup at WC by 382.2 ps
+  (first run of the whole default build on this RTL; no RTL fix yet):
+  1,873,121 cells with 440 macros, 1,142,959 um^2; worst setup slack WC
+  -382.2 ps, BC +929.7 ps; register to register WC +404.4 ps. The ten worst
+  paths all start at ``mem_rid_i`` (930 ps input delay) and run 53 levels
+  through ``pyl2_mem`` (the R slice passing a beat through when empty and the
+  ID owner table, 15 levels, 607 ps), ``pyl2_fillq`` (entry match and last
+  beat, 22 levels, 1,127 ps) and ``pyl2_mshr`` into the MSHR file's
+  allocation registers (``can_alloc_pf_o``, ``alloc_id_o``, ``can_alloc_o``;
+  16 levels, 746 ps), in each of the four banks (``timing-miss-path``).
+  Netlist timing has pin loads only, no wires and an ideal clock, so a layout
+  adds to it. Worst hold slack BC -35.6 ps is the netlist before any clock
+  tree or hold repair (flop to a fakeregfile's write data against its 50 ps
+  hold time), as in every earlier netlist run; the unit layouts repair hold.
+- ``timing-miss-path``: the memory R hand-off fails at 3.1 ns in ``make
+  synth`` (``synth``: -382.2 ps at WC from ``mem_rid_i`` to the MSHR file's
+  allocation registers, 53 levels). Fixes that keep the R slice's
+  pass-through cost a cycle of MSHR hold (69 to 70 cycles) against the
+  85 % miss-bandwidth target (85.62 %, ``bench_miss_bw``): registering the
+  fill queue's last-beat hand-off, or the R slice keeping its flop. Without
+  that cycle: the fill queue can decode the R tag to its entry from the ID
+  owner table in ``pyl2_mem`` (registered with the AR) instead of matching
+  it, and the MSHR file can take the freed MSHR into its next-allocation
+  registers a cycle later only when another MSHR is free. Not done yet.
+  The run's reports list the ten worst endpoints per corner, all on this
+  path, so whether other paths (``pyl2_d_lanes``, ``pyl2_d_return``, the S2
+  merge check, the walks' row answer, ``timing-dma-lookup``) also fail is not
+  known until it is fixed; the worst register-to-register path, +404.4 ps,
+  is this hand-off from the R slice's own flop.
 - ``pnr``: the pnr build (367,253 cells) is laid out unit by unit, and
   mshr (123,759 cells) and fabric with the I/O adapter (143,125) in parts
   cut at module boundaries; the fill queue and the adapter's read and write
@@ -383,9 +382,11 @@ Implementation and test weaknesses
 - ``timing-dma-lookup``: a DMA write hit's bytes go from the pipe's request
   through the I/O adapter's 16-to-1 line-buffer mux and back into the data
   arrays' request registers in one cycle, and a write miss's W beats make the
-  same round trip (design review P1). Timed only in ``make synth`` (the
-  whole default build), not in a unit layout; a fix would read the bytes a
-  cycle ahead (the tag is known at S0) into a register in ``pyl2_bank_dma``.
+  same round trip (design review P1). Not timed on its own: ``make synth``
+  reports only its ten worst endpoints, all on the memory R hand-off
+  (``timing-miss-path``), and no unit layout holds both sides; a fix would
+  read the bytes a cycle ahead (the tag is known at S0) into a register in
+  ``pyl2_bank_dma``.
 - ``pf-victims``: a prefetch may choose as victim a line that an L1 holds
   Modified (it is back-invalidated and written back) and inserts the
   prefetched line as most recently used (design review P4; legal,
