@@ -134,7 +134,7 @@ RTL and tests are those of this README. The other rows name their run.
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 99.0% of lines (681 of 688), 98.3% of branches (1,093 of 1,112), 16 of 16 cover points, 771 test runs (the eight-core `.ci/run` of 3f05cb3) |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the eight-core `.ci/run` of 3f05cb3: 13.9 minutes wall, 33.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 3f05cb3, clean clone, empty HOME, beside two layouts and a synthesis: passed in 62.8 minutes wall and 302.3 CPU minutes: lint 3.5, elab 17.8, units 46.2, protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6 (765 top-level runs passed, 6 known, 570 unit tests passed); earlier, with clang++ builds (since taken out), 75.7 minutes and 308.9 CPU minutes; on earlier RTL on eight cores 55.3 minutes and 264.5 CPU minutes, and pinned to two cores (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
-| synthesis and timing, default build (`make synth`, hierarchical) | no negative slack | not met: no netlist of this RTL (known issue `synth`): the run of this session was stopped after 2 hours 15 minutes in ABC, which was mapping the bank once per bank (a canonicalize fault, fixed); last complete, on RTL without the DMA port, maintenance engine, prefetcher, merging and D lanes: 1,181,992 cells, 424 macros, netlist-only setup slack +861 ps at the slow corner |
+| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`): 1,873,121 cells with 440 macros, 1,142,959 um^2; worst setup slack WC -382.2 ps (`mem_rid_i` through the memory R slice, the fill queue's entry match and last beat into the MSHR file's allocation registers, 53 levels, in each bank), BC +929.7 ps; register to register WC +404.4 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; 95 minutes wall (Yosys 77), 10.8 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, mem, tagdir and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); csr passed on the RTL before its PROBES input; evict misses hold at BC by 7.6 ps with the macro pairs (it passed with the macro rows); data's global route did not converge; pipe and the other parts of mshr and fabric (syn/README.rst, Layout parts) are not laid out yet |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only, known issue `gatesim`) |
 
