@@ -145,17 +145,15 @@ included; syn/README.rst says why unit by unit):
 
 | unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
 |---|---|---|---|---|---|---|---|
-| cmo | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`, hold repair margin 5 ps) |
+| cmo | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`) |
 | pf | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
+| csr | 8,585 | 1,256 | +618.4 / +937.3 | +60.6 / +4.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
 | mem | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passes (`make pnr-check PNR_UNIT=mem`) |
-| tagdir | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (`make pnr-check PNR_UNIT=tagdir`, macro pairs, core sized to them) |
-| csr | 8,693 | 1,272 | +727.7 / +980.2 | +51.0 / +0.3 | 0 | 0 | passed on the RTL before its PROBES input and the 5 ps hold margin; not rerun |
-| evict | 7,718 with 3 macros | 1,260 | +612.5 / +917.7 | +60.6 / -7.6 | 0 | 0 | fails hold at BC with the macro pairs (`w_beat_q` to a macro's read address); passed with the macro rows (+583.2 / +873.7, hold +63.0 / +1.2) |
-| dma_issue | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (`make pnr-check PNR_UNIT=dma_issue`, core at 25 % for its ports; part of fabric) |
-| data | 11,938 with 32 macros | 108,793 | | | | | not finished: global route did not converge with the macro pairs at 75 % (stopped); on older RTL with rows at 40 % detailed routing ran out of memory |
-| pipe | 26,606 | 3,948 | | | | | not run |
-| mshr_ctrl, fillq (4 of 12 entries) | 28,900; 30,129 | 3,793; 3,504 | | | | | not run (parts of mshr, syn/README.rst) |
-| fabric_only, dma_read, dma_write (8 of 16 buffers) | 22,907; 29,046; 33,437 | 3,498; 4,056; 4,487 | | | | | not run (parts of fabric with the I/O adapter) |
+| tagdir | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (macro pairs, core sized to them) (`make pnr-check PNR_UNIT=tagdir`) |
+| evict | 7,718 with 3 macros | 1,260 | +605.3 / +917.3 | +78.9 / +4.4 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
+| dma_issue | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
+| data | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
+| pipe | 26,487 | 3,948 |  |  |  |  | fails: stopped in CTS setup repair at -18 to -39 ps on 381 output ports (`mshr_work_i` to `mshr_alloc_req_o` through the pipe -101 ps after placement) (`make pnr-check PNR_UNIT=pipe`) |
 
 ## Tools
 
