@@ -153,7 +153,8 @@ included; syn/README.rst says why unit by unit):
 | evict | 7,718 with 3 macros | 1,260 | +605.3 / +917.3 | +78.9 / +4.4 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
 | dma_issue | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
 | data | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
-| pipe | 26,487 | 3,948 |  |  |  |  | fails: stopped in CTS setup repair at -18 to -39 ps on 381 output ports (`mshr_work_i` to `mshr_alloc_req_o` through the pipe -101 ps after placement) (`make pnr-check PNR_UNIT=pipe`) |
+| pipe | 26,487 | 3,938 |  |  |  |  | fails: stopped in CTS setup repair at -18 to -39 ps on 381 output ports (`mshr_work_i` to `mshr_alloc_req_o` through the pipe -101 ps after placement) (`make pnr-check PNR_UNIT=pipe`) |
+| fabric_only | 22,907 | 3,498 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
 
 ## Tools
 
