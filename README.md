@@ -155,6 +155,9 @@ included; syn/README.rst says why unit by unit):
 | data | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
 | pipe | 26,487 | 3,938 |  |  |  |  | fails: stopped in CTS setup repair at -18 to -39 ps on 381 output ports (`mshr_work_i` to `mshr_alloc_req_o` through the pipe -101 ps after placement) (`make pnr-check PNR_UNIT=pipe`) |
 | fabric_only | 22,907 | 3,498 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
+| fillq (4 of 12 entries) | 30,129 | 3,504 |  |  |  |  | not finished: detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
+| dma_read (8 of 16 buffers) | 29,046 | 4,056 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
+| dma_write (8 of 16 buffers) | 33,437 | 4,487 |  |  |  |  | not finished: stopped at the start of detailed routing for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_write`) |
 
 ## Tools
 
