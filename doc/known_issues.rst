@@ -175,46 +175,54 @@ Missed targets and unfinished checks
   cut at module boundaries; the fill queue and the adapter's read and write
   sides are single modules past 40,000 cells at every legal size and are
   laid out at 4 of 12 entries and 8 of 16 line buffers (a parameter each,
-  product default the full size; syn/README.rst, Layout parts).
+  product default the full size; Synthesis and layout, Layout parts).
   ``pyl2_mshr``'s own logic (the S2 merge check, report decodes, wake events,
   188 error flops) and ``pyl2_dma``'s error merge (70 flops) are in no part.
   Pass on this RTL (``make pnr-check PNR_UNIT=<unit>``; 0 router DRC
-  violations, 0 unrouted nets, positive slack at WC and BC): cmo, pf, mem
-  (17,588 cells; setup +416.3 / +806.7 ps, hold +60.4 / +4.1; 74 minutes,
-  6.5 GB) and tagdir (4,095 cells and 20 macros in mirrored pairs, core
-  sized to them: die 230 x 61 um; setup +604.3 / +1136.1, hold +85.0 /
-  +15.1; 51 minutes, 4.8 GB). csr passed on the RTL before its PROBES input
-  and the 5 ps hold margin, and was not rerun. evict, laid out again with the
-  macro pairs, misses hold at BC by 7.6 ps (``w_beat_q`` through an AO22 and
-  a buffer to a fakeregfile's read address, against its 50 ps hold time
-  after detailed routing; global route reported no hold violation); with the
-  macro rows the same RTL passed (+1.2 ps). The fabric part dma_issue passes (2,978 cells;
-  setup +1563.0 / +1865.5, hold +64.2 / +5.7; core at 25 % for its 1,235
-  port bits). data (11,938 cells and 32 macros in pairs, core at 75 %, die
-  417 x 355 um) did not finish: global route ran 30 extra iterations without
-  removing the overflow and was stopped during 30 more (first attempt with
-  the pairs; on older RTL with rows at 40 % detailed routing ran out of
-  memory). Not laid out yet: pipe (26,606
-  cells, whole), mshr_ctrl (28,900), fillq (30,129 at 4 entries),
-  fabric_only (22,907), dma_read (29,046) and dma_write (33,437) at 8 line
-  buffers. A unit laid out alone sees 30% of the cycle at each port, so a
-  path that crosses units or parts with less logic than that in the real
-  bank can still fail here (syn/README.rst lists the ones to watch); the
-  SDC's minimum port delays equal the maximum (930 ps), so no hold between
-  units is checked, and evict has a combinational path from ``b_tag_i`` to
-  ``err_line_o`` (about 600 ps at WC) that adds to its neighbours' port
-  budgets.
+  violations, 0 unrouted nets, positive slack at WC and BC): cmo, pf, csr,
+  mem, tagdir, evict and the fabric part dma_issue (figures in the README's
+  layout table). evict needed a 15 ps hold repair margin with the macro
+  pairs (-7.6 ps at BC with 5 ps). Failing or not finished, each the first
+  run of that unit or part on this RTL unless noted:
+
+  - pipe (whole, 26,487 cells, core at 18 % for its 5,934 port bits): setup
+    repair in CTS stopped after 1,400 iterations with 381 output ports
+    failing by 18 to 39 ps; the worst path after placement ran from the
+    input ``mshr_work_i`` straight through the pipe to the output
+    ``mshr_alloc_req_o`` (-101.3 ps), which gets the cycle less both 930 ps
+    port delays. A fix registers or moves the pipe's port-to-port paths.
+  - data (third attempt): with 20 um macro channels at 60 % global route
+    converged (10 um at 75 % had not), and detailed routing reached 11.1 GB
+    in its first iteration; stopped for memory (the run before, with rows at
+    40 %, also ran out of memory in detailed routing).
+  - fabric_only, fillq, dma_read: floorplan to global route passed with
+    positive estimated setup slack and no hold violation; detailed routing
+    reached 8.0 to 8.2 GB in its first iteration beside other layouts and
+    was stopped for memory. dma_write was stopped at the start of detailed
+    routing for the same reason.
+  - mshr_ctrl (core at 32 % for its 4,427 port bits): MSHR_CTRL_STATE
+
+  A unit laid out alone sees 30% of the cycle at each port, so a path that
+  crosses units or parts with less logic than that in the real bank can
+  still fail here (Synthesis and layout, Layout parts, lists the ones to
+  watch); the SDC's minimum port delays equal the maximum (930 ps), so no
+  hold between units is checked, and evict has a combinational path from
+  ``b_tag_i`` to ``err_line_o`` (about 600 ps at WC) that adds to its
+  neighbours' port budgets.
 - ``gatesim``: ``make pnr-gatesim`` passes on this RTL (pnr build, 367,253
-  cells; no
-  unknown control output in the 2,000 cycles after reset from X, one AcquireS
-  miss with its four GrantData beats checked), but it covers reset and that
-  one miss only: no probe, writeback, DMA transfer, APB access or error, no
-  SDF timing, and no run of the default build's netlist (syn/README.rst).
-- ``release``: release 1.0 is not claimed: ``make synth`` has no netlist of
-  this RTL, ``make pnr`` passes for four of ten units on this RTL (cmo, pf,
-  mem, tagdir; of the parts, dma_issue), completion of every acquire is not proved and the protocol
-  model's full configuration has not run to completion; the gate-level test
-  passes on this RTL (``gatesim``).
+  cells; no unknown control output in the 2,000 cycles after reset from X,
+  one AcquireS miss with its four GrantData beats checked), but it covers
+  reset and that one miss only: no probe, writeback, DMA transfer, APB
+  access or error, no SDF timing, and no run of the default build's netlist
+  (Synthesis and layout, Gate-level simulation).
+- ``release``: release 1.0 is not claimed. ``make synth`` runs on this RTL
+  but misses setup by 382.2 ps (``synth``); ``make pnr`` passes for cmo, pf,
+  csr, mem, tagdir, evict and dma_issue, fails for pipe and has not finished
+  for data and the other parts of mshr and fabric (``pnr``); a DMA write
+  miss's wait on a writeback entry has no bound (``dma-wb-wait``);
+  completion of every acquire is not proved and the protocol model's full
+  configuration has not run to completion. The gate-level test passes on
+  this RTL (``gatesim``).
 
 Implementation and test weaknesses
 ----------------------------------

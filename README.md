@@ -75,13 +75,14 @@ protocol model, `make formal`, `make mutants`, and `make coverage
 UNIT_FOLDERS=none` in place of `make test` (the same top-level tests, verdicts
 and known-failure matching, on builds that also count coverage); coverage
 starts once elab is done, the rest side by side; it prints each stage's wall
-and CPU time. Release 1.0 is not claimed: `make synth` has
-no netlist of this RTL (known issue `synth`), `make pnr` passes for four
-units on this RTL (cmo, pf, mem, tagdir) and one part of fabric (dma_issue), not yet for the others or the
-other parts of mshr and fabric (known issue `pnr`), and
-completion of every acquire is proved only for the early ones; the
-gate-level test (`make pnr-gatesim`) passes on this RTL. `doc/known_issues.rst` is
-the list.
+and CPU time. Release 1.0 is not claimed: `make synth` runs on this RTL but
+misses setup at the slow corner by 382.2 ps on the memory R hand-off (known
+issues `synth`, `timing-miss-path`); `make pnr` passes for cmo, pf, csr,
+mem, tagdir, evict and the fabric part dma_issue, fails for pipe and has not
+finished for data and the other parts of mshr and fabric (known issue
+`pnr`); completion of every acquire is proved only for the acquires
+accepted by cycle 3 (BMC to depth 28); the gate-level test (`make
+pnr-gatesim`) passes on this RTL. The known-issues list (doc/) is the list.
 
 ## Configurations
 
@@ -135,13 +136,13 @@ RTL and tests are those of this README. The other rows name their run.
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the eight-core `.ci/run` of 3f05cb3: 13.9 minutes wall, 33.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 3f05cb3, clean clone, empty HOME, beside two layouts and a synthesis: passed in 62.8 minutes wall and 302.3 CPU minutes: lint 3.5, elab 17.8, units 46.2, protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6 (765 top-level runs passed, 6 known, 570 unit tests passed); earlier, with clang++ builds (since taken out), 75.7 minutes and 308.9 CPU minutes; on earlier RTL on eight cores 55.3 minutes and 264.5 CPU minutes, and pinned to two cores (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`): 1,873,121 cells with 440 macros, 1,142,959 um^2; worst setup slack WC -382.2 ps (`mem_rid_i` through the memory R slice, the fill queue's entry match and last beat into the MSHR file's allocation registers, 53 levels, in each bank), BC +929.7 ps; register to register WC +404.4 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; 95 minutes wall (Yosys 77), 10.8 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, mem, tagdir and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); csr passed on the RTL before its PROBES input; evict misses hold at BC by 7.6 ps with the macro pairs (it passed with the macro rows); data's global route did not converge; pipe and the other parts of mshr and fabric (syn/README.rst, Layout parts) are not laid out yet |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, mem, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); pipe fails setup at its output ports (-18 to -39 ps in CTS repair); data, fabric_only, fillq, dma_read and dma_write were stopped in detailed routing for memory (7.5 to 11 GB each beside other runs) MSHR_ROW |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only, known issue `gatesim`) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
 and fast corner BC; cells and area from the unit's synthesis, macros
-included; syn/README.rst says why unit by unit):
+included; "Synthesis and layout" (syn/) says why unit by unit):
 
 | unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
 |---|---|---|---|---|---|---|---|
