@@ -164,7 +164,10 @@ Missed targets and unfinished checks
   that cycle: the fill queue can decode the R tag to its entry from the ID
   owner table in ``pyl2_mem`` (registered with the AR) instead of matching
   it, and the MSHR file can take the freed MSHR into its next-allocation
-  registers a cycle later only when another MSHR is free. Not done yet.
+  registers a cycle later only when another MSHR is free. Planned: a flop per
+  MSHR in ``pyl2_fillq`` that marks a fill with all but its last beat in,
+  selected by the R tag, takes the entry compares and the accept chain (about
+  15 levels) off the path with no cycle moved; not done yet.
   The run's reports list the ten worst endpoints per corner, all on this
   path, so whether other paths (``pyl2_d_lanes``, ``pyl2_d_return``, the S2
   merge check, the walks' row answer, ``timing-dma-lookup``) also fail is not
@@ -209,6 +212,14 @@ Missed targets and unfinished checks
   hold between units is checked, and evict has a combinational path from
   ``b_tag_i`` to ``err_line_o`` (about 600 ps at WC) that adds to its
   neighbours' port budgets.
+- ``pipe-port-paths``: ``pyl2_pipe`` has combinational paths from input to
+  output ports (found by reading): the MSHR work and S0 picks into
+  ``mshr_alloc_req_o``, ``tagdir_rd_set_o`` and ``cmo_take_o``, and the S2
+  decision into the data-array request (``data_req_wdata_o``). A unit layout
+  gives such a path the cycle less both 930 ps port delays, and the pipe's
+  layout fails on them (``pnr``). Planned: the allocation request from the S1
+  register, the S0 reservations not gated by the take conditions, and the
+  data-request fields selected from registered state; not done yet.
 - ``gatesim``: ``make pnr-gatesim`` passes on this RTL (pnr build, 367,253
   cells; no unknown control output in the 2,000 cycles after reset from X,
   one AcquireS miss with its four GrantData beats checked), but it covers
