@@ -203,7 +203,10 @@ Missed targets and unfinished checks
     reached 8.0 to 8.2 GB in its first iteration beside other layouts and
     was stopped for memory. dma_write was stopped at the start of detailed
     routing for the same reason.
-  - mshr_ctrl (core at 32 % for its 4,427 port bits): MSHR_CTRL_STATE
+  - mshr_ctrl (core at 32 % for its 4,427 port bits): floorplan to global
+    route passed (estimated setup +163.5 ps, no hold violation); detailed
+    routing reached 8.6 GB at 60 % of its first iteration and was stopped
+    for memory.
 
   A unit laid out alone sees 30% of the cycle at each port, so a path that
   crosses units or parts with less logic than that in the real bank can

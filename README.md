@@ -136,7 +136,7 @@ RTL and tests are those of this README. The other rows name their run.
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the eight-core `.ci/run` of 3f05cb3: 13.9 minutes wall, 33.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 3f05cb3, clean clone, empty HOME, beside two layouts and a synthesis: passed in 62.8 minutes wall and 302.3 CPU minutes: lint 3.5, elab 17.8, units 46.2, protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6 (765 top-level runs passed, 6 known, 570 unit tests passed); earlier, with clang++ builds (since taken out), 75.7 minutes and 308.9 CPU minutes; on earlier RTL on eight cores 55.3 minutes and 264.5 CPU minutes, and pinned to two cores (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`): 1,873,121 cells with 440 macros, 1,142,959 um^2; worst setup slack WC -382.2 ps (`mem_rid_i` through the memory R slice, the fill queue's entry match and last beat into the MSHR file's allocation registers, 53 levels, in each bank), BC +929.7 ps; register to register WC +404.4 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; 95 minutes wall (Yosys 77), 10.8 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, mem, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); pipe fails setup at its output ports (-18 to -39 ps in CTS repair); data, fabric_only, fillq, dma_read and dma_write were stopped in detailed routing for memory (7.5 to 11 GB each beside other runs) MSHR_ROW |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, mem, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); pipe fails setup at its output ports (-18 to -39 ps in CTS repair); data, mshr_ctrl, fabric_only, fillq, dma_read and dma_write were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs; dma_write at its start) |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only, known issue `gatesim`) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
@@ -159,6 +159,7 @@ included; "Synthesis and layout" (syn/) says why unit by unit):
 | fillq (4 of 12 entries) | 30,129 | 3,504 |  |  |  |  | not finished: detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
 | dma_read (8 of 16 buffers) | 29,046 | 4,056 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
 | dma_write (8 of 16 buffers) | 33,437 | 4,487 |  |  |  |  | not finished: stopped at the start of detailed routing for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_write`) |
+| mshr_ctrl | 28,703 | 3,770 |  |  |  |  | not finished: detailed routing stopped at 8.6 GB at 60 % of its first iteration (part of mshr) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
 
 ## Tools
 
