@@ -95,6 +95,12 @@ Missed targets and unfinished checks
   sign-off); it takes about an hour on eight cores. Measured on clean clones
   with an empty HOME (stage CPU minutes, user + sys; wall in brackets):
 
+  - eight cores, 2453dbe (this RTL and tests; lint with the illegal and
+    lint-only builds), beside one layout for its first half: passed in 54.6
+    minutes and 317.8 CPU minutes: lint 4.9 (1.7), elab 17.2 (16.4), units
+    45.4 (17.5), protocol 3.4 (2.2), formal 9.3 (4.7), mutants 31.4 (9.3),
+    test and coverage 206.2 (36.4: builds 125.3, runs 79.9); 765 top-level
+    runs passed, 6 known; 11.8 GB peak;
   - eight cores, 3f05cb3, beside two layouts and a synthesis: passed in 62.8
     minutes wall and 302.3 CPU minutes (lint 3.5, elab 17.8, units 46.2,
     protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6: builds
@@ -133,7 +139,7 @@ Missed targets and unfinished checks
   Verilator's hierarchical verilation of a bank with flat ports and
   testbench monitors without package state or references out of the bank.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
-  3f05cb3 (all seven builds merged, 771 test runs): 99.0 % of lines (681 of
+  2453dbe, as in that of 3f05cb3 (all seven builds merged, 771 test runs): 99.0 % of lines (681 of
   688)
   and 98.3 % of branches (1,093 of 1,112), all 16 cover points hit
   (``cover_flush_under_traffic_mask_change`` 128 times,
