@@ -223,6 +223,8 @@ module pyl2_mshr_dma
           wb_wait_q[i] <= outcome_i.wb_hit;
           error_q[i]   <= 1'b0;
         end
+        // the entry freed (its B is in): a victim reusing the index later is not ours
+        if (!out_write[i] && wb_wait_q[i] && !wb_live_i[wb_wait_id_q[i]]) wb_wait_q[i] <= 1'b0;
         if (out_error[i]) begin
           done_pend_q[i] <= 1'b1;
           error_q[i] <= 1'b1;
