@@ -20,6 +20,13 @@ module tb_mshr;
   cfg_t cfg;
   err_rpt_t [MSHR_ERR_SRCS-1:0] err;
   bank_t bank_id;
+  // the I/O adapter's side of DMA write misses: bytes per tag and beat, dones taken on request
+  dma_lookup_t dma_lookup;
+  beat_data_t dma_wr_data;
+  beat_strb_t dma_wr_strb = '0;
+  logic dma_done_valid;
+  dma_done_t dma_done;
+  bit dma_done_take = 1'b0;
 
   pyl2_mshr dut (
       .clk_i(clk),
@@ -31,18 +38,18 @@ module tb_mshr;
       .b_out(b_out),
       .fill_d(fill_d),
       .mem(mem),
-      .dma_wr_valid_o(),  // no DMA operations in this bench
+      .dma_wr_valid_o(),  // DMA write misses only: the lookup is always free
       .dma_wr_free_i(1'b1),
-      .dma_wr_o(),
-      .dma_wr_data_i('0),
-      .dma_wr_strb_i('0),
+      .dma_wr_o(dma_lookup),
+      .dma_wr_data_i(dma_wr_data),
+      .dma_wr_strb_i(dma_wr_strb),
       .dma_rd_valid_o(),
       .dma_rd_o(),
       .dma_rd_last_o(),
       .dma_rd_grant_i(1'b0),
-      .dma_done_valid_o(),
-      .dma_done_o(),
-      .dma_done_grant_i(1'b0),
+      .dma_done_valid_o(dma_done_valid),
+      .dma_done_o(dma_done),
+      .dma_done_grant_i(dma_done_take && dma_done_valid),
       .err_o(err)
   );
 
@@ -1484,6 +1491,176 @@ module tb_mshr;
     works.delete();
   endtask
 
+  // DMA write bytes: a pattern of the adapter tag and beat, unlike any line pattern
+  function automatic beat_data_t dma_beat(input dma_tag_t tag, input int beat);
+    beat_data_t value;
+    for (int w = 0; w < DATA_BITS / 32; w++)
+    value[w*32+:32] = 32'hD3A0_0000 ^ (32'(tag) << 12) ^ 32'(beat * 64 + w);
+    return value;
+  endfunction
+
+  always_comb dma_wr_data = dma_beat(dma_lookup.tag, int'(dma_lookup.beat));
+
+  // AW and B handshakes with their cycles, and the DMA dones taken
+  typedef struct {
+    line_t line;
+    logic [MEM_TAG_W-1:0] tag;
+    int unsigned cycle;
+  } mem_event_t;
+  mem_event_t aw_log[$];
+  mem_event_t b_log[$];
+  dma_done_t dones[$];
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && mem.wr_valid && mem.wr_ready) aw_log.push_back('{mem.wr_line, mem.wr_tag, cycle});
+    if (rst_n && mem.b_valid[0]) b_log.push_back('{'0, mem.b_tag[0], cycle});
+    if (rst_n && dma_done_valid && dma_done_take) dones.push_back(dma_done);
+  end
+
+  // A DMA write miss waits for writeback entry E of its line. E's B frees it in a cycle in
+  // which the miss's AW cannot load (another write miss's AW waits at a closed port) and a
+  // victim that waited for a free entry takes E at once. Once the port opens the write must
+  // go within a bound, after E's B and without waiting for the new victim's B.
+  localparam int unsigned DMA_AW_BOUND = 20;  // cycles from the port opening to the AW
+
+  task automatic test_dma_wait_reuse();
+    line_t line;
+    line_t other;
+    line_t late_victim;
+    mshr_id_t dma_id;
+    mshr_id_t other_id;
+    mshr_id_t miss_id;
+    cam_result_t cr;
+    gack_id_t gack;
+    outcome_t o;
+    work_t w;
+    bit ok;
+    wb_id_t entry;
+    logic [MEM_TAG_W-1:0] held[$];
+    logic [MEM_TAG_W-1:0] dma_tag_bit;
+    int unsigned b_cycle;
+    int unsigned open_cycle;
+    int unsigned aw_cycle;
+    bit aw_seen;
+    req_t r;
+    grants.delete();
+    writes.delete();
+    works.delete();
+    aw_log.delete();
+    b_log.delete();
+    dones.delete();
+    dma_wr_strb = '1;
+    dma_done_take = 1'b1;
+    dma_tag_bit = MEM_TAG_W'(1) << (MEM_TAG_W - 1);
+    line = line_in_set(43, 94);  // the first victim
+    other = line_in_set(41, 91);
+    late_victim = line_in_set(42, 92);
+    hold_b = 1'b1;
+    // every writeback entry holds a victim whose B is held; the first is the DMA write's line
+    for (int n = 0; n < WB_ENTRIES; n++) begin
+      miss_with_victim(line_in_set(43 + n, 93), line_in_set(43 + n, 94), source_t'(n),
+                       "dma wait: fill the writeback buffer");
+    end
+    tick(10);
+    check(writes.size() == WB_ENTRIES && b_queue.size() == WB_ENTRIES,
+          "dma wait: every entry written, its B held");
+    // the write miss meets its line's entry
+    r = make_req(REQ_DMA_WRITE, 0, 0, line);
+    r.dma_tag = dma_tag_t'(1);
+    alloc(r, dma_id);
+    cam(line, 1'b0, dma_id, cr);
+    check(!cr.line_locked && cr.wb_match, "dma wait: the write miss meets a writeback entry");
+    entry = cr.wb_id;
+    o = '0;
+    o.mshr = dma_id;
+    o.kind = OUT_DMA_WRITE;
+    o.line = line;
+    o.wb_hit = 1'b1;
+    o.wb_id = entry;
+    outcome(o, 1'b0, '0, gack);
+    // another write miss takes the AW register and waits at a closed port
+    mem.wr_ready = 1'b0;
+    r = make_req(REQ_DMA_WRITE, 0, 0, other);
+    r.dma_tag = dma_tag_t'(2);
+    alloc(r, other_id);
+    cam(other, 1'b0, other_id, cr);
+    check(!cr.line_locked && !cr.wb_match, "dma wait: the other write miss meets no entry");
+    o.mshr = other_id;
+    o.line = other;
+    o.wb_hit = 1'b0;
+    o.wb_id = '0;
+    outcome(o, 1'b0, '0, gack);
+    // a miss whose dirty victim waits for a free entry
+    alloc(make_req(REQ_ACQUIRE_S, 0, 9, line_in_set(42, 95)), miss_id);
+    cam(line_in_set(42, 95), 1'b0, miss_id, cr);
+    o = miss_out(miss_id, line_in_set(42, 95), 1, MESI_E);
+    o.victim_valid = 1'b1;
+    o.victim_line = late_victim;
+    outcome(o, 1'b0, '0, gack);
+    tick(10);
+    ok = 1'b0;
+    foreach (works[n]) if (works[n].kind == WORK_VICTIM) ok = 1'b1;
+    check(!ok, "dma wait: no VICTIM pass while every entry is live");
+    // only E's B: E frees for one cycle and the waiting victim takes it
+    held.delete();
+    foreach (b_queue[n]) if (b_queue[n] != MEM_TAG_W'(entry)) held.push_back(b_queue[n]);
+    check(held.size() == b_queue.size() - 1, "dma wait: E's B is queued");
+    b_queue.delete();
+    b_queue.push_back(MEM_TAG_W'(entry));
+    hold_b = 1'b0;
+    for (int n = 0; n < 10 && b_queue.size() != 0; n++) tick();
+    hold_b = 1'b1;
+    foreach (held[n]) b_queue.push_back(held[n]);
+    wait_for_work(WORK_VICTIM, 20, w, ok);
+    check(ok && w.line == late_victim && w.wb_id == entry,
+          "dma wait: case formed, the victim takes E as it frees");
+    b_cycle = 0;
+    foreach (b_log[n]) if (b_log[n].tag == MEM_TAG_W'(entry)) b_cycle = b_log[n].cycle;
+    check(b_cycle != 0, "dma wait: E's B seen");
+    wait_for_work(WORK_FILL, 100, w, ok);
+    tick(BEATS + 6);  // the new victim's beats are in E
+    // the port opens; the new victim's B stays held
+    mem.wr_ready = 1'b1;
+    open_cycle = cycle;
+    aw_seen = 1'b0;
+    aw_cycle = 0;
+    for (int n = 0; n < 200 && !aw_seen; n++) begin
+      tick();
+      foreach (aw_log[a]) begin
+        if (aw_log[a].line == line && aw_log[a].tag == (dma_tag_bit | MEM_TAG_W'(dma_id))) begin
+          aw_seen  = 1'b1;
+          aw_cycle = aw_log[a].cycle;
+        end
+      end
+    end
+    check(aw_seen && aw_cycle <= open_cycle + DMA_AW_BOUND, $sformatf(
+          "dma wait: the write miss goes within %0d cycles of the port opening (%0d)", DMA_AW_BOUND,
+          aw_seen ? int'(aw_cycle - open_cycle) : -1));
+    check(!aw_seen || aw_cycle > b_cycle, "dma wait: its AW after the B of its line's writeback");
+    hold_b = 1'b0;
+    for (int n = 0; n < 200 && dones.size() < 2; n++) tick();
+    check(dones.size() == 2 && !dones[0].error && !dones[1].error, "dma wait: both writes done");
+    foreach (writes[n]) begin
+      if (writes[n].tag[MEM_TAG_W-1]) begin
+        bit data_ok;
+        dma_tag_t tag;
+        tag = (writes[n].line == line) ? dma_tag_t'(1) : dma_tag_t'(2);
+        data_ok = 1'b1;
+        for (int b = 0; b < BEATS; b++) if (writes[n].data[b] != dma_beat(tag, b)) data_ok = 1'b0;
+        check(data_ok, "dma wait: DMA write beats");
+      end
+    end
+    check(writes_of(line) == 2 && writes_of(other) == 1 && writes_of(late_victim) == 1,
+          "dma wait: every write once");
+    wait_idle("dma wait");
+    dma_wr_strb = '0;
+    dma_done_take = 1'b0;
+    writes.delete();
+    grants.delete();
+    works.delete();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1543,6 +1720,9 @@ module tb_mshr;
     end_test();
     start_test("fill_credit");
     test_fill_credit();
+    end_test();
+    start_test("dma_wait_reuse");
+    test_dma_wait_reuse();
     end_test();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
