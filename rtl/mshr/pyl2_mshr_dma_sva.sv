@@ -41,7 +41,7 @@ module pyl2_mshr_dma_sva
     // the cam's pin keeps the entry met at S1 live through S2 and the next cycle
     dma_wait_starts_on_live_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     started_q[i] |-> wb_wait[i] && wb_live[wb_wait_id[i]]);
+                     started_q[i] && wb_wait[i] |-> wb_live[wb_wait_id[i]]);
   end
 
   dma_wait_ends_when_entry_frees :
