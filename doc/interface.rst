@@ -407,6 +407,7 @@ size                 1 to 16 bytes (AxSIZE 0..4); narrow and unaligned transfers
                      byte lanes as AXI4 defines them
 WSTRB                only strobed bytes are written; an all-zero beat writes nothing
 W before AW          W is taken only after its AW; W bursts in AW order
+W beat count         AWLEN+1 beats, WLAST on the last; any other count: see below
 ordering             responses in order per ID; different IDs in any order; R beats
                      of bursts with different IDs may interleave
 AxLOCK               exclusive access is done as a normal access and gets OKAY
@@ -426,12 +427,29 @@ SLVERR, no access    INCR crossing 4 KiB, WRAP length not 2/4/8/16 or start not
                      aligned, FIXED longer than 16, AxBURST 3, AxSIZE above 4
 SLVERR on a beat     read beat whose bytes meet a double-bit error or poison, or a
                      memory read error on a miss (data meaningless)
-SLVERR on B          memory write error on a write miss; tag parity error
+SLVERR on B          memory write error on a write miss; tag parity error; a W beat
+                     count other than AWLEN+1
 other responses      OKAY only; never EXOKAY or DECERR
 ===================  =============================================================
 
 A write into a poisoned 64-bit word clears the poison only if it covers all
 eight bytes of the word.
+
+W beat count. A burst's data is its beats up to WLAST, never past beat AWLEN:
+
+=========================  ==========================================================
+W beats                    result
+=========================  ==========================================================
+WLAST on beat k < AWLEN    beats 0..k written, the rest of the burst not; the next
+                           beat belongs to the next AW
+no WLAST on beat AWLEN     beats 0..AWLEN written; later beats are taken and dropped
+                           up to and including a WLAST, and B waits for it (a missing
+                           WLAST takes the next burst's beats, and that burst waits for
+                           beats of its own)
+either                     B SLVERR; a DMA protocol error logged with the burst's
+                           AWADDR line, once per burst (a refused burst logs it beside
+                           its own)
+=========================  ==========================================================
 
 
 5. Memory ports (two AXI4 masters)
@@ -724,7 +742,8 @@ BRESP error                 writeback: nothing (data lost);     --              
 tag/dir parity error        request denied (Grant, AtomicAck,   --               UE: 3 TAG_PARITY  UE
                             DMA SLVERR); row left as is
 client protocol error       see below                           --               UE: 6 PROTOCOL    PROTOCOL
-DMA protocol error          SLVERR, no access                   --               UE: 6, source 3   PROTOCOL
+DMA protocol error          refused burst: SLVERR, no access;   --               UE: 6, source 3   PROTOCOL
+                            W beat count: B SLVERR (section 4)
 ==========================  ==================================  ===============  ================  ========
 
 Client protocol errors (nothing else changes):

@@ -1,5 +1,6 @@
-// I/O adapter write side: AW intake, W beats merged into line buffers (one line
-// operation per line a burst touches), and B in burst order once every line is written.
+// I/O adapter write side: AW intake, W beats counted against AWLEN and merged into line
+// buffers (one line operation per line a burst touches), and B in burst order once every
+// line is written.
 
 module pyl2_dma_write
   import pyl2_pkg::*;
@@ -44,7 +45,9 @@ module pyl2_dma_write
     input  tag_idx_t   [BANKS-1:0] done_idx_i,
     input  logic       [BANKS-1:0] done_error_i,
 
-    output err_rpt_t err_o  // burst refused with no access (combinational, on AW)
+    // DMA protocol error: a burst refused with no access (on AW, combinational) or a W beat
+    // count that differs from AWLEN+1 (registered; AW waits while it is out)
+    output err_rpt_t err_o
 );
   localparam int unsigned BURST_PTR_W = $clog2(WBURSTS);
   localparam int unsigned BURST_COUNT_W = $clog2(WBURSTS + 1);
@@ -79,14 +82,21 @@ module pyl2_dma_write
   burst_t aw_burst;
 
   assign aw_burst = burst_of(dma_awid_i, dma_awaddr_i, dma_awlen_i, dma_awsize_i, dma_awburst_i);
-  assign dma_awready_o = running_q && (used_q != BURST_COUNT_W'(WBURSTS));
+  err_rpt_t count_err_q;  // W beat count error of the previous cycle
+
+  assign dma_awready_o = running_q && (used_q != BURST_COUNT_W'(WBURSTS)) && !count_err_q.valid;
   assign aw_take = dma_awvalid_i && dma_awready_o;
 
+  // AW is held while a count error goes out, so the two reports never meet
   always_comb begin
-    err_o = '0;
-    err_o.valid = aw_take && aw_burst.illegal;
-    err_o.kind = ERR_PROTOCOL;
-    err_o.line = line_of_addr(dma_awaddr_i);
+    if (count_err_q.valid) begin
+      err_o = count_err_q;
+    end else begin
+      err_o = '0;
+      err_o.valid = aw_take && aw_burst.illegal;
+      err_o.kind = ERR_PROTOCOL;
+      err_o.line = line_of_addr(dma_awaddr_i);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -99,8 +109,18 @@ module pyl2_dma_write
   line_t beat_line;
   logic w_have;
   logic w_take;
+  logic w_data;  // a taken beat inside the burst's AWLEN+1
   logic w_take_legal;
   logic w_done_burst;
+
+  // Beat count against AWLEN: the data ends at beat AWLEN or at an earlier WLAST; beats after
+  // beat AWLEN are taken and dropped up to WLAST. Either mismatch makes B SLVERR.
+  logic [LEN_W-1:0] w_count_q;  // data beats of the W burst taken so far
+  logic w_drop_q;  // past beat AWLEN with no WLAST yet
+  logic count_end;
+  logic data_last;
+  logic w_early;
+  logic w_late;
 
   // The open line buffer takes beats until the burst leaves its line or ends. A WRAP that
   // will come back to its first line holds that buffer aside, so each line is one operation.
@@ -119,6 +139,8 @@ module pyl2_dma_write
   logic reopen;
   logic park;
   logic close;
+  logic held_flush_q;  // an early end left the held buffer: send it next, W waits
+  logic held_issue;
 
   logic [BUFFERS-1:0] free_q;
   tag_idx_t alloc_idx;
@@ -131,14 +153,21 @@ module pyl2_dma_write
   assign beat_line = line_of_addr(beat_addr);
   assign same_line = open_valid_q && !open_last_q && (open_line_q == beat_line);
   assign to_held = !same_line && held_valid_q && (held_line_q == beat_line);
-  assign dma_wready_o = w_have && (w_burst.illegal || same_line || to_held || (free_q != '0));
+  assign dma_wready_o = w_have && !held_flush_q &&
+      (w_drop_q || w_burst.illegal || same_line || to_held || (free_q != '0));
   assign w_take = dma_wvalid_i && dma_wready_o;
-  assign w_take_legal = w_take && !w_burst.illegal;
+  assign w_data = w_take && !w_drop_q;
+  assign w_take_legal = w_data && !w_burst.illegal;
   assign w_done_burst = w_take && dma_wlast_i;
+  assign count_end = (w_count_q == w_burst.len);
+  assign data_last = dma_wlast_i || count_end;
+  assign w_early = w_data && dma_wlast_i && !count_end;
+  assign w_late = w_data && count_end && !dma_wlast_i;
   assign alloc = w_take_legal && !same_line && !to_held;
   assign reopen = w_take_legal && to_held;
   assign park = open_valid_q && !open_last_q && open_first_q && wrap_returns(w_burst) && alloc;
   assign close = open_valid_q && (open_last_q || ((alloc || reopen) && !park));
+  assign held_issue = held_flush_q && !close;
 
   always_comb begin
     alloc_idx = '0;
@@ -147,15 +176,18 @@ module pyl2_dma_write
     end
   end
 
-  assign op_valid_o = close;
-  assign op_idx_o   = open_idx_q;
-  assign op_line_o  = open_line_q;
+  assign op_valid_o = close || held_issue;
+  assign op_idx_o   = close ? open_idx_q : held_idx_q;
+  assign op_line_o  = close ? open_line_q : held_line_q;
   assign tag_line_o = tag_line_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       w_first_q <= 1'b1;
       w_addr_q <= '0;
+      w_count_q <= '0;
+      w_drop_q <= 1'b0;
+      held_flush_q <= 1'b0;
       open_valid_q <= 1'b0;
       open_last_q <= 1'b0;
       open_first_q <= 1'b0;
@@ -166,20 +198,26 @@ module pyl2_dma_write
       held_idx_q <= '0;
       held_line_q <= '0;
     end else begin
-      if (w_take) begin
-        w_first_q <= dma_wlast_i;
+      if (w_data) begin
+        w_first_q <= data_last;
         w_addr_q  <= next_addr(beat_addr, w_burst);
+        w_count_q <= data_last ? '0 : w_count_q + 1'b1;
       end
+      if (w_late) w_drop_q <= 1'b1;
+      else if (w_done_burst) w_drop_q <= 1'b0;
+      // A WRAP that ends before it comes back to its first line: that line goes out too
+      if (w_take_legal && data_last && (park || (held_valid_q && !reopen))) held_flush_q <= 1'b1;
+      else if (held_issue) held_flush_q <= 1'b0;
       if (park) begin
         held_valid_q <= 1'b1;
         held_idx_q   <= open_idx_q;
         held_line_q  <= open_line_q;
-      end else if (reopen) begin
+      end else if (reopen || held_issue) begin
         held_valid_q <= 1'b0;
       end
       if (alloc || reopen) begin
         open_valid_q <= 1'b1;
-        open_last_q  <= dma_wlast_i;
+        open_last_q  <= data_last;
         open_first_q <= alloc && w_first_q;
         open_idx_q   <= reopen ? held_idx_q : alloc_idx;
         open_line_q  <= beat_line;
@@ -188,7 +226,7 @@ module pyl2_dma_write
         open_valid_q <= 1'b0;
         open_last_q  <= 1'b0;
       end else if (w_take_legal) begin
-        open_last_q <= dma_wlast_i;
+        open_last_q <= data_last;
       end
     end
   end
@@ -266,7 +304,8 @@ module pyl2_dma_write
 
   assign b_id = bursts_q[b_ptr_q].id;
   assign b_illegal = bursts_q[b_ptr_q].illegal;
-  assign dma_bvalid_o = (used_q != '0) && all_issued_q[b_ptr_q] &&
+  // B also waits for its WLAST: a burst past AWLEN has its lines written before it
+  assign dma_bvalid_o = (used_q != w_pending_q) && all_issued_q[b_ptr_q] &&
       (issued_q[b_ptr_q] == done_q[b_ptr_q]);
   assign dma_bid_o = b_id;
   assign dma_bresp_o = (b_illegal || error_q[b_ptr_q]) ? RESP_SLVERR : RESP_OKAY;
@@ -274,6 +313,18 @@ module pyl2_dma_write
 
   always_ff @(posedge clk_i) begin
     if (aw_take) bursts_q[aw_ptr_q] <= aw_burst;
+  end
+
+  // A count error is logged with the burst's AWADDR line
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      count_err_q <= '0;
+    end else begin
+      count_err_q <= '0;
+      count_err_q.valid <= w_early || w_late;
+      count_err_q.kind <= ERR_PROTOCOL;
+      count_err_q.line <= line_of_addr(w_burst.addr);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -302,8 +353,12 @@ module pyl2_dma_write
       end
       if (close) begin
         issued_q[open_burst_q] <= issued_q[open_burst_q] + 1'b1;
-        if (open_last_q) all_issued_q[open_burst_q] <= 1'b1;
+        if (open_last_q && !held_flush_q) all_issued_q[open_burst_q] <= 1'b1;
+      end else if (held_issue) begin
+        issued_q[tag_burst_q[held_idx_q]] <= issued_q[tag_burst_q[held_idx_q]] + 1'b1;
+        all_issued_q[tag_burst_q[held_idx_q]] <= 1'b1;
       end
+      if (w_early || w_late) error_q[w_ptr_q] <= 1'b1;
       if (w_done_burst && w_burst.illegal) all_issued_q[w_ptr_q] <= 1'b1;
       // a new burst's entry is free: its B has gone
       if (aw_take) begin
