@@ -1,51 +1,54 @@
 // Bound checker for pyl2_dma: AXI4 valid/ready rules on the five channels, R beats and
-// B responses per burst, bank request handshakes and routing, and line-buffer tag life
-// (a tag is requested only when free, and beats, lookups and done name a tag in flight).
+// B responses per burst, W beat counts against AWLEN, bank request handshakes and routing,
+// and line-buffer tag life (a tag is requested only when free, and beats, lookups and done
+// name a tag in flight).
 
 module pyl2_dma_sva
   import pyl2_pkg::*;
 (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic [    DMA_ID_BITS-1:0]                dma_awid_i,
-    input logic [      ADDR_BITS-1:0]                dma_awaddr_i,
-    input logic [                7:0]                dma_awlen_i,
-    input logic [                2:0]                dma_awsize_i,
-    input logic [                1:0]                dma_awburst_i,
-    input logic                                      dma_awvalid_i,
-    input logic                                      dma_awready_o,
-    input logic [  DMA_DATA_BITS-1:0]                dma_wdata_i,
-    input logic [DMA_DATA_BITS/8-1:0]                dma_wstrb_i,
-    input logic                                      dma_wlast_i,
-    input logic                                      dma_wvalid_i,
-    input logic                                      dma_wready_o,
-    input logic [    DMA_ID_BITS-1:0]                dma_bid_o,
-    input logic [                1:0]                dma_bresp_o,
-    input logic                                      dma_bvalid_o,
-    input logic                                      dma_bready_i,
-    input logic [    DMA_ID_BITS-1:0]                dma_arid_i,
-    input logic [      ADDR_BITS-1:0]                dma_araddr_i,
-    input logic [                7:0]                dma_arlen_i,
-    input logic [                2:0]                dma_arsize_i,
-    input logic [                1:0]                dma_arburst_i,
-    input logic                                      dma_arvalid_i,
-    input logic                                      dma_arready_o,
-    input logic [    DMA_ID_BITS-1:0]                dma_rid_o,
-    input logic [  DMA_DATA_BITS-1:0]                dma_rdata_o,
-    input logic [                1:0]                dma_rresp_o,
-    input logic                                      dma_rlast_o,
-    input logic                                      dma_rvalid_o,
-    input logic                                      dma_rready_i,
-    input logic [          BANKS-1:0]                req_valid,
-    input req_t [          BANKS-1:0]                req,
-    input logic [          BANKS-1:0]                req_ready,
-    input logic [          BANKS-1:0]                beat_valid,
-    input logic [          BANKS-1:0][DMA_TAG_W-2:0] beat_idx,
-    input logic [          BANKS-1:0]                read_done,
-    input logic [          BANKS-1:0]                write_done,
-    input logic [          BANKS-1:0][DMA_TAG_W-2:0] done_idx,
-    input logic [          BANKS-1:0][DMA_TAG_W-2:0] lookup_idx,
-    input logic [          BANKS-1:0]                lookup_valid
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic      [    DMA_ID_BITS-1:0]                dma_awid_i,
+    input logic      [      ADDR_BITS-1:0]                dma_awaddr_i,
+    input logic      [                7:0]                dma_awlen_i,
+    input logic      [                2:0]                dma_awsize_i,
+    input logic      [                1:0]                dma_awburst_i,
+    input logic                                           dma_awvalid_i,
+    input logic                                           dma_awready_o,
+    input logic      [  DMA_DATA_BITS-1:0]                dma_wdata_i,
+    input logic      [DMA_DATA_BITS/8-1:0]                dma_wstrb_i,
+    input logic                                           dma_wlast_i,
+    input logic                                           dma_wvalid_i,
+    input logic                                           dma_wready_o,
+    input logic      [    DMA_ID_BITS-1:0]                dma_bid_o,
+    input logic      [                1:0]                dma_bresp_o,
+    input logic                                           dma_bvalid_o,
+    input logic                                           dma_bready_i,
+    input logic      [    DMA_ID_BITS-1:0]                dma_arid_i,
+    input logic      [      ADDR_BITS-1:0]                dma_araddr_i,
+    input logic      [                7:0]                dma_arlen_i,
+    input logic      [                2:0]                dma_arsize_i,
+    input logic      [                1:0]                dma_arburst_i,
+    input logic                                           dma_arvalid_i,
+    input logic                                           dma_arready_o,
+    input logic      [    DMA_ID_BITS-1:0]                dma_rid_o,
+    input logic      [  DMA_DATA_BITS-1:0]                dma_rdata_o,
+    input logic      [                1:0]                dma_rresp_o,
+    input logic                                           dma_rlast_o,
+    input logic                                           dma_rvalid_o,
+    input logic                                           dma_rready_i,
+    input logic      [          BANKS-1:0]                req_valid,
+    input req_t      [          BANKS-1:0]                req,
+    input logic      [          BANKS-1:0]                req_ready,
+    input logic      [          BANKS-1:0]                beat_valid,
+    input logic      [          BANKS-1:0][DMA_TAG_W-2:0] beat_idx,
+    input logic      [          BANKS-1:0]                read_done,
+    input logic      [          BANKS-1:0]                write_done,
+    input logic      [          BANKS-1:0][DMA_TAG_W-2:0] done_idx,
+    input logic      [          BANKS-1:0][DMA_TAG_W-2:0] lookup_idx,
+    input logic      [          BANKS-1:0]                lookup_valid,
+    input logic                                           err_valid,
+    input err_kind_e                                      err_kind
 );
   localparam int unsigned AX_W = DMA_ID_BITS + ADDR_BITS + 8 + 3 + 2;
   localparam int unsigned TAGS = 1 << DMA_TAG_W;
@@ -156,6 +159,71 @@ module pyl2_dma_sva
   rlast_on_last_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dma_rvalid_o |-> dma_rlast_o == (r_sent_q + 9'd1 == read_beats_q[read_head_q]));
+
+  // ---------------------------------------------------------------------------
+  // W beat count against AWLEN: a burst whose count differs is logged two cycles after the
+  // beat that shows it (its WLAST before beat AWLEN, or beat AWLEN without WLAST) and gets
+  // B SLVERR; B comes in AW order
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WRITES_OPEN = 16;  // the adapter holds 8 bursts from AW to B
+  localparam int unsigned WRITE_PTR_W = $clog2(WRITES_OPEN);
+
+  logic [DMA_ID_BITS-1:0] write_id_q[WRITES_OPEN];
+  logic [7:0] write_len_q[WRITES_OPEN];
+  logic [WRITES_OPEN-1:0] write_bad_q;  // its W beat count differed from AWLEN+1
+  logic [WRITE_PTR_W-1:0] aw_tail_q;
+  logic [WRITE_PTR_W-1:0] w_head_q;
+  logic [WRITE_PTR_W-1:0] b_head_q;
+  logic [WRITE_PTR_W:0] w_owed_q;  // AW taken, WLAST not yet
+  logic [8:0] w_beats_q;  // beats of the head W burst taken so far
+  logic w_take;
+  logic w_count_error;
+
+  assign w_take = dma_wvalid_i && dma_wready_o;
+  assign w_count_error = w_take && (dma_wlast_i ? (w_beats_q < 9'(write_len_q[w_head_q])) :
+      (w_beats_q == 9'(write_len_q[w_head_q])));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      write_bad_q <= '0;
+      aw_tail_q <= '0;
+      w_head_q <= '0;
+      b_head_q <= '0;
+      w_owed_q <= '0;
+      w_beats_q <= '0;
+    end else begin
+      if (dma_awvalid_i && dma_awready_o) begin
+        write_id_q[aw_tail_q] <= dma_awid_i;
+        write_len_q[aw_tail_q] <= dma_awlen_i;
+        write_bad_q[aw_tail_q] <= 1'b0;
+        aw_tail_q <= aw_tail_q + 1'b1;
+      end
+      w_owed_q <= w_owed_q + (WRITE_PTR_W + 1)'(dma_awvalid_i && dma_awready_o) -
+          (WRITE_PTR_W + 1)'(w_take && dma_wlast_i);
+      if (w_count_error) write_bad_q[w_head_q] <= 1'b1;
+      if (w_take) begin
+        if (dma_wlast_i) begin
+          w_head_q  <= w_head_q + 1'b1;
+          w_beats_q <= '0;
+        end else if (w_beats_q != 9'd256) begin
+          w_beats_q <= w_beats_q + 1'b1;
+        end
+      end
+      if (dma_bvalid_o && dma_bready_i) b_head_q <= b_head_q + 1'b1;
+    end
+  end
+
+  w_only_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_take |-> w_owed_q != '0);
+  b_in_aw_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dma_bvalid_o |-> dma_bid_o == write_id_q[b_head_q]);
+  b_slverr_on_bad_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dma_bvalid_o && write_bad_q[b_head_q] |-> dma_bresp_o == 2'b10);
+  bad_count_logged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_count_error |-> ##2 err_valid && err_kind == ERR_PROTOCOL);
 
   // ---------------------------------------------------------------------------
   // Bank requests and tag life
@@ -270,5 +338,7 @@ bind pyl2_dma pyl2_dma_sva u_dma_sva (
     .write_done(write_done),
     .done_idx(done_idx),
     .lookup_idx(lookup_idx),
-    .lookup_valid(lookup_valid)
+    .lookup_valid(lookup_valid),
+    .err_valid(err_o.valid),
+    .err_kind(err_o.kind)
 );
