@@ -1,6 +1,7 @@
 // Unit testbench for the I/O adapter: an AXI4 master with a golden byte memory, and a
 // bank model per bank serving line operations with random latency, beat order and
-// errors. Expected values come from the AXI4 address rules and the port specification.
+// errors, and W beat counts that differ from AWLEN+1. Expected values come from the AXI4
+// address rules and the port specification.
 
 module tb_dma;
   import pyl2_pkg::*;
@@ -246,46 +247,63 @@ module tb_dma;
   int unsigned refused_sent;
   int unsigned refused_logged;
   int unsigned expected_ops;  // one line operation per line a legal burst touches
+  longint unsigned logged_lines[$];  // line of every error report, in order
+  longint unsigned count_errors_expected[$];  // AWADDR line of each burst with a wrong W count
 
-  function automatic int unsigned lines_touched(input ax_t b);
+  // Interface specification, DMA port, W beat count: the burst's data is beats 0..AWLEN up to
+  // an early WLAST; the beats after AWLEN are dropped
+  function automatic int unsigned beats_taken(input ax_t b, input int unsigned sent);
+    return (sent < b.len + 1) ? sent : b.len + 1;
+  endfunction
+
+  function automatic int unsigned lines_touched(input ax_t b, input int unsigned beats = 0);
     bit seen[longint unsigned];
     longint unsigned addr;
     int unsigned lower;
     int unsigned upper;
-    for (int unsigned n = 0; n <= b.len; n++) begin
+    int unsigned last = (beats == 0) ? b.len : beats - 1;
+    for (int unsigned n = 0; n <= last; n++) begin
       ref_beat(b, n, addr, lower, upper);
       seen[addr>>OFFSET_BITS] = 1;
     end
     return seen.num();
   endfunction
 
-  function automatic void queue_write(input ax_t b, input bit random_strobes);
+  // sent: W beats sent, WLAST on the last (0: AWLEN+1)
+  function automatic void queue_write(input ax_t b, input bit random_strobes,
+                                      input int unsigned sent = 0);
     bit refused = ref_refused(b);
     bit failed = 0;
+    bit bad_count;
+    int unsigned taken;
     longint unsigned addr;
     int unsigned lower;
     int unsigned upper;
     w_beat_t beat;
+    if (sent == 0) sent = b.len + 1;
+    bad_count = (sent != b.len + 1);
+    taken = beats_taken(b, sent);
     aw_queue.push_back(b);
-    for (int unsigned n = 0; n <= b.len; n++) begin
-      ref_beat(b, n, addr, lower, upper);
+    for (int unsigned n = 0; n < sent; n++) begin
+      ref_beat(b, (n <= b.len) ? n : b.len, addr, lower, upper);
       beat.data = {$urandom, $urandom, $urandom, $urandom};
       beat.strb = '0;
       for (int unsigned lane = lower; lane <= upper; lane++) begin
         beat.strb[lane] = random_strobes ? 1'($urandom) : 1'b1;
       end
-      beat.last = (n == b.len);
+      beat.last = (n == sent - 1);
       w_queue.push_back(beat);
-      if (refused) continue;
+      if (refused || n >= taken) continue;
       for (int unsigned lane = 0; lane < BUS_BYTES; lane++) begin
         longint unsigned byte_addr = (addr / BUS_BYTES) * BUS_BYTES + lane;
         if (write_fails.exists(byte_addr >> OFFSET_BITS)) failed = 1;
         else if (beat.strb[lane]) golden[byte_addr] = beat.data[lane*8+:8];
       end
     end
-    b_expect[b.id].push_back((refused || failed) ? 2'b10 : 2'b00);
+    b_expect[b.id].push_back((refused || failed || bad_count) ? 2'b10 : 2'b00);
     if (refused) refused_sent++;
-    else expected_ops += lines_touched(b);
+    else expected_ops += lines_touched(b, taken);
+    if (bad_count) count_errors_expected.push_back(b.addr >> OFFSET_BITS);
   endfunction
 
   function automatic void queue_read(input ax_t b);
@@ -485,6 +503,7 @@ module tb_dma;
         $display("[%0t] R id %0d resp %0d last %0d", $time, rid, rresp, rlast);
       if (err.valid) begin
         refused_logged++;
+        logged_lines.push_back(longint'(err.line));
         if (err.kind != ERR_PROTOCOL) fail($sformatf("error report kind %0d", err.kind));
       end
     end
@@ -773,6 +792,140 @@ module tb_dma;
     wait_idle();
   endtask
 
+  // W beat counts other than AWLEN+1: every such burst is logged once with its AWADDR line,
+  // in W order, and nothing else is logged
+  task automatic check_count_logs(input int unsigned logged_before);
+    longint unsigned got[$];
+    for (int unsigned i = logged_before; i < logged_lines.size(); i++)
+      got.push_back(logged_lines[i]);
+    if (got.size() != count_errors_expected.size()) begin
+      fail($sformatf("%0d error reports, expected %0d", got.size(), count_errors_expected.size()));
+    end else begin
+      foreach (got[i]) begin
+        if (got[i] != count_errors_expected[i])
+          fail($sformatf(
+               "report %0d: line %h, expected AWADDR line %h", i, got[i], count_errors_expected[i]
+               ));
+      end
+    end
+    count_errors_expected.delete();
+    checked();
+  endtask
+
+  // Known data over a region, so that a stray write shows in the reads after it
+  task automatic fill_region(input longint unsigned base, input int unsigned lines);
+    for (int unsigned l = 0; l < lines; l += 4)
+      queue_write(make_burst(1, base + l * 64, 15, 4, 1), 0);
+    wait_idle();
+  endtask
+
+  task automatic read_region(input longint unsigned base, input int unsigned lines);
+    for (int unsigned l = 0; l < lines; l += 4) queue_read(make_burst(6, base + l * 64, 15, 4, 1));
+    wait_idle();
+  endtask
+
+  // WLAST before beat AWLEN: INCR, FIXED, on beat 0, and WRAPs that end before they come back
+  // to their first line (at the beat that leaves it, and later); the next burst is whole
+  task automatic test_wlast_early();
+    longint unsigned base = BASE + 16384;
+    int unsigned logged_before;
+    add_test("wlast_early");
+    fill_region(base, 16);
+    logged_before = logged_lines.size();
+    queue_write(make_burst(1, base + 8, 11, 4, 1), 1, 5);  // lines 0 and 1 of 0 to 2
+    queue_write(make_burst(2, base + 128, 0, 4, 1), 0);  // whole, into line 2 right behind it
+    queue_write(make_burst(3, base + 192, 5, 2, 0), 0, 2);  // FIXED
+    queue_write(make_burst(4, base + 256, 3, 4, 1), 0, 1);  // WLAST on beat 0
+    // WRAPs over four lines from inside a line: WLAST on the beat that leaves the first line,
+    // two beats later with the first line held, then one beat short, back in the first line
+    queue_write(make_burst(5, base + 512 + 80, 15, 4, 2), 0, 4);
+    queue_write(make_burst(6, base + 768 + 80, 15, 4, 2), 1, 6);
+    queue_write(make_burst(7, base + 768 + 16, 3, 4, 1), 0);  // the held line again, after it
+    queue_write(make_burst(8, base + 512 + 48, 15, 4, 2), 0, 15);
+    wait_idle();
+    check_count_logs(logged_before);
+    read_region(base, 16);
+  endtask
+
+  // Beats past AWLEN: dropped up to WLAST, B after that WLAST; refused bursts too (logged twice)
+  task automatic test_wlast_late();
+    longint unsigned base = BASE + 20480;
+    int unsigned logged_before;
+    add_test("wlast_late");
+    fill_region(base, 16);
+    logged_before = logged_lines.size();
+    queue_write(make_burst(1, base, 3, 4, 1), 1, 8);  // four beats that would land in line 1
+    queue_write(make_burst(1, base + 64 + 32, 1, 4, 1), 0);  // same ID, right behind it
+    queue_write(make_burst(2, base + 192 + 4, 2, 2, 0), 0, 40);  // FIXED, 37 beats too many
+    queue_write(make_burst(3, base + 256 + 48, 7, 4, 2), 1, 9);  // WRAP, one too many
+    queue_write(make_burst(4, base + 512 + 60, 0, 2, 1), 0, 2);  // one beat, into line 9 next
+    wait_idle();
+    check_count_logs(logged_before);
+    read_region(base, 16);
+    // a refused burst with a wrong count: its own report and the count's
+    logged_before = logged_lines.size();
+    queue_write(make_burst(5, base + 640, 2, 4, 3), 0, 5);
+    wait_idle();
+    if (logged_lines.size() - logged_before != 2)
+      fail($sformatf(
+           "refused burst with a wrong count: %0d reports, expected 2",
+           logged_lines.size() - logged_before
+           ));
+    count_errors_expected.delete();
+    checked();
+  endtask
+
+  // No WLAST on a burst's last beat: the next AW's beats are dropped as its excess up to their
+  // WLAST, so that burst waits for beats of its own and gets them from the next ones sent
+  task automatic test_wlast_missing();
+    longint unsigned base = BASE + 24576;
+    int unsigned logged_before;
+    ax_t first;
+    ax_t second;
+    add_test("wlast_missing");
+    fill_region(base, 16);
+    logged_before = logged_lines.size();
+    first = make_burst(1, base + 64, 3, 4, 1);  // line 1; line 2 follows in memory
+    second = make_burst(2, base + 512, 7, 4, 1);  // lines 8 and 9
+    // W of the first without WLAST, then the second's eight beats (WLAST on the last) that
+    // the port takes as the first's excess
+    queue_write(first, 1, 12);
+    // the second burst's AW, then its W sent again
+    queue_write(second, 1);
+    wait_idle();
+    check_count_logs(logged_before);
+    read_region(base, 16);
+    // the same on the lines right behind, with a burst of another ID in between waiting
+    logged_before = logged_lines.size();
+    queue_write(make_burst(3, base + 128 + 16, 2, 4, 1), 0, 3 + 4);
+    queue_write(make_burst(3, base + 192, 3, 4, 1), 1);
+    queue_write(make_burst(4, base + 768, 15, 4, 1), 1);
+    wait_idle();
+    check_count_logs(logged_before);
+    read_region(base, 16);
+  endtask
+
+  // Random bursts, a third with early WLAST and a third with beats past AWLEN, beside reads
+  task automatic test_wlast_random();
+    int unsigned logged_before;
+    add_test("wlast_random");
+    fill_region(BASE + 32768, 64);
+    for (int unsigned r = 0; r < 4; r++) begin
+      logged_before = logged_lines.size();
+      for (int unsigned i = 0; i < 30; i++) begin
+        ax_t b = random_burst(BASE + 32768, 4096, 0);
+        int unsigned pick = $urandom % 3;
+        int unsigned sent = b.len + 1;
+        if (pick == 1 && b.len > 0) sent = 1 + $urandom % b.len;
+        else if (pick == 2) sent = b.len + 2 + $urandom % 8;
+        queue_write(b, $urandom % 2, sent);
+      end
+      wait_idle();
+      check_count_logs(logged_before);
+      read_region(BASE + 32768, 64);
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     string only;
@@ -798,6 +951,10 @@ module tb_dma;
     if (only == "" || only == "errors") test_error_responses();
     if (only == "" || only == "slow_bank") test_slow_bank();
     if (only == "" || only == "long") test_long();
+    if (only == "" || only == "wlast_early") test_wlast_early();
+    if (only == "" || only == "wlast_late") test_wlast_late();
+    if (only == "" || only == "wlast_missing") test_wlast_missing();
+    if (only == "" || only == "wlast_random") test_wlast_random();
 
     passed = 0;
     failed = 0;
