@@ -93,7 +93,7 @@ module tb_dma
   function automatic void add_write(input dma_cmd_t c);
     rop_t per_line[u64];
     rop_ids[c.opid] = {};
-    for (int i = 0; i <= int'(c.len); i++) begin
+    for (int i = 0; i < dma_w_taken(c); i++) begin
       u64 a = beat_addr(c, i);
       logic [15:0] strb = beat_strb(c, i);
       logic [127:0] d = beat_data(c, i);
@@ -142,7 +142,7 @@ module tb_dma
   // errors the test made (dma_parity_lines).
   function automatic logic [1:0] expected_bresp(input dma_cmd_t c, input longint issued);
     u64 lines[$];
-    if (!dma_legal(c)) return RESP_SLVERR;
+    if (!dma_legal(c) || dma_w_sent(c) != int'(c.len) + 1) return RESP_SLVERR;
     dma_lines(c, lines);
     foreach (lines[i]) if (mem_b_error_since(lines[i], issued) || dma_parity_lines.exists(lines[i])) return RESP_SLVERR;
     return RESP_OKAY;
@@ -308,7 +308,7 @@ module tb_dma
         w_pending.push_back(t);
       end
       if (wvalid && wready) begin
-        if (w_beat == int'(w_pending[0].cmd.len)) begin
+        if (w_beat == dma_w_sent(w_pending[0].cmd) - 1) begin
           void'(w_pending.pop_front());
           w_beat = 0;
         end else w_beat++;
@@ -398,7 +398,7 @@ module tb_dma
           wvalid <= 1'b1;
           wdata <= beat_data(w_pending[0].cmd, w_beat);
           wstrb <= beat_strb(w_pending[0].cmd, w_beat);
-          wlast <= w_beat == int'(w_pending[0].cmd.len);
+          wlast <= w_beat == dma_w_sent(w_pending[0].cmd) - 1;
         end else wvalid <= 1'b0;
       end
       rready <= $urandom_range(99) < dma_rready_pct;

@@ -809,6 +809,7 @@ package tb_pkg;
     logic lock;  // AxLOCK: exclusive, done as a normal access
     logic [3:0] cache_flip;  // XORed into the usual AxCACHE 4'b0011 (ignored by the port)
     logic [2:0] prot;
+    int w_beats;  // beats sent on W, WLAST on the last; 0: AWLEN+1 (a test of wrong counts)
     int opid;
   } dma_cmd_t;
   dma_cmd_t dma_q[$];
@@ -872,6 +873,16 @@ package tb_pkg;
     if (c.burst == 2'b00) return beats <= 16;
     if (c.burst == 2'b10) return (beats == 2 || beats == 4 || beats == 8 || beats == 16) && (c.addr % nbytes) == 0;
     return ((c.addr & ~(nbytes - 1)) >> 12) == (((c.addr & ~(nbytes - 1)) + u64'(beats) * nbytes - 1) >> 12);
+  endfunction
+
+  // W beats a command sends, and the beats whose data the port takes (interface specification,
+  // DMA port: W beat count): up to an early WLAST, never past beat AWLEN
+  function automatic int dma_w_sent(input dma_cmd_t c);
+    return (c.w_beats > 0) ? c.w_beats : int'(c.len) + 1;
+  endfunction
+
+  function automatic int dma_w_taken(input dma_cmd_t c);
+    return (dma_w_sent(c) < int'(c.len) + 1) ? dma_w_sent(c) : int'(c.len) + 1;
   endfunction
 
   // Lines a burst touches

@@ -1,7 +1,8 @@
 // DMA port tests (interface specification, DMA port): hits and misses, narrow, unaligned, WRAP
 // and FIXED bursts with strobes, per-ID order, L1-dirty lines, a partial write miss met by an
 // acquire, refused bursts, error responses, poison under partial writes, random DMA traffic
-// beside the clients, and a stream of DMA hits while clients miss.
+// beside the clients, a stream of DMA hits while clients miss, and W beat counts other than
+// AWLEN+1.
 
 localparam int DMA_FIXED = 0, DMA_INCR = 1, DMA_WRAP = 2;
 localparam int CNT_HITS = 0, CNT_MISSES = 1, CNT_WRITEBACKS = 2, CNT_PROBES = 3;
@@ -1126,6 +1127,84 @@ task t_dma_hit_stream();
   end_check();
 endtask
 
+// ---------------------------------------------------------------------------------------
+// dma_wlast_error: W beat counts other than AWLEN+1 (interface specification, DMA port, W beat
+// count). Beats past AWLEN are dropped and an early WLAST writes only the beats received; both
+// bursts get B SLVERR and a DMA protocol error with the burst's AWADDR line; the lines beside
+// them (one held Modified by an L1) keep their data, and the next burst's beats are its own.
+// ---------------------------------------------------------------------------------------
+task t_dma_wlast_error();
+  u64 base = any_line(1408);  // page-aligned: eight lines in one 4 KiB page
+  dma_cmd_t c, early_taken;
+  int fill_id, late_id, early_id, after_id, read_id;
+  logic [31:0] writes0, writes1, lo, hi;
+  line_data_t exp[u64];
+  u64 lines[$];
+  fill_id = dma_push(1, 1, base << 6, 32, 4, DMA_INCR, 201);
+  dma_wait(fill_id, "fill");
+  dma_expect_resp(fill_id, RESP_OKAY, "fill");
+  store(0, base + 1, 8, 64'hC0DE_0000_0000_0001);
+  wait_all_idle();
+  tick(100);
+  elog_clear_all();
+  for (int k = 0; k < 8; k++) lines.push_back(base + u64'(k));
+  gold_lines(lines, exp);
+  counter_read(CNT_DMA_WRITES, writes0);
+  // late: AWLEN 3 in line 0, eight beats sent; beats 4..7 would land in line 1
+  c = '0;
+  c.write = 1'b1;
+  c.id = 4'd2;
+  c.addr = base << 6;
+  c.len = 8'd3;
+  c.size = 3'd4;
+  c.burst = 2'(DMA_INCR);
+  c.data_seed = 202;
+  c.w_beats = 8;
+  late_id = dma_push_cmd(c);
+  exp[base] = dma_merge(exp[base], base, c);
+  // early: AWLEN 7 over lines 2 and 3, WLAST on beat 2; line 3 keeps its data
+  c.id = 4'd3;
+  c.addr = (base + 2) << 6;
+  c.len = 8'd7;
+  c.data_seed = 203;
+  c.w_beats = 3;
+  early_id = dma_push_cmd(c);
+  early_taken = c;
+  early_taken.len = 8'd2;
+  exp[base+2] = dma_merge(exp[base+2], base + 2, early_taken);
+  // a whole burst after them, same ID as the late one
+  after_id = dma_push(1, 2, ((base + 4) << 6) + 8, 4, 4, DMA_INCR, 204);
+  exp[base+4] = dma_merge(exp[base+4], base + 4, dma_cmds[after_id]);
+  for (int k = 0; k < 2; k++) begin
+    err_rec_t e = err_rec(ERRK_PROTOCOL, -1, -1, -1, 1'b0, 0);
+    e.source = 3;  // DMA port
+    elog_add(e);
+  end
+  dma_wait(late_id, "late WLAST");
+  dma_wait(early_id, "early WLAST");
+  dma_wait(after_id, "burst after them");
+  dma_expect_resp(late_id, RESP_SLVERR, "late WLAST");
+  dma_expect_resp(early_id, RESP_SLVERR, "early WLAST");
+  dma_expect_resp(after_id, RESP_OKAY, "burst after them");
+  tick(30);
+  counter_read(CNT_DMA_WRITES, writes1);
+  if (writes1 - writes0 != 3)
+    tb_error($sformatf("DMA_WRITES counted %0d line operations, expected 3 (lines 0, 2 and 4)", writes1 - writes0));
+  if (holder_state(base + 1, 0) != ST_M) tb_error("the L1 lost its M copy of the line after the late burst");
+  elog_wait();
+  elog_check("W beat count errors");
+  apb_read_ok(12'h0A8, lo, "ERR_UE_ADDR_LO");
+  apb_read_ok(12'h0AC, hi, "ERR_UE_ADDR_HI");
+  if ({hi, lo} != 64'(base << 6))
+    tb_error($sformatf("ERR_UE_ADDR %h, expected the late burst's AWADDR line %h", {hi, lo}, base << 6));
+  exp[base+1] = gold_get(base + 1).data;  // the L1's store, seen by the read after a ProbeS
+  read_id = dma_push(0, 5, base << 6, 32, 4, DMA_INCR);
+  dma_wait(read_id, "read back");
+  dma_expect_resp(read_id, RESP_OKAY, "read back");
+  dma_check_read(read_id, exp, "read back");
+  end_check();
+endtask
+
 task run_dma_test(input string name, output logic found);
   found = 1'b1;
   case (name)
@@ -1145,6 +1224,7 @@ task run_dma_test(input string name, output logic found);
     "dma_write_miss_error": t_dma_write_miss_error();
     "dma_partial_poison": t_dma_partial_poison();
     "dma_hit_stream": t_dma_hit_stream();
+    "dma_wlast_error": t_dma_wlast_error();
     default: found = 1'b0;
   endcase
 endtask
