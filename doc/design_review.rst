@@ -563,7 +563,7 @@ RTL with the rule they check removed, and failed there.
        prefetch's eviction removed)
    * - P5
      - A DMA write miss that met writeback entry e waits for e by index
-       (``pyl2_mshr_dma.sv`` 101, 223, 242): when e frees on its B, e is
+       (``pyl2_mshr_dma.sv`` 101, 223, 244): when e frees on its B, e is
        not live for one cycle only, and e, as the lowest free entry, can be
        reserved by the next VICTIM pass (``pyl2_evict.sv`` 153-157). If the
        AW register is busy in that one cycle (another write miss's AW
@@ -571,12 +571,15 @@ RTL with the rule they check removed, and failed there.
        victim's B, and again each time the coincidence repeats. No data is
        harmed; the wait has no bound.
      - minor
-     - Proposed, not taken: clear the wait when the entry frees
-       (``wb_live`` low), or wait on the line (the entry's line against the
-       request's) (known issue ``dma-wb-wait``).
-     - no test: the one-cycle coincidence cannot be set up from the ports,
-       and the bank bench and the formal bank harness tie the DMA port off
-       (known issue ``dma-bank-bench``)
+     - Fixed: the wait ends in the cycle after its entry is first seen
+       free (``pyl2_mshr_dma.sv`` 227). An entry frees only after its B, and
+       a reservation takes only an entry that is not live, so every
+       occupant change has such a cycle and the write never goes ahead of
+       its line's writeback.
+     - unit: ``dma_wait_reuse`` (dv/unit/mshr; default, min, odd; failed on
+       the RTL before the fix: no AW within 200 cycles of the port opening,
+       bound 20); checkers ``dma_wait_ends_when_entry_frees`` and
+       ``dma_wait_starts_on_live_entry`` (``pyl2_mshr_dma_sva``)
    * - P6
      - The interface specification (section 3.6, secondary misses) lists
        no waiter condition for an adopt, and its rule "once a request waits
@@ -616,6 +619,29 @@ RTL with the rule they check removed, and failed there.
        carries the mark on its replay (``work_t.missed``); that pass raises
        no hit or PF_USEFUL event.
      - top: ``atomic_counted_once`` (failed; passes on min and default)
+   * - P9
+     - A DMA write whose W beat count is not AWLEN+1 (found by reading,
+       then run on the RTL before the fix). Late: INCR AWLEN 3 at line L
+       with eight W beats; the adapter wrote beats 4 to 7 into line L+1
+       (min, seed 29120, ``dma_wlast_error``: the L1's Modified copy of L+1
+       probed away and overwritten, B OKAY, nothing logged). Early: WLAST
+       on beat 2 of AWLEN 7 got B OKAY with five beats unwritten. Early on
+       a WRAP that started inside a line and had not come back to it: the
+       first line's buffer was never sent and stayed held, so B came
+       without that line and a later burst to the line reopened the stale
+       buffer.
+     - major
+     - Fixed: W beats are counted against AWLEN. The data ends at beat
+       AWLEN or at an earlier WLAST; beats past AWLEN are taken and dropped
+       up to WLAST. B is SLVERR and waits for the WLAST; ERR_PROTOCOL is
+       logged (source DMA port, the burst's AWADDR line), registered, with
+       AW held for the cycle it goes out. A held first line is sent after
+       the last one, W waiting meanwhile.
+     - unit: ``wlast_early``, ``wlast_late``, ``wlast_missing``,
+       ``wlast_random`` (dv/unit/dma, seven configurations); top:
+       ``dma_wlast_error`` (all builds); checkers ``b_slverr_on_bad_count``,
+       ``bad_count_logged``, ``b_in_aw_order``, ``w_only_after_aw``,
+       ``b_after_wlast``
 
 Checked without a finding (by reading where no test is named):
 

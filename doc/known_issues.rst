@@ -238,8 +238,7 @@ Missed targets and unfinished checks
 - ``release``: release 1.0 is not claimed. ``make synth`` runs on this RTL
   but misses setup by 382.2 ps (``synth``); ``make pnr`` passes for cmo, pf,
   csr, mem, tagdir, evict and dma_issue, fails for pipe and has not finished
-  for data and the other parts of mshr and fabric (``pnr``); a DMA write
-  miss's wait on a writeback entry has no bound (``dma-wb-wait``);
+  for data and the other parts of mshr and fabric (``pnr``);
   completion of every acquire is not proved and the protocol model's full
   configuration has not run to completion. The gate-level test passes on
   this RTL (``gatesim``).
@@ -419,10 +418,16 @@ Implementation and test weaknesses
   Modified (it is back-invalidated and written back) and inserts the
   prefetched line as most recently used (design review P4; legal,
   ``pf_victim_in_l1`` passes with data checked).
-- ``dma-wb-wait``: a DMA write miss waits on a writeback entry by index and
-  can end up waiting for an unrelated victim that reuses the entry (design
-  review P5): no data harm, but the wait has no bound, as the one-cycle
-  coincidence can repeat. No test: it cannot be set up from the ports.
+- ``dma-wlast``: a W burst whose beat count is not AWLEN+1 gets B SLVERR
+  and a DMA protocol error (interface specification, DMA port). AXI4 W
+  carries no ID, so a missing WLAST takes the next bursts' beats as its
+  excess up to the next WLAST, and the burst behind waits for beats of its
+  own. After a count error AWREADY is low for one cycle, and a refused burst
+  with a wrong count logs two errors. The top-level ``dma_wlast_error``
+  covers INCR late and early only; FIXED, WRAP, missing WLAST and random
+  wrong counts are covered by the unit bench only (``wlast_early``,
+  ``wlast_late``, ``wlast_missing``, ``wlast_random``). The added logic has
+  not been laid out (``pnr``: dma_write).
 - ``prefetch-client``: a prefetch uses the partition mask of the client that
   trained its stream and names that client in a prefetch fill's error log,
   while the interface calls a prefetch a miss with no client (design review
@@ -456,7 +461,10 @@ Implementation and test weaknesses
   the merge rules of the fill-queue and MSHR checkers other than
   ``one_memory_read_per_line``, ``joined_mshr_owed_one_grant``,
   ``joins_only_under_an_s_lead`` and ``fill_sharers_cover_requesters``, the
-  maintenance engine's row rules, the memory R, port, lane and one-burst
+  maintenance engine's row rules, ``dma_wait_starts_on_live_entry``
+  (``pyl2_mshr_dma_sva``; ``dma_wait_ends_when_entry_frees`` fired on the
+  RTL before the fix of design review P5, MSHR bench, min, run on a copy),
+  the memory R, port, lane and one-burst
   rules, the A/C/E and DMA handshakes, the FIFO valid/ready rules. Since
   then sixteen more faults are caught by their named check
   (Deliberate test bugs for the bound checkers), each run alone:

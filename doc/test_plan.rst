@@ -174,6 +174,21 @@ poisoned.
        write of it writes memory only after the victim's B, merged over it
      - ``dma_wb_race``
      - pass on all seven builds
+   * - A write burst whose W beat count is not AWLEN+1: a late WLAST (INCR,
+       eight beats for AWLEN 3) and an early one, then a whole burst of the
+       same ID: B SLVERR, SLVERR, OKAY, a DMA protocol error logged with the
+       burst's line, nothing written outside each burst's range (the
+       neighbouring line's Modified L1 copy kept)
+     - ``dma_wlast_error``; unit: ``wlast_early``, ``wlast_late``,
+       ``wlast_missing``, ``wlast_random`` (dv/unit/dma)
+     - failed on the RTL before the fix (min, seed 29120: BRESP OKAY, line
+       L+1 overwritten); passes on min, odd and pnr
+   * - MSHR bench: a DMA write miss waits for its line's writeback entry;
+       that entry's B frees it while the AW register is held at a closed
+       port and a waiting victim takes the entry at once; once the port
+       opens the write goes within 20 cycles, after its line's B
+     - ``dma_wait_reuse`` (dv/unit/mshr)
+     - failed on the RTL before the fix; passes on min, odd and default
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with
