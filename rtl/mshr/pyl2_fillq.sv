@@ -176,7 +176,12 @@ module pyl2_fillq
   fill_id_t     [  LANES-1:0]              alloc_id;
   logic         [  LANES-1:0]              accept;
   logic         [  LANES-1:0]              lane_last;
+  logic         [  LANES-1:0]              lane_prelast;  // the beat leaves one to come
   logic         [ENTRIES-1:0]              last_in;  // the entry's last beat arrives now
+  // per MSHR: its fill has all but its last beat in. One read per MSHR is in flight and
+  // every beat is taken (credits), so this, read by the R tag, marks the last beat
+  // without the entry compares
+  logic         [  MSHRS-1:0]              next_last_q;
 
   always_comb begin
     for (int l = 0; l < MEM_PORTS; l++) begin
@@ -231,14 +236,17 @@ module pyl2_fillq
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       lane_last[l] = 1'b0;
+      if (next_last_q[lane_tag[l]]) lane_last[l] = 1'b1;
+      lane_prelast[l] = 1'b0;
       for (int f = 0; f < ENTRIES; f++) begin
-        if (cont_hit[l][f] && (beats_q[f] == COUNT_W'(BEATS - 1))) lane_last[l] = 1'b1;
+        if (cont_hit[l][f] && (beats_q[f] == COUNT_W'(BEATS - 2))) lane_prelast[l] = 1'b1;
       end
     end
     last_beat_o = '0;
     last_in = '0;
     for (int l = 0; l < LANES; l++) begin
-      if (accept[l] && lane_last[l]) last_beat_o[lane_tag[l]] = 1'b1;
+      // a valid beat is always taken (credits), so no accept here: off the R timing path
+      if (lane_valid[l] && lane_last[l]) last_beat_o[lane_tag[l]] = 1'b1;
       for (int f = 0; f < ENTRIES; f++) begin
         if (accept[l] && cont_hit[l][f] && (beats_q[f] == COUNT_W'(BEATS - 1))) last_in[f] = 1'b1;
       end
@@ -401,6 +409,7 @@ module pyl2_fillq
       sharers_q <= '0;
       members_q <= '0;
       owner_q <= '0;
+      next_last_q <= '0;
     end else begin
       for (int f = 0; f < ENTRIES; f++) begin
         if (free_onehot[f]) live_q[f] <= 1'b0;
@@ -450,6 +459,9 @@ module pyl2_fillq
         end
       end
       for (int l = 0; l < LANES; l++) begin
+        // BEATS-1 beats in: after a first beat only when BEATS is 2, else after the beat
+        // that found BEATS-2 in
+        if (accept[l]) next_last_q[lane_tag[l]] <= got[l] ? (BEATS == 2) : lane_prelast[l];
         for (int f = 0; f < ENTRIES; f++) begin
           if (accept[l] && cont_hit[l][f]) begin
             beats_q[f] <= beats_q[f] + 1'b1;

@@ -1,6 +1,6 @@
-// Bound checker for pyl2_fillq: fill credits account for every entry, a read
-// starts only with a credit, and so memory R and the forward lane are never held off;
-// merged grants: one per joined MSHR, S only, and the FILL pass's sharers cover them.
+// Bound checker for pyl2_fillq: credits account for every entry, a read starts only with one,
+// so memory R and the forward lane are never held off; the per-MSHR last-beat bit matches the
+// entry's count; merged grants: one per joined MSHR, S only, the FILL pass's sharers cover them.
 
 module pyl2_fillq_sva
   import pyl2_pkg::*;
@@ -20,6 +20,12 @@ module pyl2_fillq_sva
     input logic [      MEM_PORTS-1:0] r_ready,
     input logic                       fwd_valid,
     input logic                       fwd_ready,
+
+    // last beat: the per-MSHR bit read by the lane's tag, and the entries' counts
+    input logic [LANES-1:0]                      lane_valid,
+    input logic [LANES-1:0]                      lane_last,
+    input logic [LANES-1:0][          FILLQ-1:0] cont_hit,
+    input logic [FILLQ-1:0][$clog2(BEATS+1)-1:0] beats,
 
     // merged grants
     input logic         [FILLQ-1:0]            grant,
@@ -82,6 +88,22 @@ module pyl2_fillq_sva
   end
   forward_never_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid |-> fwd_ready);
+
+  // last_beat_o uses lane_last with no entry compare and no accept: it is right while the
+  // two rules above and this one hold
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    logic last_by_count;
+    always_comb begin
+      last_by_count = 1'b0;
+      for (int f = 0; f < FILLQ; f++) begin
+        if (cont_hit[l][f] && (beats[f] == BEAT_COUNT_W'(BEATS - 1))) last_by_count = 1'b1;
+      end
+    end
+    lane_last_by_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lane_valid[l] |-> (lane_last[l] == last_by_count));
+  end
 
   // ---------------------------------------------------------------------------
   // merged grants
@@ -189,6 +211,10 @@ bind pyl2_fillq pyl2_fillq_sva u_fillq_sva (
     .r_ready(r_ready_o),
     .fwd_valid(fwd_valid_i),
     .fwd_ready(fwd_ready_o),
+    .lane_valid(lane_valid),
+    .lane_last(lane_last),
+    .cont_hit(cont_hit),
+    .beats(beats_q),
     .grant(grant_q),
     .members(members_q),
     .lead_cap(lead_cap_q),
