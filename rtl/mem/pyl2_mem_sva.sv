@@ -1,8 +1,8 @@
 // Bound checker for pyl2_mem: AXI4 master rules on both memory ports (stable
 // handshakes, one INCR line burst on the line's port, WLAST on beat BEATS, no ID
 // reuse while outstanding, one burst per line over both ports), the slave rules it
-// relies on (stable R, every R and B has an outstanding ID, RLAST on beat BEATS),
-// and R beats held for their bank until taken.
+// relies on (stable R, every R and B has an outstanding ID), and R beats held for
+// their bank until taken. RLAST faults are handled and checked in pyl2_mem_rd_sva.
 
 module pyl2_mem_sva
   import pyl2_pkg::*;
@@ -74,7 +74,6 @@ module pyl2_mem_sva
     logic [IDS-1:0] rd_outstanding_q;
     logic [IDS-1:0] wr_outstanding_q;
     beat_t w_beat_q;
-    beat_t r_beat_q[IDS];
 
     assign ar_fire = mem_arvalid_o[p] && mem_arready_i[p];
     assign aw_fire = mem_awvalid_o[p] && mem_awready_i[p];
@@ -172,14 +171,6 @@ module pyl2_mem_sva
       if (aw_fire) wr_line_q[p][mem_awid_o[p]] <= mem_awaddr_o[p][ADDR_BITS-1:OFFSET_BITS];
     end
 
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        for (int unsigned i = 0; i < IDS; i++) r_beat_q[i] <= '0;
-      end else if (r_fire && rd_outstanding_q[mem_rid_i[p]]) begin
-        r_beat_q[mem_rid_i[p]] <= mem_rlast_i[p] ? '0 : r_beat_q[mem_rid_i[p]] + 1'b1;
-      end
-    end
-
     // Master rules
     ar_line_burst :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -213,9 +204,6 @@ module pyl2_mem_sva
     r_id_outstanding :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      r_fire |-> rd_outstanding_q[mem_rid_i[p]]);
-    rlast_on_last_beat :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     r_fire |-> mem_rlast_i[p] == (r_beat_q[mem_rid_i[p]] == beat_t'(BEATS - 1)));
     b_id_outstanding :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      b_fire |-> wr_outstanding_q[mem_bid_i[p]]);
