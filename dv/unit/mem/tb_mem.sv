@@ -1,6 +1,6 @@
 // Unit test of pyl2_mem: bank models issue line reads and writes, an AXI4 memory
 // model per port answers out of order with interleaved beats, random latency,
-// backpressure, errors and poison; the checks come from the interface rules.
+// backpressure, errors, poison and RLAST faults; the checks come from the interface rules.
 
 module tb_mem;
   import pyl2_pkg::*;
@@ -194,6 +194,8 @@ module tb_mem;
   bit inj_r_error[beat_key_t];
   bit inj_r_poison[beat_key_t];
   bit inj_b_error[line_t];
+  int early_end[line_t];  // RLAST came on this beat: the later beats are error beats
+  bit inserting[MEM_PORTS];  // error beats of an early RLAST are due at the bank
 
   function automatic beat_data_t ref_beat(input line_t line, input int beat);
     if (ref_mem.exists(key(line, beat))) return ref_mem[key(line, beat)];
@@ -240,6 +242,8 @@ module tb_mem;
   bit [MEM_PORTS-1:0] hold_r = '0;  // memory sends no R on these ports
   int bank_port_choice[BANKS];  // -1 any port, else the only port the bank uses
   bit inject_unknown = 1'b0;  // memory sends R and B with IDs nothing owns
+  int rlast_fault_pct = 0;  // chance per read burst that the memory puts RLAST on a wrong beat
+  bit rlast_late = 1'b0;  // the fault is a late RLAST (extra beats), else an early one
 
   // ---------------------------------------------------------------------------
   // Bank models
@@ -344,16 +348,28 @@ module tb_mem;
         if (!rec.valid) begin
           fail($sformatf("bank %0d port %0d R beat for idle tag %0d", b, p, r_tag[b][p]));
         end else begin
+          bit padded = early_end.exists(rec.line) && rec.beat > early_end[rec.line];
           if (ref_port(rec.line) != p) fail($sformatf("bank %0d R on wrong port %0d", b, p));
-          if (r_data[b][p] != ref_beat(rec.line, rec.beat)) begin
-            fail($sformatf("bank %0d tag %0d beat %0d data", b, r_tag[b][p], rec.beat));
+          if (padded) begin
+            // data and poison of an error beat are meaningless
+            if (!r_error[b][p])
+              fail($sformatf("beat %0d after an early RLAST not an error", rec.beat));
+          end else begin
+            if (r_data[b][p] != ref_beat(rec.line, rec.beat)) begin
+              fail($sformatf("bank %0d tag %0d beat %0d data", b, r_tag[b][p], rec.beat));
+            end
+            if (r_error[b][p] != inj_r_error[key(rec.line, rec.beat)]) fail("R error flag");
+            if (r_poison[b][p] != inj_r_poison[key(rec.line, rec.beat)]) fail("R poison flag");
           end
-          if (r_error[b][p] != inj_r_error[key(rec.line, rec.beat)]) fail("R error flag");
-          if (r_poison[b][p] != inj_r_poison[key(rec.line, rec.beat)]) fail("R poison flag");
           if (r_last[b][p] != (rec.beat == BEATS - 1)) fail("R last flag");
+          if (early_end.exists(rec.line) && rec.beat == early_end[rec.line]) inserting[p] = 1'b1;
           if (rec.beat == BEATS - 1) begin
             rd_out[b][r_tag[b][p]].valid = 1'b0;
             line_busy.delete(rec.line);
+            if (early_end.exists(rec.line)) begin
+              early_end.delete(rec.line);
+              inserting[p] = 1'b0;
+            end
             reads_done[p]++;
           end else begin
             rd_out[b][r_tag[b][p]].beat = rec.beat + 1;
@@ -437,7 +453,13 @@ module tb_mem;
     line_t line;
     int beat;
     int due;
+    int last_beat;  // the beat sent with RLAST
+    int fault;  // RLAST fault class, -1 for none
   } burst_t;
+
+  // RLAST fault classes: early on beat k (0..BEATS-2), then late by 1..LATE_MAX extra beats
+  localparam int unsigned LATE_MAX = 3;
+  localparam int unsigned FAULT_CLASSES = BEATS - 1 + LATE_MAX;
 
   typedef struct {
     logic [MEM_ID_BITS-1:0] id;
@@ -474,6 +496,13 @@ module tb_mem;
   int unknown_b_reported[MEM_PORTS];
   int r_beats[MEM_PORTS];
   int rready_low_cycles[MEM_PORTS];
+  int next_fault[MEM_PORTS];  // class of the port's next RLAST fault, in turn
+  int faults_sent[MEM_PORTS];
+  int class_sent[FAULT_CLASSES];
+  int class_reused[FAULT_CLASSES];  // the faulty burst's ID was taken again by a later AR
+  int reuse_wait[MEM_PORTS][IDS];  // class of the fault last sent on the ID, -1 none
+  int fault_end_cycle[MEM_PORTS][IDS];
+  int reuse_gap_min;
 
   // RRESP/BRESP 1x (SLVERR, DECERR) is an error; OKAY and EXOKAY are good
   function automatic logic [1:0] pick_resp(input bit error);
@@ -499,12 +528,37 @@ module tb_mem;
   task automatic memory_step(input int p);
     // AR
     if (mem_arvalid_o[p] && mem_arready_i[p]) begin
+      burst_t burst;
       check_burst_fields(p, mem_araddr_o[p], mem_arlen_o[p], mem_arsize_o[p], mem_arburst_o[p],
                          mem_arlock_o[p], mem_arcache_o[p], mem_arprot_o[p], "AR");
       if (rd_id_busy[p][mem_arid_o[p]]) fail("AR reuses an outstanding ID");
       rd_id_busy[p][mem_arid_o[p]] = 1'b1;
-      rd_bursts[p].push_back('{id: mem_arid_o[p], line: line_t'(mem_araddr_o[p] >> OFFSET_BITS),
-                             beat: 0, due: cycle + latency()});
+      if (reuse_wait[p][mem_arid_o[p]] >= 0) begin
+        class_reused[reuse_wait[p][mem_arid_o[p]]]++;
+        if (cycle - fault_end_cycle[p][mem_arid_o[p]] < reuse_gap_min)
+          reuse_gap_min = cycle - fault_end_cycle[p][mem_arid_o[p]];
+        reuse_wait[p][mem_arid_o[p]] = -1;
+      end
+      burst.id = mem_arid_o[p];
+      burst.line = line_t'(mem_araddr_o[p] >> OFFSET_BITS);
+      burst.beat = 0;
+      burst.due = cycle + latency();
+      burst.last_beat = BEATS - 1;
+      burst.fault = -1;
+      if ($urandom_range(99) < rlast_fault_pct) begin
+        if (rlast_late) begin
+          burst.fault = (next_fault[p] % LATE_MAX) + BEATS - 1;
+          burst.last_beat = BEATS + (next_fault[p] % LATE_MAX);
+        end else begin
+          burst.fault = next_fault[p] % (BEATS - 1);
+          burst.last_beat = burst.fault;
+          early_end[burst.line] = burst.fault;
+        end
+        next_fault[p]++;
+        faults_sent[p]++;
+        class_sent[burst.fault]++;
+      end
+      rd_bursts[p].push_back(burst);
       if (rd_bursts[p].size() > rd_outstanding_max[p]) rd_outstanding_max[p] = rd_bursts[p].size();
     end
     // AW
@@ -558,10 +612,16 @@ module tb_mem;
     // R beat handshake, then the next beat (any due burst: beats interleave)
     if (mem_rvalid_i[p] && mem_rready_o[p]) begin
       r_beats[p]++;
+      if (inserting[p]) fail("R taken while error beats are inserted");
       if (!r_spurious[p]) begin
         int sel = r_burst_sel[p];
-        if (rd_bursts[p][sel].beat == BEATS - 1) begin
-          rd_id_busy[p][rd_bursts[p][sel].id] = 1'b0;
+        if (rd_bursts[p][sel].beat == rd_bursts[p][sel].last_beat) begin
+          burst_t done = rd_bursts[p][sel];
+          rd_id_busy[p][done.id] = 1'b0;
+          if (done.fault >= 0) begin
+            reuse_wait[p][done.id] = done.fault;
+            fault_end_cycle[p][done.id] = cycle;
+          end
           rd_bursts[p].delete(sel);
         end else begin
           rd_bursts[p][sel].beat++;
@@ -593,14 +653,18 @@ module tb_mem;
           bit error = ($urandom_range(99) < mem_error_pct);
           bit poison = ($urandom_range(99) < mem_poison_pct);
           r_burst_sel[p] = sel;
-          inj_r_error[key(burst.line, burst.beat)] = error;
-          inj_r_poison[key(burst.line, burst.beat)] = poison;
           mem_rvalid_i[p] <= 1'b1;
           mem_rid_i[p] <= burst.id;
-          mem_rdata_i[p] <= axi_beat(burst.line, burst.beat);
           mem_rresp_i[p] <= pick_resp(error);
-          mem_rlast_i[p] <= (burst.beat == BEATS - 1);
+          mem_rlast_i[p] <= (burst.beat == burst.last_beat);
           mem_ruser_i[p] <= poison;
+          if (burst.beat < BEATS) begin
+            inj_r_error[key(burst.line, burst.beat)]  = error;
+            inj_r_poison[key(burst.line, burst.beat)] = poison;
+            mem_rdata_i[p] <= axi_beat(burst.line, burst.beat);
+          end else begin
+            mem_rdata_i[p] <= {(DATA_BITS / 32) {$urandom}};  // past the line: must not arrive
+          end
         end
       end
     end
@@ -704,6 +768,8 @@ module tb_mem;
     mem_poison_pct = 0;
     hold_r = '0;
     inject_unknown = 1'b0;
+    rlast_fault_pct = 0;
+    rlast_late = 1'b0;
     for (int b = 0; b < BANKS; b++) bank_port_choice[b] = -1;
     reads_issued  = 0;
     writes_issued = 0;
@@ -844,6 +910,77 @@ module tb_mem;
     finish_test(errors_at_start);
   endtask
 
+  // RLAST on a wrong beat (interface, memory ports): every fill still gets BEATS beats,
+  // an early RLAST's missing beats as errors while RREADY is low, a late one's extra beats
+  // are dropped and its ID stays busy until RLAST; each burst is reported once, and the
+  // ID serves the next burst that takes it. Light traffic first (IDs reused at once),
+  // then backpressure, errors and poison.
+  task automatic test_rlast_fault(input bit late);
+    int errors_at_start = errors;
+    int first_class = late ? BEATS - 1 : 0;
+    int classes = late ? LATE_MAX : BEATS - 1;
+    test_name = late ? "late_rlast" : "early_rlast";
+    reset_knobs();
+    for (int p = 0; p < MEM_PORTS; p++) begin
+      next_fault[p] = 0;
+      faults_sent[p] = 0;
+      unknown_r_reported[p] = 0;
+      unknown_b_reported[p] = 0;
+      for (int i = 0; i < IDS; i++) reuse_wait[p][i] = -1;
+    end
+    for (int c = 0; c < FAULT_CLASSES; c++) begin
+      class_sent[c]   = 0;
+      class_reused[c] = 0;
+    end
+    reuse_gap_min = 1 << 30;
+    rlast_late = late;
+    rlast_fault_pct = 30;
+    gen_read_pct = 10;
+    gen_write_pct = 5;
+    mem_min_latency = 2;
+    mem_max_latency = 20;
+    rd_issue_cap = 400;
+    wr_issue_cap = 100;
+    repeat (4000) @(posedge clk_i);
+    gen_read_pct = 40;
+    gen_write_pct = 25;
+    bank_r_ready_pct = 70;
+    bank_w_valid_pct = 70;
+    mem_ready_pct = 60;
+    mem_resp_pct = 70;
+    mem_max_latency = 60;
+    mem_error_pct = 5;
+    mem_poison_pct = 5;
+    rd_issue_cap = 2000;
+    wr_issue_cap = 1000;
+    repeat (10000) @(posedge clk_i);
+    quiet();
+    drain(20000);
+    if (reads_done[0] + reads_done[1] != reads_issued) fail("reads lost");
+    if (writes_done[0] + writes_done[1] != writes_issued) fail("writes lost");
+    for (int p = 0; p < MEM_PORTS; p++) begin
+      if (faults_sent[p] == 0) fail($sformatf("port %0d: no RLAST fault sent", p));
+      if (unknown_r_reported[p] != faults_sent[p]) begin
+        fail($sformatf(
+             "port %0d: %0d RLAST faults sent, %0d reported",
+             p,
+             faults_sent[p],
+             unknown_r_reported[p]
+             ));
+      end
+      if (unknown_b_reported[p] != 0) fail("false write protocol error");
+    end
+    for (int c = first_class; c < first_class + classes; c++) begin
+      if (class_sent[c] == 0 || class_reused[c] == 0) begin
+        fail($sformatf(
+             "fault class %0d: %0d sent, %0d IDs reused", c, class_sent[c], class_reused[c]));
+      end
+    end
+    $display("  %0d reads, %0d RLAST faults, ID reused %0d cycles after the fault at the earliest",
+             reads_issued, faults_sent[0] + faults_sent[1], reuse_gap_min);
+    finish_test(errors_at_start);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -867,6 +1004,8 @@ module tb_mem;
     for (int p = 0; p < MEM_PORTS; p++) begin
       w_cur_beats[p] = 0;
       r_spurious[p]  = 1'b0;
+      inserting[p]   = 1'b0;
+      for (int i = 0; i < IDS; i++) reuse_wait[p][i] = -1;
     end
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
@@ -877,6 +1016,8 @@ module tb_mem;
     // Needs more bank tags on port 0 than the pool has IDs
     if ((BANKS - 1) * TAGS > IDS) test_id_exhaustion();
     test_unknown_ids();
+    test_rlast_fault(1'b0);
+    test_rlast_fault(1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
