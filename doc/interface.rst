@@ -452,8 +452,14 @@ IDs                6 bits from a per-port pool, one per outstanding burst, separ
                    pools for reads and writes; the L2 never relies on same-ID order
 R                  beats of different bursts may interleave; beats of one burst in
                    order with RLAST on beat BEATS-1
+RLAST fault        a line is BEATS beats of its ID by count. Early RLAST: the
+                   missing beats are taken as RRESP errors (section 8), RREADY low
+                   meanwhile, then the ID frees. No RLAST on beat BEATS-1: later
+                   beats are dropped and the ID stays busy until RLAST. Logged once
+                   per burst as a protocol error (source memory port)
 RUSER              1 bit per beat: poison
-RREADY             low only while the target bank's fill queue is full
+RREADY             low only while the target bank's fill queue is full, or while
+                   the missing beats of an early RLAST are inserted
 RRESP              ``1x`` (SLVERR, DECERR) is an error; OKAY and EXOKAY are good
 W                  W bursts in AW order; W may lead AW
 WSTRB              all ones for writebacks; DMA write misses use the merged DMA strobes
@@ -542,7 +548,8 @@ SCRUB_INTERVAL  [15:0]   RW     with SCRUB_EN, scrub also takes one pipe slot ev
 IRQ_*           [0]      W1C    CE: a correctable error was logged
 IRQ_*           [1]      W1C    UE: an uncorrectable data, poison, parity or memory
                                 error was logged
-IRQ_*           [2]      W1C    PROTOCOL: a client or DMA protocol error was logged
+IRQ_*           [2]      W1C    PROTOCOL: a client, DMA or memory-port protocol error
+                                was logged
 IRQ_*           [3]      W1C    CMO_DONE: a maintenance command finished without error
 IRQ_*           [4]      W1C    CMO_ERR: a maintenance command finished with an error
 CMO_CMD         [1:0]    RW     OP: 0 clean, 1 invalidate (discard), 2 flush,
@@ -725,6 +732,8 @@ tag/dir parity error        request denied (Grant, AtomicAck,   --              
                             DMA SLVERR); row left as is
 client protocol error       see below                           --               UE: 6 PROTOCOL    PROTOCOL
 DMA protocol error          SLVERR, no access                   --               UE: 6, source 3   PROTOCOL
+memory protocol error       stray R/B: nothing; early RLAST:    --               UE: 6, source 2   PROTOCOL
+                            missing beats as an RRESP error
 ==========================  ==================================  ===============  ================  ========
 
 Client protocol errors (nothing else changes):
