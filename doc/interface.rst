@@ -732,8 +732,9 @@ tag/dir parity error        request denied (Grant, AtomicAck,   --              
                             DMA SLVERR); row left as is
 client protocol error       see below                           --               UE: 6 PROTOCOL    PROTOCOL
 DMA protocol error          SLVERR, no access                   --               UE: 6, source 3   PROTOCOL
-memory protocol error       stray R/B: nothing; early RLAST:    --               UE: 6, source 2   PROTOCOL
-                            missing beats as an RRESP error
+memory protocol error       stray R/B, late RLAST: nothing;     --               UE: 6, source 2   PROTOCOL
+                            early RLAST: missing beats as an
+                            RRESP error
 ==========================  ==================================  ===============  ================  ========
 
 Client protocol errors (nothing else changes):
