@@ -668,6 +668,10 @@ FILL pass's sharers cover every requester granted or still to be granted.
   pass a beat through in the cycle it arrives while empty; W in
   AW order. No reliance on AXI same-ID order; interleaved R beats are fine.
   An R or B with no outstanding burst is dropped and reported.
+  R beats are counted per ID, so a fill always gets its BEATS beats: an
+  early RLAST's missing beats are inserted as RRESP-error beats while RREADY
+  is low; beats past a late RLAST are dropped and the ID stays busy until
+  RLAST; both are reported as protocol errors.
 - Probe engine (MSHR unit): multicast ProbeS/ProbeI for one line to a sharer
   mask; collects acks (their data already in the array) and reports the new
   directory image to the MSHR.
