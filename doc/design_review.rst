@@ -642,6 +642,23 @@ RTL with the rule they check removed, and failed there.
        ``dma_wlast_error`` (all builds); checkers ``b_slverr_on_bad_count``,
        ``bad_count_logged``, ``b_in_aw_order``, ``w_only_after_aw``,
        ``b_after_wlast``
+   * - P10
+     - An AXI slave sends RLAST on beat k < BEATS-1 (found by reading, then
+       run on the RTL before the fix in the memory unit bench):
+       ``pyl2_mem_rd`` freed the read ID at RLAST while the fill queue waits
+       for BEATS beats, so the fill never completed and its MSHR hung; once
+       the ID was reused, further beats of the burst landed in another
+       read's fill. A late RLAST's extra beat took a fresh fill entry
+       without a credit, and nothing was logged.
+     - critical
+     - Fixed: beats are counted per ID in registered tables; an early RLAST
+       is padded with RRESP-error beats while RREADY is low, then the ID
+       frees; beats past a late RLAST are dropped and the ID stays busy
+       until RLAST; both are logged as PROTOCOL from the memory port
+       (interface specification, memory ports and errors).
+     - unit: ``early_rlast``, ``late_rlast`` (dv/unit/mem; default, max,
+       pnr, odd; both failed on the RTL before the fix); checker
+       ``pyl2_mem_rd_sva``
 
 Checked without a finding (by reading where no test is named):
 

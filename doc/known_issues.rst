@@ -418,6 +418,18 @@ Implementation and test weaknesses
   Modified (it is back-invalidated and written back) and inserts the
   prefetched line as most recently used (design review P4; legal,
   ``pf_victim_in_l1`` passes with data checked).
+- ``rlast-top-untested``: RLAST faults at the memory ports are tested in the
+  memory unit bench only (``early_rlast``, ``late_rlast``, four
+  configurations). No top-level test makes the memory model send one, so
+  what the client and software see for an early RLAST (``corrupt`` GrantData
+  beats, MEM_READ and PROTOCOL logs, the PROTOCOL interrupt) is not run end to
+  end; the error-beat path is that of ``fill_rresp_error``. The top level no
+  longer asserts the memory model's RLAST (the unit now answers a wrong one);
+  a broken model shows as logged protocol errors.
+- ``rlast-after-early``: after an early RLAST the ID frees once the error
+  beats are in. A slave that keeps sending beats of that burst gets them
+  reported as stray while the ID is free, and once the ID is reused they are
+  taken as the new burst's beats, which by AXI they are.
 - ``dma-wlast``: a W burst whose beat count is not AWLEN+1 gets B SLVERR
   and a DMA protocol error (interface specification, DMA port). AXI4 W
   carries no ID, so a missing WLAST takes the next bursts' beats as its

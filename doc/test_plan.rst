@@ -35,6 +35,13 @@ test needs skips it (testlist clients column).
        to one bank than MSHRS/4; every grant arrives with the right data
      - ``interleaved_r_beats``
      - pass on all seven builds (with the fill credit)
+   * - RLAST on a wrong beat (memory unit bench): early at each beat k and
+       late by 1 to 3 beats, IDs reused within a few cycles, then under
+       backpressure, errors and poison; every fill gets BEATS beats, an
+       early one's missing beats as errors with no R handshake while they
+       are inserted; late beats dropped; one PROTOCOL report per burst
+     - unit: ``early_rlast``, ``late_rlast`` (dv/unit/mem)
+     - failed on the RTL before the fix; pass on default, max, pnr and odd
    * - S0 starvation: one bank, clients 0 and 1 hit sets of tag sub-bank 0,
        client 2 sets of sub-bank 1, clean hits back to back, four in flight
        per client; client 1's worst A-valid to first-beat latency stays
