@@ -139,6 +139,8 @@ def verilate(build_root, folder, cfg, jobs, coverage=False, opt="-O1", toggle=Fa
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
     cmd += [os.path.join(TB, f) for f in TB_FILES]
+    if cfg["BANKS"] >= 4:  # the bank's code, emitted per bank, compiles faster file by file than in 30 MB groups
+        cmd[1:1] = ["--output-groups", "0"]  # (known issues, ci-time)
     if coverage:  # RTL lines, branches and cover points; dv/coverage/coverage.vlt leaves the testbench out
         # counters on branches split always blocks that Verilator otherwise orders as one
         cmd[1:1] = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", os.path.join(COVERAGE, "coverage.vlt")]
