@@ -233,7 +233,9 @@ module pyl2_pipe_s0_arb
   assign c_ok = init_done_i && c_valid_i && resources_free(
       c_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
-  assign c_reserve = reserve_of(c_valid_i && !c_ok, c_needs);
+  // Reserved whether or not C goes: nothing below C issues in a cycle that takes it, and the
+  // take conditions stay off the A-side path
+  assign c_reserve = reserve_of(c_valid_i, c_needs);
 
   // ---------------------------------------------------------------------------
   // MSHR work
@@ -266,7 +268,8 @@ module pyl2_pipe_s0_arb
   ) && resources_free(
       work_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
-  assign work_reserve = reserve_of(work_valid_i && !work_ok && !work_held, work_needs) | c_reserve;
+  // As for C: A, prefetch and scrub issue only when the work op does not
+  assign work_reserve = reserve_of(work_valid_i && !work_held, work_needs) | c_reserve;
 
   // ---------------------------------------------------------------------------
   // A candidates and the CMO port (last), round-robin over those that can go
