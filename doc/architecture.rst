@@ -316,8 +316,11 @@ group         cycle    direction    signals and meaning
 ============  =======  ===========  =================================================================
 alloc         S0       mshr->pipe   ``can_alloc``, ``can_alloc_pf`` (free MSHRs exceed the
                                     prefetch threshold), ``alloc_id``
-alloc         S0       pipe->mshr   ``alloc_valid``, ``alloc_req``: S0 took an A-side request;
-                                    it owns ``alloc_id`` from now
+alloc         S0       pipe->mshr   ``alloc_valid``: S0 took an A-side request; it owns
+                                    ``alloc_id`` from now
+alloc         S1       pipe->mshr   ``alloc_req``: that request, from the S1 register; the MSHR
+                                    file writes it at the end of S1, and the wake unit takes
+                                    that MSHR's line from it during S1
 work          S0       mshr->pipe   ``work_valid``, ``work`` (REPLAY, VICTIM, FILL); taken with
                                     ``work_ready``; S0 takes no FILL while a Release is
                                     between S1 and its ack report

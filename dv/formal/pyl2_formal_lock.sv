@@ -127,6 +127,10 @@ module pyl2_formal_lock
 
   logic [MSHRS-1:0] replay_missed;  // MSHRs whose replay follows their own miss
 
+  // the pipe sends an allocation's request from its S1 register
+  req_t alloc_req_s1;
+  always_ff @(posedge clk_i) alloc_req_s1 <= alloc_req;
+
   pyl2_mshr_file u_file (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -135,7 +139,7 @@ module pyl2_formal_lock
       .can_alloc_pf_o(can_alloc_pf),
       .alloc_id_o(alloc_id),
       .alloc_valid_i(alloc_valid),
-      .alloc_req_i(alloc_req),
+      .alloc_req_i(alloc_req_s1),
       .out_valid_i(out_valid),
       .outcome_i(outcome),
       .missed_o(replay_missed),
@@ -586,7 +590,11 @@ module pyl2_formal_lock
       if ((u_file.state_q[i] == M_PIPE) != (in_work[i] || in_s1[i] || in_s2[i])) flight_bad = 1'b1;
     end
     if (in_work != '0 && work.line != mshr_line[work.mshr]) flight_bad = 1'b1;
-    if (in_s1 != '0 && s1_q.line != mshr_line[s1_q.mshr]) flight_bad = 1'b1;
+    // an allocation's request reaches the file at S1 and is written at the end of it
+    if (in_s1 != '0 && s1_q.line != (s1_q.replay ? mshr_line[s1_q.mshr] : alloc_req_s1.line))
+      flight_bad = 1'b1;
+    if (u_file.alloc_s1_q != (s1_q.valid && s1_q.has_mshr && !s1_q.replay)) flight_bad = 1'b1;
+    if (u_file.alloc_s1_q && (u_file.alloc_s1_id_q != s1_q.mshr)) flight_bad = 1'b1;
     if (in_s2 != '0 && s2_q.line != mshr_line[s2_q.mshr]) flight_bad = 1'b1;
     if (s1_q.replay && !s1_q.has_mshr) flight_bad = 1'b1;
     if (s2_q.replay && !s2_q.has_mshr) flight_bad = 1'b1;

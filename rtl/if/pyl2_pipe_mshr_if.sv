@@ -4,6 +4,7 @@
 //
 // cycle   group       direction    meaning
 // S0      alloc       pipe->mshr   S0 took an A-side request; it owns MSHR alloc_id from now
+// S1      alloc req   pipe->mshr   that request, from the S1 register
 // S0      work        mshr->pipe   replay / victim / fill pass; taken when work_ready
 // S1      cam         pipe->mshr   line of the op in S1 (and its own MSHR if a replay)
 // S2      cam result  mshr->pipe   registered answer to the S1 cam
@@ -27,7 +28,7 @@ interface pyl2_pipe_mshr_if;
   logic can_alloc_pf;  // free MSHRs exceed the prefetch threshold
   mshr_id_t alloc_id;  // the MSHR an allocation in this cycle takes
   logic alloc_valid;
-  req_t alloc_req;
+  req_t alloc_req;  // S1: the request allocated in the previous cycle
 
   // S0 work from MSHRs, fill entries and the writeback buffer
   logic work_valid;

@@ -111,6 +111,9 @@ module pyl2_mshr
   logic [MSHRS-1:0] wake;
   logic [MSHRS-1:0] set_hit;
   logic gack_freed_any;
+  logic alloc_s1_valid;
+  mshr_id_t alloc_s1_id;
+  line_t [MSHRS-1:0] wake_line;
 
   // merging: leads (misses that take secondaries) and their joined MSHRs
   logic [MSHRS-1:0] mshr_lead;
@@ -214,6 +217,8 @@ module pyl2_mshr
       .alloc_id_o(pipe.alloc_id),
       .alloc_valid_i(pipe.alloc_valid),
       .alloc_req_i(pipe.alloc_req),
+      .alloc_s1_valid_o(alloc_s1_valid),
+      .alloc_s1_id_o(alloc_s1_id),
       .out_valid_i(pipe.out_valid),
       .outcome_i(pipe.outcome),
       .gack_take_i(pipe.gack_take),
@@ -323,6 +328,13 @@ module pyl2_mshr
       .gack_entry_take_i(pipe.gack_entry)
   );
 
+  // The wake unit flags set frees for MSHRs in the pipe from S1 on; in an allocation's S1 cycle
+  // the file writes its request only at the cycle's end, so the line comes from the pipe
+  always_comb begin
+    wake_line = mshr_line;
+    if (alloc_s1_valid) wake_line[alloc_s1_id] = pipe.alloc_req.line;
+  end
+
   pyl2_mshr_wake #(
       .EVENTS(EVENTS)
   ) u_wake (
@@ -331,7 +343,7 @@ module pyl2_mshr
       .ev_valid_i(ev_valid),
       .ev_line_i(ev_line),
       .gack_freed_i(gack_freed),
-      .mshr_line_i(mshr_line),
+      .mshr_line_i(wake_line),
       .park_line_i(park_line),
       .park_set_i(park_set),
       .retry_i(retry),

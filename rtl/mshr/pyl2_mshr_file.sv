@@ -14,7 +14,9 @@ module pyl2_mshr_file
     output logic     can_alloc_pf_o,
     output mshr_id_t alloc_id_o,
     input  logic     alloc_valid_i,
-    input  req_t     alloc_req_i,
+    input  req_t     alloc_req_i,       // a cycle after alloc_valid_i
+    output logic     alloc_s1_valid_o,  // req_o of alloc_s1_id_o is written at the end of
+    output mshr_id_t alloc_s1_id_o,     // this cycle: its line is alloc_req_i now
 
     // S2 outcome
     input logic     out_valid_i,
@@ -148,6 +150,8 @@ module pyl2_mshr_file
   logic                                 can_alloc_q;
   logic                                 can_alloc_pf_q;
   mshr_id_t                             alloc_id_q;
+  logic                                 alloc_s1_q;
+  mshr_id_t                             alloc_s1_id_q;
 
   // ---------------------------------------------------------------------------
   // decoded inputs
@@ -232,6 +236,21 @@ module pyl2_mshr_file
   assign can_alloc_o = can_alloc_q;
   assign can_alloc_pf_o = can_alloc_pf_q;
   assign alloc_id_o = alloc_id_q;
+
+  // The request arrives from the pipe's S1 register; req_q of an MSHR in M_PIPE is read first at
+  // S2 (outcome, lock releases, CMO ends)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_s1_q <= 1'b0;
+      alloc_s1_id_q <= '0;
+    end else begin
+      alloc_s1_q <= alloc_valid_i;
+      alloc_s1_id_q <= alloc_id_q;
+    end
+  end
+
+  assign alloc_s1_valid_o = alloc_s1_q;
+  assign alloc_s1_id_o = alloc_s1_id_q;
 
   // ---------------------------------------------------------------------------
   // memory reads: straight from the outcome when the request register is free
@@ -529,7 +548,7 @@ module pyl2_mshr_file
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) req_q[alloc_id_q] <= alloc_req_i;
+    if (alloc_s1_q) req_q[alloc_s1_id_q] <= alloc_req_i;
     if (adopt_now) req_q[outcome_i.lead] <= out_req;
     if (out_valid_i && (outcome_i.kind == OUT_RELINE)) begin
       req_q[outcome_i.mshr].line <= outcome_i.line;

@@ -15,7 +15,7 @@ module pyl2_mshr_wake
     input line_t [EVENTS-1:0] ev_line_i,
     input logic               gack_freed_i, // a grant-ack entry freed (retry waiters)
 
-    input line_t [MSHRS-1:0] mshr_line_i,
+    input line_t [MSHRS-1:0] mshr_line_i,  // an MSHR allocated last cycle: its incoming line
     input logic [MSHRS-1:0] park_line_i,
     input logic [MSHRS-1:0] park_set_i,
     input logic [MSHRS-1:0] retry_i,

@@ -205,7 +205,6 @@ module pyl2_pipe
       .can_alloc_pf_i(mshr.can_alloc_pf),
       .alloc_id_i(mshr.alloc_id),
       .alloc_valid_o(mshr.alloc_valid),
-      .alloc_req_o(mshr.alloc_req),
       .acand(acand_io),
       .cmo_valid_i(cmo_valid_i),
       .cmo_req_i(cmo_req_i),
@@ -269,6 +268,9 @@ module pyl2_pipe
   assign mshr.cam_line = op_s1.line;
   assign mshr.cam_is_replay = op_s1.holds_mshr && (op_s1.src == SRC_WORK);
   assign mshr.cam_mshr = op_s1.mshr;
+  // The request of an S0 allocation, a cycle later: registered, as the MSHR file reads it
+  // first at S2
+  assign mshr.alloc_req = op_s1.req;
 
   assign s1_fwd3 = op_s2.valid && (set_of(op_s2.line) == set_of(op_s1.line));
   assign s1_fwd4 = s3_wr_valid && (s3_wr_set == set_of(op_s1.line));

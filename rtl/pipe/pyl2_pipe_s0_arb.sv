@@ -29,8 +29,7 @@ module pyl2_pipe_s0_arb
     input logic can_alloc_i,
     input logic can_alloc_pf_i,  // free MSHRs exceed the prefetch threshold
     input mshr_id_t alloc_id_i,
-    output logic alloc_valid_o,
-    output req_t alloc_req_o,
+    output logic alloc_valid_o,  // the request goes to the MSHR file from S1 (op_o.req)
 
     // A candidates, and the CMO engine's next line operation (one more candidate)
     pyl2_acand_if.bank acand,
@@ -464,7 +463,6 @@ module pyl2_pipe_s0_arb
   assign c_take_o = c_ok;
   assign work_ready_o = !c_ok && work_ok;
   assign alloc_valid_o = a_pick || pf_pick;
-  assign alloc_req_o = pf_pick ? pf_req_i : a_req;
   assign dslot_book_o = op_o.has_dslot;
   assign tag_rd_valid_o = op_o.reads_tag;
   assign tag_rd_set_o = set_of(op_o.line);

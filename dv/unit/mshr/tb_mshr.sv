@@ -316,10 +316,13 @@ module tb_mshr;
   bit work_stall = 1'b0;
   bit fill_busy;
 
+  // the pipe sends an allocation's request from its S1 register, a cycle after alloc_valid
+  req_t alloc_req_s0 = '0;
+  always @(posedge clk) pipe.alloc_req <= alloc_req_s0;
+
   initial begin
     pipe.work_ready = 1'b0;
     pipe.alloc_valid = 1'b0;
-    pipe.alloc_req = '0;
     pipe.cam_valid = 1'b0;
     pipe.cam_line = '0;
     pipe.cam_is_replay = 1'b0;
@@ -420,7 +423,7 @@ module tb_mshr;
   task automatic alloc(input req_t req, output mshr_id_t id);
     while (!pipe.can_alloc) tick();
     pipe.alloc_valid = 1'b1;
-    pipe.alloc_req = req;
+    alloc_req_s0 = req;
     id = pipe.alloc_id;
     tick();
     pipe.alloc_valid = 1'b0;

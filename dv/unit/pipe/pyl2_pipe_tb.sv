@@ -236,6 +236,7 @@ module pyl2_pipe_tb;
   work_done_t dones[$];
   req_t allocs[$];
   int unsigned alloc_cycle[$];
+  bit alloc_s1;
   err_rpt_t errs[$];
   dma_beat_t dma_beats[$];
   dma_done_t dma_dones[$];
@@ -261,13 +262,16 @@ module pyl2_pipe_tb;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mshr_busy <= '0;
+      alloc_s1 <= 1'b0;
       gack_next <= '0;
       for (int i = 0; i < MSHRS; i++) retry_keeps[i].valid <= 1'b0;
     end else begin
-      if (mshr.alloc_valid) begin
-        mshr_busy[mshr.alloc_id] <= 1'b1;
+      if (mshr.alloc_valid) mshr_busy[mshr.alloc_id] <= 1'b1;
+      // the request follows alloc_valid by a cycle, from the S1 register
+      alloc_s1 <= mshr.alloc_valid;
+      if (alloc_s1) begin
         allocs.push_back(mshr.alloc_req);
-        alloc_cycle.push_back(cycle);
+        alloc_cycle.push_back(cycle - 1);
       end
       if (mshr.out_valid) begin
         retry_keeps[mshr.outcome.mshr].valid <= (mshr.outcome.kind == OUT_RETRY);
