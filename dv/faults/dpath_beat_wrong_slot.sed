@@ -2,4 +2,4 @@
 # file: rtl/pipe/pyl2_pipe_dpath.sv
 # run: unit pipe min
 # expect: dpool_beat_only_while_due
-284s/assign dslot_id_o = tag_s5.dslot;/assign dslot_id_o = tag_s5.dslot + 1'b1;/
+308s/assign dslot_id_o = tag_s5.dslot;/assign dslot_id_o = tag_s5.dslot + 1'b1;/

@@ -475,6 +475,8 @@ module pyl2_pipe
       .s2_c_entry_i(op_s2.c_entry),
       .s2_dma_write_i(op_s2.valid && (op_s2.kind == OPK_DMA) && (op_s2.req.kind == REQ_DMA_WRITE)),
       .s2_dma_tag_i(op_s2.req.dma_tag),
+      .s2_atomic_i(op_s2.valid && (op_s2.kind == OPK_ATOMIC)),
+      .s2_scrub_i(op_s2.valid && (op_s2.kind == OPK_SCRUB)),
       .busy_o(dpath_busy),
       .data(data),
       .cin_rd_id_o(cin_rd_id),

@@ -25,6 +25,9 @@ module pyl2_pipe_dpath
     // The DMA write in S2 as registered: it owns the write-byte lookup this cycle
     input logic     s2_dma_write_i,
     input dma_tag_t s2_dma_tag_i,
+    // The op in S2 as registered is an atomic (RMW) or a scrub: its burst is its one beat
+    input logic     s2_atomic_i,
+    input logic     s2_scrub_i,
 
     pyl2_data_if.pipe data,
 
@@ -92,7 +95,10 @@ module pyl2_pipe_dpath
   beat_t  seq_beat;
   logic   seq_active;
 
+  // the request's AMO operands come from req_burst, so cur leaves them unread
+  /* verilator lint_off UNUSEDSIGNAL */
   burst_t cur;
+  /* verilator lint_on UNUSEDSIGNAL */
   beat_t  cur_beat;
   logic   cur_valid;
   logic   cur_last;
@@ -157,25 +163,43 @@ module pyl2_pipe_dpath
       default: data.req_op = DATA_READ;
     endcase
   end
-  assign data.req_set  = cur.set;
-  assign data.req_way  = cur.way;
-  assign data.req_beat = cur_beat;
-  logic dma_merge;
-  assign dma_merge = (cur.op == BURST_LINE_RMW);
-  assign data.req_wdata = dma_merge ? dma_wr_data_i : (from_c ? cin_rd_data_i : fill_rd_data_i);
-  assign data.req_wpoison = from_c ? {WORDS{cin_rd_corrupt_i}} : fill_rd_poison_i;
-  assign data.req_wstrb = dma_merge ? dma_wr_strb_i : '0;
+
+  // The other request fields select on registered state only, so the S2 decision reaches the
+  // arrays through req_valid and req_op alone. Bookings keep an S2 burst off a running one and
+  // off an S1 FILL, so these equal cur's fields whenever req_valid is high.
+  /* verilator lint_off UNUSEDSIGNAL */
+  burst_t req_burst;  // its request fields only
+  /* verilator lint_on UNUSEDSIGNAL */
+  beat_t  req_beat;
+  logic   req_from_c;
+  logic   req_from_dma;
+  assign req_burst = s1_fill_i ? fill_burst : (seq_active ? seq_burst : burst_i);
+  assign req_beat = s1_fill_i ? '0 :
+      (seq_active ? seq_beat : ((s2_atomic_i || s2_scrub_i) ? burst_i.amo_beat : '0));
+  // S2 bursts write C data (WSRC_C) or, for a DMA write hit, the adapter's bytes
+  assign req_from_c = !s1_fill_i && (!seq_active || (seq_burst.wsrc == WSRC_C));
+  assign req_from_dma = !s1_fill_i &&
+      (seq_active ? (seq_burst.op == BURST_LINE_RMW) : s2_dma_write_i);
+
+  assign data.req_set = req_burst.set;
+  assign data.req_way = req_burst.way;
+  assign data.req_beat = req_beat;
+  assign data.req_wdata = req_from_dma ? dma_wr_data_i :
+      (req_from_c ? cin_rd_data_i : fill_rd_data_i);
+  assign data.req_wpoison = req_from_c ? {WORDS{cin_rd_corrupt_i}} : fill_rd_poison_i;
+  assign data.req_wstrb = req_from_dma ? dma_wr_strb_i : '0;
 
   // The lookup follows registered state only: beat 0 of the DMA write in S2, later
   // beats of a running merge (S0 booking keeps other bursts off these cycles)
   assign dma_wr_claim_o = s2_dma_write_i || (seq_active && (seq_burst.op == BURST_LINE_RMW));
   assign dma_wr_o.tag = s2_dma_write_i ? s2_dma_tag_i : seq_burst.dma_tag;
   assign dma_wr_o.beat = s2_dma_write_i ? '0 : seq_beat;
-  assign data.req_amo = (cur.op == BURST_RMW);
-  assign data.req_amo_op = cur.amo_op;
-  assign data.req_amo_double = cur.amo_double;
-  assign data.req_amo_offset = cur.amo_offset;
-  assign data.req_amo_operand = cur.amo_operand;
+  // an atomic in S2 issues only an RMW burst (one beat, never running on)
+  assign data.req_amo = !s1_fill_i && (seq_active ? (seq_burst.op == BURST_RMW) : s2_atomic_i);
+  assign data.req_amo_op = req_burst.amo_op;
+  assign data.req_amo_double = req_burst.amo_double;
+  assign data.req_amo_offset = req_burst.amo_offset;
+  assign data.req_amo_operand = req_burst.amo_operand;
 
   assign fill_wr_valid_o = cur_valid && (cur.op == BURST_MERGE);
   assign fill_wr_id_o = cur.fill_id;
