@@ -206,6 +206,9 @@ module pyl2_mshr_ctrl_flat
   assign ev_line[4:2]  = wake_ev_line_i;
 
   logic [MSHRS-1:0] replay_missed;  // MSHRs whose replay follows their own miss
+  logic alloc_s1_valid;
+  mshr_id_t alloc_s1_id;
+  line_t [MSHRS-1:0] wake_line;
 
   pyl2_mshr_file u_file (
       .clk_i(clk_i),
@@ -216,6 +219,8 @@ module pyl2_mshr_ctrl_flat
       .alloc_id_o(alloc_id_o),
       .alloc_valid_i(alloc_valid_i),
       .alloc_req_i(alloc_req_i),
+      .alloc_s1_valid_o(alloc_s1_valid),
+      .alloc_s1_id_o(alloc_s1_id),
       .out_valid_i(out_valid_i),
       .outcome_i(outcome_i),
       .missed_o(replay_missed),
@@ -312,6 +317,12 @@ module pyl2_mshr_ctrl_flat
       .gack_entry_take_i(gack_entry_i)
   );
 
+  // as in pyl2_mshr: an allocation's line from the pipe in its S1 cycle
+  always_comb begin
+    wake_line = mshr_line;
+    if (alloc_s1_valid) wake_line[alloc_s1_id] = alloc_req_i.line;
+  end
+
   pyl2_mshr_wake #(
       .EVENTS(EVENTS)
   ) u_wake (
@@ -320,7 +331,7 @@ module pyl2_mshr_ctrl_flat
       .ev_valid_i(ev_valid),
       .ev_line_i(ev_line),
       .gack_freed_i(gack_freed_o),
-      .mshr_line_i(mshr_line),
+      .mshr_line_i(wake_line),
       .park_line_i(park_line),
       .park_set_i(park_set),
       .retry_i(retry),
