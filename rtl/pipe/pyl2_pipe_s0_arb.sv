@@ -29,8 +29,7 @@ module pyl2_pipe_s0_arb
     input logic can_alloc_i,
     input logic can_alloc_pf_i,  // free MSHRs exceed the prefetch threshold
     input mshr_id_t alloc_id_i,
-    output logic alloc_valid_o,
-    output req_t alloc_req_o,
+    output logic alloc_valid_o,  // the request goes to the MSHR file from S1 (op_o.req)
 
     // A candidates, and the CMO engine's next line operation (one more candidate)
     pyl2_acand_if.bank acand,
@@ -233,7 +232,9 @@ module pyl2_pipe_s0_arb
   assign c_ok = init_done_i && c_valid_i && resources_free(
       c_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
-  assign c_reserve = reserve_of(c_valid_i && !c_ok, c_needs);
+  // Reserved whether or not C goes: nothing below C issues in a cycle that takes it, and the
+  // take conditions stay off the A-side path
+  assign c_reserve = reserve_of(c_valid_i, c_needs);
 
   // ---------------------------------------------------------------------------
   // MSHR work
@@ -266,7 +267,8 @@ module pyl2_pipe_s0_arb
   ) && resources_free(
       work_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
-  assign work_reserve = reserve_of(work_valid_i && !work_ok && !work_held, work_needs) | c_reserve;
+  // As for C: A, prefetch and scrub issue only when the work op does not
+  assign work_reserve = reserve_of(work_valid_i && !work_held, work_needs) | c_reserve;
 
   // ---------------------------------------------------------------------------
   // A candidates and the CMO port (last), round-robin over those that can go
@@ -461,7 +463,6 @@ module pyl2_pipe_s0_arb
   assign c_take_o = c_ok;
   assign work_ready_o = !c_ok && work_ok;
   assign alloc_valid_o = a_pick || pf_pick;
-  assign alloc_req_o = pf_pick ? pf_req_i : a_req;
   assign dslot_book_o = op_o.has_dslot;
   assign tag_rd_valid_o = op_o.reads_tag;
   assign tag_rd_set_o = set_of(op_o.line);
