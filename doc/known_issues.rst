@@ -221,14 +221,20 @@ Missed targets and unfinished checks
   hold between units is checked, and evict has a combinational path from
   ``b_tag_i`` to ``err_line_o`` (about 600 ps at WC) that adds to its
   neighbours' port budgets.
-- ``pipe-port-paths``: ``pyl2_pipe`` has combinational paths from input to
-  output ports (found by reading): the MSHR work and S0 picks into
-  ``mshr_alloc_req_o``, ``tagdir_rd_set_o`` and ``cmo_take_o``, and the S2
-  decision into the data-array request (``data_req_wdata_o``). A unit layout
-  gives such a path the cycle less both 930 ps port delays, and the pipe's
-  layout fails on them (``pnr``). Planned: the allocation request from the S1
-  register, the S0 reservations not gated by the take conditions, and the
-  data-request fields selected from registered state; not done yet.
+- ``pipe-port-paths``: three kinds of ``pyl2_pipe``'s combinational
+  input-to-output paths were cut with no cycle moved: ``mshr_alloc_req_o``
+  comes from the S1 register (the MSHR file writes it at the end of S1, and
+  in that cycle the wake unit takes that MSHR's line from it); S0's
+  reservations for C and MSHR work no longer depend on whether those ops go
+  (``pyl2_pipe_s0_arb`` proved equivalent to the module before by eqy, min
+  build, from reset: ``dv/mutants/eqy/s0_reserve.eqy``); the data-array
+  request fields other than ``req_valid`` and ``req_op`` select on
+  registered state only. These stay by design: the MSHR work and S0 picks
+  into ``mshr_alloc_valid_o``, the takes, ``mshr_work_ready_o`` and
+  ``tagdir_rd_set_o``; the S2 decision into ``req_valid``, ``req_op``, the
+  outcome, ``gack_take`` and ``fill_wr_*``; fill and DMA write data into
+  ``data_req_wdata_o`` through a 3:1 select. Whether the pipe's unit layout
+  now closes is in ``pnr``.
 - ``gatesim``: ``make pnr-gatesim`` passes on this RTL (pnr build, 367,253
   cells; no unknown control output in the 2,000 cycles after reset from X,
   one AcquireS miss with its four GrantData beats checked), but it covers
@@ -440,6 +446,29 @@ Implementation and test weaknesses
   wrong counts are covered by the unit bench only (``wlast_early``,
   ``wlast_late``, ``wlast_missing``, ``wlast_random``). The added logic has
   not been laid out (``pnr``: dma_write).
+- ``alloc-s1-bypass``: no directed test frees a holder of a set in the S1
+  cycle of an allocation in that set, the one case where the wake unit's
+  line bypass (the allocation request taken at S1) matters. Unit, bank and
+  top-level tests pass; whether they reach the case is not measured.
+- ``pipe-bench-alloc``: the pipe unit bench records each allocation's
+  request but does not check it; the stored request is checked through the
+  MSHR file's ``alloc_request_into_pipe_entry`` and the bank and top-level
+  tests only.
+- ``dpath-request-fields``: the data-array request fields equal the decided
+  burst's whenever ``req_valid`` is high only under
+  ``one_data_burst_at_a_time`` and three facts of ``pyl2_pipe_decide`` that
+  no assertion checks: every S2 burst writes C data, an atomic issues only an
+  RMW burst, a DMA write issues only a line merge.
+- ``fill-last-beat-credits``: ``pyl2_fillq`` reports a fill's last beat for
+  every valid R or forward beat, taken or not, from a flop per MSHR (all but
+  the last beat in), so it relies on the fill credits keeping every beat
+  placeable (``memory_r_never_held``, ``forward_never_held``); a credit fault
+  would first show as an early or missed MSHR hand-off.
+  ``lane_last_by_count`` (the flop against the entry's count; deliberate bug
+  ``fill_last_after_first_beat``, odd build, as a 2-beat build cannot show
+  it) and the two never-held rules catch it in simulation only; the
+  never-held rules have no deliberate bug of their own, and no proof binds
+  the fill-queue checker.
 - ``prefetch-client``: a prefetch uses the partition mask of the client that
   trained its stream and names that client in a prefetch fill's error log,
   while the interface calls a prefetch a miss with no client (design review
