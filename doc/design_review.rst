@@ -662,6 +662,18 @@ RTL with the rule they check removed, and failed there.
 
 Checked without a finding (by reading where no test is named):
 
+- The allocation request taken at S1 (known issue ``pipe-port-paths``): an
+  MSHR's request in M_PIPE is first read at S2 (outcome, lock releases, CMO
+  ends), except by the wake unit's S1 set match, which takes the incoming
+  request's line; the lock cam reads the line only under holds, waits, way
+  locks, probes or a lead, all clear in M_PIPE (``alloc_request_into_pipe_entry``,
+  ``lock.lock2``, unit, bank and top-level runs; the bypass case itself is
+  not formed by a directed test: ``alloc-s1-bypass``).
+- The fill queue's last-beat flop per MSHR: one read per MSHR is in flight
+  and every valid beat is taken, so the flop read by the R tag marks the same
+  beat as the entry count (``lane_last_by_count``; deliberate bug
+  ``fill_last_after_first_beat``; ``bench_miss_bw`` and its phase means
+  unchanged).
 - A prefetch of a line that a DMA write miss holds until its memory B is
   dropped, and the stream goes on past it (``prefetch_meets_dma_write``; with
   the prefetch's lock check removed from a copy, ``one_read_burst_per_line``
