@@ -138,6 +138,20 @@ Missed targets and unfinished checks
   the four banks' copies are 82 of 161 MB); building it once needs
   Verilator's hierarchical verilation of a bank with flat ports and
   testbench monitors without package state or references out of the bank.
+  The four copies differ in their coverage-counter indices and in absolute
+  references to the interface instances (``d_bus[0]`` 306 times), so no
+  Verilator option short of that shares them. Taken since: one g++ run per
+  generated file (``--output-groups 0``) in the builds of four or more banks
+  (default, max, solo); measured by hand on the default build's generated
+  C++ (g++ 12, no ccache), 1,304.8 to 1,184.6 CPU seconds, six default runs
+  with the same verdicts and coverage data; max and solo not measured alone.
+  Tried and not taken: the same on min (287.7 to 339.9 s); ``-O0`` for the
+  model on min (C++ 287.7 to 157.1 s, ten runs 8.0 to 33.8 s);
+  ``--output-split-cfuncs 20000`` (the same C++). The slow files already
+  compile without ``-O``, the runtime library comes from ccache and Verilator
+  5.052 precompiles its headers. Not done: the mutants' unit baseline taken
+  from ``make units`` (about 4 to 6 CPU minutes). Of the 318 CPU minutes, the
+  max build is 92 (its build 49, its runs 43), solo 38 and default 40.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
   2453dbe, as in that of 3f05cb3 (all seven builds merged, 771 test runs): 99.0 % of lines (681 of
   688)
