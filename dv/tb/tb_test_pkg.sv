@@ -23,6 +23,7 @@ package tb_test_pkg;
 `include "tests_review_cmo.svh"
 `include "tests_review_pf.svh"
 `include "tests_faults3.svh"
+`include "tests_starve.svh"
   endclass
 
 endpackage
