@@ -181,6 +181,7 @@ task starve_cmo_round(input int op, input int scope, input logic [31:0] setway, 
     logic [31:0] late_status;
     tb_error($sformatf("%s: BUSY for %0d cycles of hot traffic, line %h accepted %0d times meanwhile", what, bound,
                        hot, reacq));
+    if (reacq >= STARVE_MIN_REACQ) formed++;
     hot_stop();
     cmo_wait(late_status, 20000);
     details = {details, $sformatf("%s_after_stop=%0d ", what, cmo_done_at - t_cmd - bound)};
@@ -306,6 +307,7 @@ task starve_wait_op(input int id, input u64 hot_lines[$], input u64 line, input 
   if (!results[id].done) begin
     tb_error($sformatf("%s: line %h not granted within %0d cycles of hot hits (%0d hot grants meanwhile)", what, line,
                        STARVE_BOUND, acquires_between(hot_lines, t_push, cycle)));
+    formed++;  // it waited past the bound
     hot_stop();
     wait_op(id, 20000);
     details = {details, $sformatf("%s_after_stop=%0d ", what, results[id].done_cycle - t_push - STARVE_BOUND)};
