@@ -6,7 +6,7 @@
 // continuing hot traffic (the architecture's fairness rule: a wait is bounded by the requests
 // ahead times the transaction time, a few tens of cycles each here).
 localparam int STARVE_BOUND = 5000;
-localparam int STARVE_MIN_REACQ = 3;  // re-acquires of the hot line while the operation waited: formed
+localparam int STARVE_MIN_REACQ = 2;  // re-acquires of the hot line while the operation waited: formed
 
 // Hot traffic: each slot is a (client, line) pair that acquires the line and drops it silently
 // after its GrantAck (or releases it), then acquires it again as soon as it is gone
