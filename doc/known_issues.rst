@@ -19,6 +19,17 @@ Failing tests
   on every build run (min, seed 58687, cycle 916: the victim's answer at 883
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
+- ``test:cmo_setway_hot_line@min``: a set/way clean, flush or invalidate of
+  the way holding a line that two clients keep re-acquiring (AcquireS, then a
+  silent drop after the GrantAck or a Release, and again; GrantAcks at once)
+  stays BUSY while that traffic lasts: min, seed 43189, 4 of 6 commands
+  (clean twice, flush, invalidate) BUSY through the test's 5,000 cycles of
+  hot traffic with the line accepted 238 times (first error at cycle 5489),
+  each DONE 57 to 70 cycles after the traffic stopped; seeds 1234 and 7
+  starve 4 and 1 of 6. The operation parked on a held way (OUT_PARK_WAY)
+  takes no place in the line's waiter order, so a new acquire retakes the way
+  before its replay and the wait has no bound (``cmo-park-way``, design
+  review M7). A hang under legal traffic: it blocks a release.
 
 Missed targets and unfinished checks
 ------------------------------------
@@ -460,6 +471,14 @@ Implementation and test weaknesses
   wrong counts are covered by the unit bench only (``wlast_early``,
   ``wlast_late``, ``wlast_missing``, ``wlast_random``). The added logic has
   not been laid out (``pnr``: dma_write).
+- ``starve-probes``: ``cmo_walk_hot_line`` and ``set_full_hot_hits`` pass on
+  min (walks 1,383 to 2,779 cycles under the hot line against 1,302 idle;
+  misses into a set of held ways granted in 54 to 105 cycles, hits waiting for
+  a grant-ack entry in 182 to 221, none overtaken), each against a stated
+  bound of 5,000 cycles of hot traffic, as the specification gives none. That
+  the walk met the hot line while it was held rests on the walk reading set 0
+  first, which the ports do not show. The three starvation tests run on min
+  only.
 - ``alloc-s1-bypass``: no directed test frees a holder of a set in the S1
   cycle of an allocation in that set, the one case where the wake unit's
   line bypass (the allocation request taken at S1) matters. Unit, bank and
