@@ -463,6 +463,20 @@ not timed.
        half the MSHRs free of prefetches.
      - ``review_merge_adopt_then_join`` (PF_THRESHOLD MSHRS/2; both S shows
        adopt then join)
+   * - M7
+     - Min: clients 0 and 1 alternate AcquireS of line L in (bank 0, set 77,
+       way 2), each dropping it after its GrantAck (one silently, one by
+       Release) and acquiring it again. A set/way clean of that way stays
+       BUSY for 5,000 cycles while L is granted 238 times; DONE comes 57
+       cycles after the clients stop (seed 43189, first error at cycle
+       5489). The operation parks on the held way, is woken by a holder's
+       free and finds the way retaken by a new acquire at each replay.
+       Found by the starvation probe after this review.
+     - major
+     - Proposed, not taken: once parked on a held way, the operation takes
+       a place in the line's waiter order, so later acquires of the line
+       wait behind it (known issue ``cmo-park-way``).
+     - ``cmo_setway_hot_line`` (fails on min)
 
 Prefetcher and DMA line operations, as built
 --------------------------------------------
