@@ -59,10 +59,13 @@ read-modify-write and scrub rewrites, MSHRs with line lock, secondary-miss
 merging (AcquireS joins of an AcquireS miss, demand adopts of a prefetch) and
 ordered wakeup, fill queue, grant-ack table, probes with back-invalidation,
 writeback buffer with read-after-evict forwarding, background scrub), far
-atomics through the bank, the two AXI4 memory ports with ID pools, the APB
+atomics through the bank, the two AXI4 memory ports with ID pools (R beats
+counted per ID: a wrong RLAST is answered with error beats or dropped beats
+and reported), the APB
 register block (error logs fed by every error source, data and tag-parity
 error injection, interrupt, partition masks, counters), the I/O-coherent DMA
-port, maintenance commands (clean, invalidate and flush by address, by
+port (W beats counted against AWLEN: a wrong count gets SLVERR and is
+reported), maintenance commands (clean, invalidate and flush by address, by
 set/way and for the whole cache, walks by row in all banks in parallel under
 traffic) and a per-bank stride prefetcher (one stream per client, into L2
 only, throttled by free MSHRs). Unit names are those of the requirements
