@@ -388,8 +388,10 @@ module pyl2_mshr_file
                   (outcome_i.kind == OUT_CMO_WB) || ((outcome_i.kind == OUT_MISS) && !is_dma[i]);
               unique case (outcome_i.kind)
                 OUT_DONE: state_q[i] <= M_FREE;
+                // a set/way CMO on a held valid way waits on its way's line but is woken on
+                // the set, as it must meet whatever the way's holders leave there
                 OUT_PARK: begin
-                  state_q[i] <= M_PARK_LINE;
+                  state_q[i] <= req_q[i].cmo_by_way ? M_PARK_SET : M_PARK_LINE;
                   waits_q[i] <= 1'b1;
                 end
                 OUT_PARK_SET: begin
@@ -424,7 +426,11 @@ module pyl2_mshr_file
                   else if (outcome_i.probe_mask != '0) vstate_q[i] <= V_PROBE;
                   else vstate_q[i] <= V_READY;
                 end
-                OUT_RELINE: state_q[i] <= M_READY;  // by address now (req_q below)
+                // by address now (req_q below); still first among the line's waiters
+                OUT_RELINE: begin
+                  state_q[i] <= M_READY;
+                  waits_q[i] <= waits_q[i] && (outcome_i.line == req_q[i].line);
+                end
                 OUT_CMO_WB: begin
                   state_q[i] <= M_CMO_WB;
                   vstate_q[i] <= V_READY;
@@ -554,6 +560,9 @@ module pyl2_mshr_file
       req_q[outcome_i.mshr].line <= outcome_i.line;
       req_q[outcome_i.mshr].cmo_by_way <= 1'b0;
     end
+    if (out_valid_i && (outcome_i.kind == OUT_PARK) && req_q[outcome_i.mshr].cmo_by_way) begin
+      req_q[outcome_i.mshr].line <= outcome_i.line;  // the held way's line
+    end
   end
 
   // An atomic that missed replays after its fill: HITS must not count it again
@@ -607,6 +616,13 @@ module pyl2_mshr_file
   assign waits_o = waits_q;
   assign older_o = older_q;
 
+  // a set/way CMO that waited on its way's line and leaves that line's waiters without
+  // holding it passes the wakeup on to the next waiter
+  logic by_way_leaves_line;
+  assign by_way_leaves_line = waits_q[outcome_i.mshr] && req_q[outcome_i.mshr].cmo_by_way &&
+      !(((outcome_i.kind == OUT_PARK) || (outcome_i.kind == OUT_RELINE)) &&
+        (outcome_i.line == req_q[outcome_i.mshr].line));
+
   // also when a retrying hit parks or merges and so gives up its way (set waiters may use
   // it); a set/way CMO that found its way invalid held no line, and a dropped prefetch held
   // nothing
@@ -616,7 +632,8 @@ module pyl2_mshr_file
        (waylock_q[outcome_i.mshr] && ((outcome_i.kind == OUT_PARK) ||
                                       (outcome_i.kind == OUT_PARK_SET) ||
                                       (outcome_i.kind == OUT_JOIN) ||
-                                      (outcome_i.kind == OUT_ADOPT))));
+                                      (outcome_i.kind == OUT_ADOPT))) ||
+       by_way_leaves_line);
   assign ev_done_line_o = req_q[outcome_i.mshr].line;
   assign ev_victim_valid_o = vdone_valid_i && (vstate_q[vdone_mshr_i] == V_PASS);
   assign ev_victim_line_o = vline_q[vdone_mshr_i];

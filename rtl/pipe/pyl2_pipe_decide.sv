@@ -483,6 +483,14 @@ module pyl2_pipe_decide
               err_o.valid = 1'b1;
               err_o.kind  = ERR_TAG_PARITY;
               cmo_err_o   = 1'b1;
+            end else if (cmo_way_held && (cmo_way_entry.state != L2_INVALID)) begin
+              // Held valid way: wait as a waiter of its line, so later requests of the
+              // line queue behind this op and cannot keep the way held; repeat this pass
+              outcome_o.kind = OUT_PARK;
+              outcome_o.line = line_of_tag(bank_id_i, cmo_way_entry.tag, op_set);
+              lock_o.line = outcome_o.line;
+              lock_o.line_valid = 1'b1;
+              lock_o.line_waits = 1'b1;
             end else if (cmo_way_held) begin
               // A holder (miss, fill, probe) may bring a line into the way: meet it,
               // so wait for the holder and repeat this first pass

@@ -1040,9 +1040,10 @@ module pyl2_pipe_tb;
   endtask
 
   // A miss right behind a grant in the same set must not take the granted way
-  // Set/way CMO on a way held by a miss or fill: it parks on the set whether the way reads
-  // valid (the evicting victim) or invalid (a clean victim already dropped), so it meets
-  // the line the fill writes; an unheld way goes on by address or ends
+  // Set/way CMO on a way held by a miss or fill: a way that reads valid (the evicting victim)
+  // parks it as a waiter of that line, so later requests of the line queue behind it; an
+  // invalid one (a clean victim already dropped) parks it on the set, so it meets the line
+  // the fill writes; an unheld way goes on by address or ends
   task automatic test_cmo_held_way();
     outcome_t out;
     way_t way;
@@ -1055,7 +1056,8 @@ module pyl2_pipe_tb;
     set_ways_locked[set] = way_mask_t'(1) << way;
     send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, int'(way)));
     wait_outcome(out);
-    expect_true(out.kind == OUT_PARK_WAY, $sformatf("held valid way: %s", out.kind.name()));
+    expect_true(out.kind == OUT_PARK && out.line == line, $sformatf(
+                "held valid way: %s", out.kind.name()));
     mshr_busy = '0;
     set_ways_locked[set] = way_mask_t'(1) << empty_way;
     send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, empty_way));
