@@ -749,9 +749,10 @@ Maintenance (``pyl2_cmo``, ``pyl2_cmo_if`` per bank):
                       S2: row op -> OUT_ROW: the ways with work (valid; clean: Dirty or
                           owned), held (set_locked_ways, ops in S3/S4) or with a parity
                           error; MSHR frees, answer to the engine (R25)
-                          by set/way: way held -> OUT_PARK_WAY (park on the set, repeat
-                          this pass when woken); valid -> OUT_RELINE (replay by address on
-                          the way's line); invalid -> done
+                          by set/way: way held and valid -> OUT_PARK as a waiter of the
+                          way's line, woken on the set; held and invalid -> OUT_PARK_WAY
+                          (park on the set); either repeats this pass when woken; valid ->
+                          OUT_RELINE (replay by address on the way's line); invalid -> done
                           by address: locked -> park; absent -> done; holders -> OUT_PROBE
                           (ProbeS to an owner for clean, ProbeI to all otherwise), replay;
                           Dirty and not invalidate -> OUT_CMO_WB; else invalid (or Clean kept)
@@ -895,9 +896,12 @@ maintenance engine and I/O adapter have unit tests in ``dv/unit/<unit>``.
    * - CMO by set/way (section 8)
      - a first pass reads the way and, if valid, replays as an operation by
        address on its line (OUT_RELINE); a way held by a miss, fill, probe or
-       grant-ack entry (``set_locked_ways`` or the ops in S3, S4) parks on
-       the set (OUT_PARK_WAY, no waiter of any line) and repeats the first
-       pass when a holder of the set frees
+       grant-ack entry (``set_locked_ways`` or the ops in S3, S4) parks and
+       repeats the first pass when a holder of the set frees: a valid way
+       makes it a waiter of the way's line (OUT_PARK, so later requests of
+       that line queue behind it and cannot keep the way held; its wait is
+       bounded by the holders and older waiters of the line), an invalid
+       way parks it on the set only (OUT_PARK_WAY, no waiter of any line)
      - the S1 lock cam needs the line address, known only after the tag read;
        a fill may be granted before its FILL pass writes the way, so a way
        read as invalid or as the evicting victim can still receive a line
