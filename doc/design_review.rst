@@ -464,19 +464,23 @@ not timed.
      - ``review_merge_adopt_then_join`` (PF_THRESHOLD MSHRS/2; both S shows
        adopt then join)
    * - M7
-     - Min: clients 0 and 1 alternate AcquireS of line L in (bank 0, set 77,
-       way 2), each dropping it after its GrantAck (one silently, one by
-       Release) and acquiring it again. A set/way clean of that way stays
-       BUSY for 5,000 cycles while L is granted 238 times; DONE comes 57
-       cycles after the clients stop (seed 43189, first error at cycle
-       5489). The operation parks on the held way, is woken by a holder's
-       free and finds the way retaken by a new acquire at each replay.
-       Found by the starvation probe after this review.
+     - Two clients keep re-acquiring line L (AcquireS, E at once, then a
+       silent drop or a Release, and again) while a set/way clean, flush or
+       invalidate of L's way runs. The operation parked on the held way as
+       no waiter of L (OUT_PARK_WAY), was woken when a holder of the set
+       freed, and a new clean hit of L took the way again before its replay
+       reached S2. Min, seed 43189: 4 of 6 commands BUSY through 5,000 cycles
+       of traffic, L granted 238 times; DONE 57 to 70 cycles after the
+       traffic stopped. Found by the starvation probe after this review.
      - major
-     - Proposed, not taken: once parked on a held way, the operation takes
-       a place in the line's waiter order, so later acquires of the line
-       wait behind it (known issue ``cmo-park-way``).
-     - ``cmo_setway_hot_line`` (fails on min)
+     - Fixed: on a held valid way the operation parks as a waiter of the
+       way's line (OUT_PARK, still woken on the set), so later requests of
+       the line park behind it, and it keeps that place when it goes on by
+       address; one that leaves the line's queue without holding the line
+       wakes the next waiter. A held invalid way parks on the set as before
+       (known issue ``cmo-park-way`` for what is left).
+     - ``cmo_setway_hot_line`` (failed on min; passes on min, seeds 43189,
+       1234, 7, 99, 5, worst BUSY 71 cycles); pipe unit ``cmo_held_way``
 
 Prefetcher and DMA line operations, as built
 --------------------------------------------

@@ -19,17 +19,6 @@ Failing tests
   on every build run (min, seed 58687, cycle 916: the victim's answer at 883
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
-- ``test:cmo_setway_hot_line@min``: a set/way clean, flush or invalidate of
-  the way holding a line that two clients keep re-acquiring (AcquireS, then a
-  silent drop after the GrantAck or a Release, and again; GrantAcks at once)
-  stays BUSY while that traffic lasts: min, seed 43189, 4 of 6 commands
-  (clean twice, flush, invalidate) BUSY through the test's 5,000 cycles of
-  hot traffic with the line accepted 238 times (first error at cycle 5489),
-  each DONE 57 to 70 cycles after the traffic stopped; seeds 1234 and 7
-  starve 4 and 1 of 6. The operation parked on a held way (OUT_PARK_WAY)
-  takes no place in the line's waiter order, so a new acquire retakes the way
-  before its replay and the wait has no bound (``cmo-park-way``, design
-  review M7). A hang under legal traffic: it blocks a release.
 
 Missed targets and unfinished checks
 ------------------------------------
@@ -366,15 +355,25 @@ Implementation and test weaknesses
 
   The pipe-slot count of the interface specification (section 6) is worked
   out by reading, not counted by a test.
-- ``cmo-park-way``: the park of a set/way operation on a held way
-  (OUT_PARK_WAY) is checked at S2 by the pipe bench (``cmo_held_way``, a
-  scripted lock) and at the top level by ``cmo_flush_granted_fill_pending``,
+- ``cmo-park-way``: a set/way operation that finds its way held parks and
+  repeats its first pass when a holder of its set frees. If the way is valid
+  it parks as a waiter of the way's line (OUT_PARK), so later requests of
+  that line queue behind it and its wait is bounded by the line's holders and
+  older waiters (``cmo_setway_hot_line``, min, worst BUSY 71 cycles over five
+  seeds; before this rule a hot line kept it BUSY for as long as the traffic
+  lasted, design review M7). It is still woken by every holder of its set that
+  frees and parks again while its way is held, so one wait can cost many pipe
+  slots, where the interface's walk table counts one (design review M3; slots
+  are not seen at the ports). Waiters do not keep a way from victim choice:
+  once the line's holders are gone, a miss of another line of the set may
+  pick the way before the operation replays, and the operation then waits for
+  that eviction and fill and queues on the new line; no test bounds how often.
+  A younger holder of the line (an AcquireM after its probes) whose replay
+  meets the parked operation parks behind it and probes again. The park is
+  checked at S2 by the pipe bench (``cmo_held_way``) and at the top level by
+  ``cmo_setway_hot_line``, ``cmo_flush_granted_fill_pending``,
   ``review_cmo_walk_merged_fill`` and ``review_cmo_walk_gack_held``; whether
-  the random maintenance tests reach it is not measured. A parked set/way
-  operation is woken by every holder of its set that frees and parks again
-  while its own way is held, so one wait can cost many pipe slots, where the
-  interface's walk table counts one (design review M3; slots are not seen at
-  the ports).
+  the random maintenance tests reach it is not measured.
 - ``cmo-invalidate-traffic``: invalidate, by address, by set/way and for the
   whole cache, runs idle only (``cmo_addr``, ``cmo_setway``, ``cmo_all``);
   under traffic only clean and flush are tested (``cmo_all_traffic``,
