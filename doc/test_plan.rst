@@ -270,6 +270,15 @@ poisoned.
      - ``cmo_setway_mask``
      - pass on all seven builds, with 40 (max, solo) to 78 (default) mask
        writes seen in flight
+   * - Starvation probes, against a stated bound of 5,000 cycles of
+       continuing hot traffic (the specification gives none): a set/way
+       clean, flush or invalidate of the way of a line two clients keep
+       re-acquiring; a whole-cache walk meeting such a line; a miss into a
+       set whose ways are all held, and a clean hit waiting for a grant-ack
+       entry, while other clients keep hitting the set
+     - ``cmo_setway_hot_line``, ``cmo_walk_hot_line``, ``set_full_hot_hits``
+     - min only; ``cmo_setway_hot_line`` failed before the set/way park
+       became a line waiter (design review M7)
    * - DONE only after the B of every writeback (memory B delayed 1,500
        cycles): by address, set/way, whole cache, and a demand victim's
        writeback started just before the command
