@@ -203,30 +203,32 @@ Missed targets and unfinished checks
   188 error flops) and ``pyl2_dma``'s error merge (70 flops) are in no part.
   Pass on this RTL (``make pnr-check PNR_UNIT=<unit>``; 0 router DRC
   violations, 0 unrouted nets, positive slack at WC and BC): cmo, pf, csr,
-  mem, tagdir, evict and the fabric part dma_issue (figures in the README's
+  tagdir, evict and the fabric part dma_issue (figures in the README's
   layout table). evict needed a 15 ps hold repair margin with the macro
-  pairs (-7.6 ps at BC with 5 ps). Failing or not finished, each the first
-  run of that unit or part on this RTL unless noted:
+  pairs (-7.6 ps at BC with 5 ps). mem passed on the RTL before its R beat
+  count per ID (``pyl2_mem_rd``) and has not been laid out since. Failing or
+  not finished:
 
-  - pipe (whole, 26,487 cells, core at 18 % for its 5,934 port bits): setup
-    repair in CTS stopped after 1,400 iterations with 381 output ports
-    failing by 18 to 39 ps; the worst path after placement ran from the
-    input ``mshr_work_i`` straight through the pipe to the output
-    ``mshr_alloc_req_o`` (-101.3 ps), which gets the cycle less both 930 ps
-    port delays. A fix registers or moves the pipe's port-to-port paths.
-  - data (third attempt): with 20 um macro channels at 60 % global route
-    converged (10 um at 75 % had not), and detailed routing reached 11.1 GB
-    in its first iteration; stopped for memory (the run before, with rows at
-    40 %, also ran out of memory in detailed routing).
-  - fabric_only, fillq, dma_read: floorplan to global route passed with
-    positive estimated setup slack and no hold violation; detailed routing
-    reached 8.0 to 8.2 GB in its first iteration beside other layouts and
-    was stopped for memory. dma_write was stopped at the start of detailed
-    routing for the same reason.
-  - mshr_ctrl (core at 32 % for its 4,427 port bits): floorplan to global
-    route passed (estimated setup +163.5 ps, no hold violation); detailed
-    routing reached 8.6 GB at 60 % of its first iteration and was stopped
-    for memory.
+  - pipe (whole, 26,994 cells on this RTL, core at 18 % for its port bits):
+    with the port-to-port paths cut (``pipe-port-paths``), setup repair in
+    CTS left one port failing by 1.4 ps (``tagdir_rd_set_o[4]``; before,
+    381 output ports by 18 to 39 ps), and global route repaired it: estimated
+    worst setup slack +0.1 ps at WC, hold +5.1 ps after 4,154 hold buffers.
+    Detailed routing was stopped after eight minutes to leave the memory to
+    ``make synth`` and ``.ci/run``, so the pipe is not routed.
+  - data (third attempt, RTL unchanged since): with 20 um macro channels at
+    60 % global route converged (10 um at 75 % had not), and detailed
+    routing reached 11.1 GB in its first iteration; stopped for memory (the
+    run before, with rows at 40 %, also ran out of memory in detailed
+    routing).
+  - fabric_only and dma_read (RTL unchanged since): floorplan to global route
+    passed with positive estimated setup slack and no hold violation;
+    detailed routing reached 8.0 to 8.2 GB in its first iteration beside
+    other layouts and was stopped for memory (fabric_only twice, the second
+    time at 50 % of the first iteration beside four test builds).
+  - fillq, mshr_ctrl and dma_write: the same state on the RTL before; their
+    RTL has changed since (the last-beat flop, the S1 allocation request and
+    the set/way park, the W beat count) and they have not been run on it.
 
   A unit laid out alone sees 30% of the cycle at each port, so a path that
   crosses units or parts with less logic than that in the real bank can
@@ -249,12 +251,14 @@ Missed targets and unfinished checks
   outcome, ``gack_take`` and ``fill_wr_*``; fill and DMA write data into
   ``data_req_wdata_o`` through a 3:1 select. Whether the pipe's unit layout
   now closes is in ``pnr``.
-- ``gatesim``: ``make pnr-gatesim`` passes on this RTL (pnr build, 367,253
+- ``gatesim``: ``make pnr-gatesim`` passed on the RTL before this one (pnr build, 367,253
   cells; no unknown control output in the 2,000 cycles after reset from X,
   one AcquireS miss with its four GrantData beats checked), but it covers
   reset and that one miss only: no probe, writeback, DMA transfer, APB
   access or error, no SDF timing, and no run of the default build's netlist
-  (Synthesis and layout, Gate-level simulation).
+  (Synthesis and layout, Gate-level simulation). It has not been rerun on
+  this RTL (the fill queue, memory read side, pipe, MSHR file, DMA write side
+  and set/way park changed since).
 - ``release``: release 1.0 is not claimed. ``make synth`` runs on this RTL
   but misses setup by 382.2 ps (``synth``); ``make pnr`` passes for cmo, pf,
   csr, mem, tagdir, evict and dma_issue, fails for pipe and has not finished
