@@ -139,30 +139,30 @@ RTL and tests are those of this README. The other rows name their run.
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the eight-core `.ci/run` of 2453dbe: 9.3 minutes wall, 31.4 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 2453dbe (this RTL and its tests; the lint stage with the illegal builds and two lint-only builds), clean clone, empty HOME, beside one layout for its first half: passed in 54.6 minutes wall and 317.8 CPU minutes: lint 4.9, elab 17.2, units 45.4, protocol 3.4, formal 9.3, mutants 31.4, test and coverage 206.2 (765 top-level runs passed, 6 known, 570 unit tests passed), 11.8 GB peak; before, 3f05cb3 beside two layouts and a synthesis: passed in 62.8 minutes wall and 302.3 CPU minutes: lint 3.5, elab 17.8, units 46.2, protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6 (765 top-level runs passed, 6 known, 570 unit tests passed); earlier, with clang++ builds (since taken out), 75.7 minutes and 308.9 CPU minutes; on earlier RTL on eight cores 55.3 minutes and 264.5 CPU minutes, and pinned to two cores (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`): 1,873,121 cells with 440 macros, 1,142,959 um^2; worst setup slack WC -382.2 ps (`mem_rid_i` through the memory R slice, the fill queue's entry match and last beat into the MSHR file's allocation registers, 53 levels, in each bank), BC +929.7 ps; register to register WC +404.4 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; 95 minutes wall (Yosys 77), 10.8 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, mem, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); pipe fails setup at its output ports (-18 to -39 ps in CTS repair); data, mshr_ctrl, fabric_only, fillq, dma_read and dma_write were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs; dma_write at its start) |
-| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on this RTL: 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only, known issue `gatesim`) |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); mem passed on the RTL before its R beat count, not rerun; pipe passes global route on this RTL (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
+| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on the RTL before this one, not rerun (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
 and fast corner BC; cells and area from the unit's synthesis, macros
-included; "Synthesis and layout" (syn/) says why unit by unit):
+included, of the RTL each row names; "Synthesis and layout" (syn/) says why unit by unit):
 
 | unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
 |---|---|---|---|---|---|---|---|
 | cmo | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`) |
 | pf | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
 | csr | 8,585 | 1,256 | +618.4 / +937.3 | +60.6 / +4.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
-| mem | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passes (`make pnr-check PNR_UNIT=mem`) |
+| mem | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passed on the RTL before its R beat count per ID; not rerun (`make pnr-check PNR_UNIT=mem`) |
 | tagdir | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (macro pairs, core sized to them) (`make pnr-check PNR_UNIT=tagdir`) |
 | evict | 7,718 with 3 macros | 1,260 | +605.3 / +917.3 | +78.9 / +4.4 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
 | dma_issue | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
 | data | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
-| pipe | 26,487 | 3,938 |  |  |  |  | fails: stopped in CTS setup repair at -18 to -39 ps on 381 output ports (`mshr_work_i` to `mshr_alloc_req_o` through the pipe -101 ps after placement) (`make pnr-check PNR_UNIT=pipe`) |
+| pipe | 26,994 | 3,992 |  |  |  |  | not finished: global route passed (estimated setup WC +0.1 ps, hold WC +5.1 ps; CTS left -1.4 ps at one port, before the port-path fixes -18 to -39 ps at 381); detailed routing stopped after eight minutes (`make pnr-check PNR_UNIT=pipe`) |
 | fabric_only | 22,907 | 3,498 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
-| fillq (4 of 12 entries) | 30,129 | 3,504 |  |  |  |  | not finished: detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
+| fillq (4 of 12 entries) | 30,129 | 3,504 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
 | dma_read (8 of 16 buffers) | 29,046 | 4,056 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
-| dma_write (8 of 16 buffers) | 33,437 | 4,487 |  |  |  |  | not finished: stopped at the start of detailed routing for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_write`) |
-| mshr_ctrl | 28,703 | 3,770 |  |  |  |  | not finished: detailed routing stopped at 8.6 GB at 60 % of its first iteration (part of mshr) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
+| dma_write (8 of 16 buffers) | 33,437 | 4,487 |  |  |  |  | not run on this RTL; on the RTL before, stopped at the start of detailed routing for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_write`) |
+| mshr_ctrl | 28,703 | 3,770 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.6 GB at 60 % of its first iteration (part of mshr) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
 
 ## Tools
 
