@@ -153,12 +153,13 @@ Missed targets and unfinished checks
   from ``make units`` (about 4 to 6 CPU minutes). Of the 318 CPU minutes, the
   max build is 92 (its build 49, its runs 43), solo 38 and default 40.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
-  2453dbe, as in that of 3f05cb3 (all seven builds merged, 771 test runs): 99.0 % of lines (681 of
-  688)
-  and 98.3 % of branches (1,093 of 1,112), all 16 cover points hit
+  ec946d8 (all seven builds merged, 778 test runs): 98.7 % of lines (688 of
+  697) and 97.7 % of branches (1,139 of 1,166), all 16 cover points hit
   (``cover_flush_under_traffic_mask_change`` 128 times,
-  ``cover_inject_two_array_writes`` 634), control-state toggles 205 of 250
-  bits (min build only). Unit benches are not merged;
+  ``cover_inject_two_array_writes`` 634); before the memory RLAST count and
+  the DMA W beat count 99.0 % and 98.3 %: the memory unit's error-beat
+  insertion is reached by its unit bench only (``rlast-top-untested``), and
+  unit benches are not merged. Control-state toggles of the min build only;
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
   modules) runs end to end on this RTL but misses setup at WC by 382.2 ps

@@ -1,11 +1,12 @@
 Test plan
 =========
 
-Last full run: the ``.ci/run`` of 3f05cb3 on a clean clone (RTL and tests
-unchanged since), all seven builds: 765 top-level runs passed, 6 known
-failures (``merge_release_rejoin`` on the six builds with two or more
-clients; known issues, failing tests), none failed; 570 unit-bench tests
-passed (``make units``). Status columns below are of that run; a unit-bench
+Last full run: the ``.ci/run`` of ec946d8 on a clean clone, all seven
+builds: 772 top-level runs passed, 6 known failures (``merge_release_rejoin``
+on the six builds with two or more clients; known issues, failing tests),
+none failed; 609 unit-bench tests passed (``make units``). The set/way park
+change and the starvation probes came after it (rows say where they ran).
+Status columns below are of that run; a unit-bench
 row names the configurations its folder runs.
 
 Review cases, error injection and scrub
