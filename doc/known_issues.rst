@@ -95,7 +95,13 @@ Missed targets and unfinished checks
   sign-off); it takes about an hour on eight cores. Measured on clean clones
   with an empty HOME (stage CPU minutes, user + sys; wall in brackets):
 
-  - eight cores, 2453dbe (this RTL and tests; lint with the illegal and
+  - eight cores, ec946d8 (this RTL but for the set/way park; new tests and
+    unit tests), beside ``make synth``, a layout and five helpers' builds:
+    passed in 81.2 minutes and 356.9 CPU minutes: lint 5.5 (2.8), elab 18.1
+    (22.5), units 47.9 (24.7), protocol 3.7 (3.7), formal 10.7 (7.1),
+    mutants 31.5 (12.4), test and coverage 239.5 (55.9); 772 top-level runs
+    passed, 6 known, 609 unit tests passed;
+  - eight cores, 2453dbe (the RTL before; lint with the illegal and
     lint-only builds), beside one layout for its first half: passed in 54.6
     minutes and 317.8 CPU minutes: lint 4.9 (1.7), elab 17.2 (16.4), units
     45.4 (17.5), protocol 3.4 (2.2), formal 9.3 (4.7), mutants 31.4 (9.3),
