@@ -168,38 +168,33 @@ Missed targets and unfinished checks
   unit benches are not merged. Control-state toggles of the min build only;
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
-  modules) runs end to end on this RTL but misses setup at WC by 382.2 ps
-  (first run of the whole default build on this RTL; no RTL fix yet):
-  1,873,121 cells with 440 macros, 1,142,959 um^2; worst setup slack WC
-  -382.2 ps, BC +929.7 ps; register to register WC +404.4 ps. The ten worst
-  paths all start at ``mem_rid_i`` (930 ps input delay) and run 53 levels
-  through ``pyl2_mem`` (the R slice passing a beat through when empty and the
-  ID owner table, 15 levels, 607 ps), ``pyl2_fillq`` (entry match and last
-  beat, 22 levels, 1,127 ps) and ``pyl2_mshr`` into the MSHR file's
-  allocation registers (``can_alloc_pf_o``, ``alloc_id_o``, ``can_alloc_o``;
-  16 levels, 746 ps), in each of the four banks (``timing-miss-path``).
-  Netlist timing has pin loads only, no wires and an ideal clock, so a layout
-  adds to it. Worst hold slack BC -35.6 ps is the netlist before any clock
-  tree or hold repair (flop to a fakeregfile's write data against its 50 ps
-  hold time), as in every earlier netlist run; the unit layouts repair hold.
-- ``timing-miss-path``: the memory R hand-off fails at 3.1 ns in ``make
-  synth`` (``synth``: -382.2 ps at WC from ``mem_rid_i`` to the MSHR file's
-  allocation registers, 53 levels). Fixes that keep the R slice's
-  pass-through cost a cycle of MSHR hold (69 to 70 cycles) against the
-  85 % miss-bandwidth target (85.62 %, ``bench_miss_bw``): registering the
-  fill queue's last-beat hand-off, or the R slice keeping its flop. Without
-  that cycle: the fill queue can decode the R tag to its entry from the ID
-  owner table in ``pyl2_mem`` (registered with the AR) instead of matching
-  it, and the MSHR file can take the freed MSHR into its next-allocation
-  registers a cycle later only when another MSHR is free. Planned: a flop per
-  MSHR in ``pyl2_fillq`` that marks a fill with all but its last beat in,
-  selected by the R tag, takes the entry compares and the accept chain (about
-  15 levels) off the path with no cycle moved; not done yet.
-  The run's reports list the ten worst endpoints per corner, all on this
-  path, so whether other paths (``pyl2_d_lanes``, ``pyl2_d_return``, the S2
-  merge check, the walks' row answer, ``timing-dma-lookup``) also fail is not
-  known until it is fixed; the worst register-to-register path, +404.4 ps,
-  is this hand-off from the R slice's own flop.
+  modules) runs end to end and misses setup at WC, two runs: on the RTL
+  before the last-beat flop (604ff53) -382.2 ps; on 1c06dd7 (the last-beat
+  flop, the pipe's port-path cuts, the memory R count, the owner looked up
+  before the R slice) -177.3 ps, the best figure. That run: worst setup slack
+  WC -177.3 ps, BC +1022.9 ps; register to register WC +604.3 ps (was
+  +404.4); the worst paths again run from ``mem_rid_i`` (930 ps input delay)
+  to the MSHR file's ``can_alloc_pf_o`` in each bank: ``pyl2_mem`` 650 ps,
+  ``pyl2_fillq`` 826 ps (17 levels, was 1,127 ps and 22), ``pyl2_mshr`` with
+  the MSHR file 801 ps (``timing-miss-path``). Netlist timing has pin loads
+  only, no wires and an ideal clock, so a layout adds to it. Worst hold slack
+  BC -35.6 ps is the netlist before any clock tree or hold repair (flop to a
+  fakeregfile's write data against its 50 ps hold time), as in every earlier
+  netlist run; the unit layouts repair hold. The set/way park change came
+  after this run (8 lines of ``pyl2_pipe_decide``, off this path).
+- ``timing-miss-path``: the memory R hand-off into the next-allocation
+  registers misses 3.1 ns by 177.3 ps in ``make synth`` after the fill
+  queue's last beat came from a flop per MSHR (no cycle moved; 382.2 ps
+  before). Left on the path: the memory unit's R slice pass-through, owner
+  and ID-state lookup and beat-count select (650 ps), the fill queue's tag
+  decode, per-MSHR flop select and lane OR into ``last_beat_o`` (826 ps),
+  the MSHR file's hand-off, free vector, priority encoders, popcount and
+  threshold compare into ``can_alloc_pf_o`` (801 ps). Next, with no cycle
+  moved: split the MSHR file's next-allocation logic into a registered part
+  and the late hand-off part (its own encoder; prefetch admission counts a
+  hand-off a cycle later), estimated 350 to 400 ps. Fixes that keep the R
+  slice's pass-through cost a cycle of MSHR hold against the 85 %
+  miss-bandwidth target (85.62 %, ``bench_miss_bw``).
 - ``pnr``: the pnr build (367,253 cells) is laid out unit by unit, and
   mshr (123,759 cells) and fabric with the I/O adapter (143,125) in parts
   cut at module boundaries; the fill queue and the adapter's read and write
