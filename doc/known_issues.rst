@@ -262,12 +262,12 @@ Missed targets and unfinished checks
   this RTL (the fill queue, memory read side, pipe, MSHR file, DMA write side
   and set/way park changed since).
 - ``release``: release 1.0 is not claimed. ``make synth`` runs on this RTL
-  but misses setup by 382.2 ps (``synth``); ``make pnr`` passes for cmo, pf,
-  csr, mem, tagdir, evict and dma_issue, fails for pipe and has not finished
-  for data and the other parts of mshr and fabric (``pnr``);
-  completion of every acquire is not proved and the protocol model's full
-  configuration has not run to completion. The gate-level test passes on
-  this RTL (``gatesim``).
+  but misses setup by 177.3 ps (``synth``); ``make pnr`` passes for cmo, pf,
+  csr, tagdir, evict and dma_issue, the pipe passes global route, mem passed
+  on the RTL before, and data and the other parts of mshr and fabric are not
+  routed (``pnr``); completion of every acquire is not proved and the
+  protocol model's full configuration has not run to completion; the
+  gate-level test passed on the RTL before and was not rerun (``gatesim``).
 
 Implementation and test weaknesses
 ----------------------------------
