@@ -140,7 +140,7 @@ figures). The other rows name their run.
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 98.7% of lines (688 of 697), 97.7% of branches (1,139 of 1,166), 16 of 16 cover points, 778 test runs (the eight-core `.ci/run` of ec946d8) |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the `.ci/run` of ec946d8: 12.4 minutes wall, 31.5 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, ec946d8, clean clone, empty HOME, beside `make synth`, a layout and five helpers' builds: passed in 81.2 minutes wall and 356.9 CPU minutes: lint 5.5, elab 18.1, units 47.9, protocol 3.7, formal 10.7, mutants 31.5, test and coverage 239.5 (772 top-level runs passed, 6 known, 609 unit tests passed), 12.0 GB peak of one process; before, 2453dbe beside one layout: 54.6 minutes and 317.8 CPU minutes; pinned to two cores on earlier RTL (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
-| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`), second run: worst setup slack WC -177.3 ps (was -382.2 before the fill queue's last-beat flop), BC +1022.9 ps; register to register WC +604.3 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; the worst paths still run from `mem_rid_i` through the memory unit (650 ps), the fill queue (826 ps) and the MSHR file (801 ps) into the next-allocation registers, in each bank; on 1c06dd7 (the set/way park change came after), a clean clone beside `.ci/run`, about 2 hours 20 minutes; cells and area of the run before in "Synthesis and layout", section Results (syn/) |
+| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`), second run: worst setup slack WC -177.3 ps (was -382.2 before the fill queue's last-beat flop), BC +1022.9 ps; register to register WC +604.3 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; the worst paths still run from `mem_rid_i` through the memory unit (650 ps), the fill queue (826 ps) and the MSHR file (801 ps) into the next-allocation registers, in each bank; 1,877,509 cells with 440 macros, 1,143,442 um^2; on 1c06dd7 (the set/way park change came after), a clean clone beside `.ci/run`, 2 hours 20 minutes, 11.0 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); mem passed on the RTL before its R beat count, not rerun; pipe passes global route on this RTL (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on the RTL before this one, not rerun (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only) |
 
