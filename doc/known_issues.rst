@@ -95,6 +95,11 @@ Missed targets and unfinished checks
   sign-off); it takes about an hour on eight cores. Measured on clean clones
   with an empty HOME (stage CPU minutes, user + sys; wall in brackets):
 
+  - eight cores, e2ab5c4 (this RTL and tests), beside ``make synth`` and the
+    end of the run below: passed in 67.2 minutes and 341.4 CPU minutes: lint
+    5.1 (3.7), elab 17.7 (20.1), units 46.2 (23.1), protocol 3.4 (4.7),
+    formal 9.2 (7.0), mutants 31.0 (9.9), test and coverage 228.8 (43.5);
+    775 top-level runs passed, 6 known, 609 unit tests passed;
   - eight cores, ec946d8 (this RTL but for the set/way park; new tests and
     unit tests), beside ``make synth``, a layout and five helpers' builds:
     passed in 81.2 minutes and 356.9 CPU minutes: lint 5.5 (2.8), elab 18.1
@@ -159,8 +164,8 @@ Missed targets and unfinished checks
   from ``make units`` (about 4 to 6 CPU minutes). Of the 318 CPU minutes, the
   max build is 92 (its build 49, its runs 43), solo 38 and default 40.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
-  ec946d8 (all seven builds merged, 778 test runs): 98.7 % of lines (688 of
-  697) and 97.7 % of branches (1,139 of 1,166), all 16 cover points hit
+  e2ab5c4 (all seven builds merged, 781 test runs): 98.7 % of lines (689 of
+  698) and 97.7 % of branches (1,143 of 1,170), all 16 cover points hit
   (``cover_flush_under_traffic_mask_change`` 128 times,
   ``cover_inject_two_array_writes`` 634); before the memory RLAST count and
   the DMA W beat count 99.0 % and 98.3 %: the memory unit's error-beat

@@ -1,11 +1,10 @@
 Test plan
 =========
 
-Last full run: the ``.ci/run`` of ec946d8 on a clean clone, all seven
-builds: 772 top-level runs passed, 6 known failures (``merge_release_rejoin``
+Last full run: the ``.ci/run`` of e2ab5c4 on a clean clone, all seven
+builds: 775 top-level runs passed, 6 known failures (``merge_release_rejoin``
 on the six builds with two or more clients; known issues, failing tests),
-none failed; 609 unit-bench tests passed (``make units``). The set/way park
-change and the starvation probes came after it (rows say where they ran).
+none failed; 609 unit-bench tests passed (``make units``).
 Status columns below are of that run; a unit-bench
 row names the configurations its folder runs.
 

@@ -116,10 +116,8 @@ its tests.
 ## Measured results
 
 Performance figures are printed by the benchmarks of `make test` (default
-build unless noted); those below are from the `.ci/run` of ec946d8 (this
-RTL but for the set/way park change, which moves no benchmark; the
-helpers' runs of the benchmarks on every RTL change of it gave the same
-figures). The other rows name their run.
+build unless noted); those below are from the `.ci/run` of e2ab5c4, whose
+RTL and tests are those of this README. The other rows name their run.
 
 | figure | target | result |
 |---|---|---|
@@ -137,9 +135,9 @@ figures). The other rows name their run.
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,893 cycles; odd 909 / 3,840; pnr 807 / 8,310; solo 120 / 189; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 11,433 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished: stopped itself at its 6 GB cap after 5,808 s on 2 threads with 72,350,000 states explored, 402.3 million rules fired, 16.9 million queued, no violation; liveness not reached (known issue `protocol-model`); bounded at 25 steps from reset (`make -C dv/protocol full FULL_THREADS=1 FULL_RUMUR_OPTS='--set-capacity 68719476736 --bound 25'`): explored to the end, no violation, every cover hit; `make protocol`: races (128,588 states) and io (218,827 states, with liveness) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI, previous model): 4,273,385 states without a violation, liveness unfinished (Protocol model, Results) |
 | formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles by BMC to depth 28, for the acquires accepted by cycle 3 only, every acquire not proved (known issue `formal-progress`): three-line BMC to depth 30, and, assuming bounded completions from the harness's free inputs, every allocated MSHR frees within 265 cycles (k-induction, `make formal-deep`, `lock.progress`); victim choice with and without the ways ahead differs at step 22 (`make formal-deep`, `victim-ahead`: known issue `victim-ahead`); `make formal` in the `.ci/run` of 3f05cb3: pass, 9.8 CPU minutes |
-| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 98.7% of lines (688 of 697), 97.7% of branches (1,139 of 1,166), 16 of 16 cover points, 778 test runs (the eight-core `.ci/run` of ec946d8) |
-| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the `.ci/run` of ec946d8: 12.4 minutes wall, 31.5 CPU minutes; Coverage and mutants, Mutants) |
-| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, ec946d8, clean clone, empty HOME, beside `make synth`, a layout and five helpers' builds: passed in 81.2 minutes wall and 356.9 CPU minutes: lint 5.5, elab 18.1, units 47.9, protocol 3.7, formal 10.7, mutants 31.5, test and coverage 239.5 (772 top-level runs passed, 6 known, 609 unit tests passed), 12.0 GB peak of one process; before, 2453dbe beside one layout: 54.6 minutes and 317.8 CPU minutes; pinned to two cores on earlier RTL (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
+| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 98.7% of lines (689 of 698), 97.7% of branches (1,143 of 1,170), 16 of 16 cover points, 781 test runs (the eight-core `.ci/run` of e2ab5c4) |
+| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
+| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, e2ab5c4 (this RTL and its tests), clean clone, empty HOME, beside `make synth` and the end of another `.ci/run`: passed in 67.2 minutes wall and 341.4 CPU minutes: lint 5.1, elab 17.7, units 46.2, protocol 3.4, formal 9.2, mutants 31.0, test and coverage 228.8 (775 top-level runs passed, 6 known, 609 unit tests passed), 11.9 GB peak of one process; ec946d8 beside `make synth`, a layout and five builds: 81.2 minutes and 356.9 CPU minutes; before, 2453dbe beside one layout: 54.6 minutes and 317.8 CPU minutes; pinned to two cores on earlier RTL (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`), second run: worst setup slack WC -177.3 ps (was -382.2 before the fill queue's last-beat flop), BC +1022.9 ps; register to register WC +604.3 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; the worst paths still run from `mem_rid_i` through the memory unit (650 ps), the fill queue (826 ps) and the MSHR file (801 ps) into the next-allocation registers, in each bank; 1,877,509 cells with 440 macros, 1,143,442 um^2; on 1c06dd7 (the set/way park change came after), a clean clone beside `.ci/run`, 2 hours 20 minutes, 11.0 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); mem passed on the RTL before its R beat count, not rerun; pipe passes global route on this RTL (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on the RTL before this one, not rerun (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only) |
