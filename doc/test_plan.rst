@@ -189,7 +189,7 @@ poisoned.
      - ``dma_wlast_error``; unit: ``wlast_early``, ``wlast_late``,
        ``wlast_missing``, ``wlast_random`` (dv/unit/dma)
      - failed on the RTL before the fix (min, seed 29120: BRESP OKAY, line
-       L+1 overwritten); passes on min, odd and pnr
+       L+1 overwritten); pass on all seven builds
    * - MSHR bench: a DMA write miss waits for its line's writeback entry;
        that entry's B frees it while the AW register is held at a closed
        port and a waiting victim takes the entry at once; once the port
