@@ -63,8 +63,8 @@ module pyl2_mshr_file
     output logic [MSHRS-1:0] replay_ready_o,
     output logic [MSHRS-1:0] missed_o,  // counted as a miss: its replays are no hits
     output logic [MSHRS-1:0] victim_ready_o,
-    input  logic [MSHRS-1:0] replay_load_i,
-    input  logic [MSHRS-1:0] victim_load_i,
+    input logic [MSHRS-1:0] replay_load_i,
+    input logic [MSHRS-1:0] victim_load_i,
 
     // memory reads, each started with a fill credit
     input  logic                  rd_credit_i,
@@ -192,28 +192,40 @@ module pyl2_mshr_file
   // ---------------------------------------------------------------------------
   // S0's alloc_valid comes late in the cycle, so both answers are prepared and it
   // only selects: with no allocation the lowest free entry, with one the lowest
-  // other than the entry it takes (alloc_id_q is free whenever it is offered)
-  logic [MSHRS-1:0] free_other;
+  // other than the entry it takes (alloc_id_q is free whenever it is offered).
+  // An entry handed off this cycle is free next cycle and offered to S0 at once. The
+  // last R beat arrives late (memory port, fill queue), so its hand-offs take their
+  // own encoder and are offered only when no entry free from registered state is;
+  // prefetch admission counts them a cycle later.
+  logic [MSHRS-1:0] handoff_frees;
+  logic [MSHRS-1:0] free_early;
+  logic [MSHRS-1:0] free_early_other;
+  logic [MSHRS-1:0] free_late;
   mshr_id_t pick_any;
   mshr_id_t pick_other;
+  mshr_id_t pick_late;
   logic [COUNT_W-1:0] free_count;
   logic [COUNT_W-1:0] free_count_after;
 
-  // An entry handed off this cycle is free next cycle: offered to S0 at once
-  logic [MSHRS-1:0] free_next;
-
   always_comb begin
-    free_next = free_now | (handoff_o & frees_at_handoff);
-    free_other = free_next;
-    free_other[alloc_id_q] = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      handoff_frees[i] = (state_q[i] == M_MISS) && (vstate_q[i] == V_NONE) && frees_at_handoff[i];
+    end
+    free_early = free_now | (handoff_frees & r_done_q);
+    free_early_other = free_early;
+    free_early_other[alloc_id_q] = 1'b0;
+    // alloc_id_q is M_FREE when taken, so it is never among the late bits
+    free_late = handoff_frees & last_beat_i;
     pick_any = '0;
     pick_other = '0;
+    pick_late = '0;
     for (int i = MSHRS - 1; i >= 0; i--) begin
-      if (free_next[i]) pick_any = mshr_id_t'(i);
-      if (free_other[i]) pick_other = mshr_id_t'(i);
+      if (free_early[i]) pick_any = mshr_id_t'(i);
+      if (free_early_other[i]) pick_other = mshr_id_t'(i);
+      if (free_late[i]) pick_late = mshr_id_t'(i);
     end
     free_count = '0;
-    for (int i = 0; i < MSHRS; i++) free_count = free_count + COUNT_W'(free_next[i]);
+    for (int i = 0; i < MSHRS; i++) free_count = free_count + COUNT_W'(free_early[i]);
     free_count_after = free_count - COUNT_W'(1);
   end
 
@@ -223,13 +235,13 @@ module pyl2_mshr_file
       can_alloc_pf_q <= 1'b0;
       alloc_id_q <= '0;
     end else if (alloc_valid_i) begin
-      can_alloc_q <= (free_other != '0);
+      can_alloc_q <= (free_early_other != '0) || (free_late != '0);
       can_alloc_pf_q <= (32'(free_count_after) > 32'(pf_threshold_i));
-      alloc_id_q <= pick_other;
+      alloc_id_q <= (free_early_other != '0) ? pick_other : pick_late;
     end else begin
-      can_alloc_q <= (free_next != '0);
+      can_alloc_q <= (free_early != '0) || (free_late != '0);
       can_alloc_pf_q <= (32'(free_count) > 32'(pf_threshold_i));
-      alloc_id_q <= pick_any;
+      alloc_id_q <= (free_early != '0) ? pick_any : pick_late;
     end
   end
 
