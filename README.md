@@ -61,14 +61,20 @@ ordered wakeup, fill queue, grant-ack table, probes with back-invalidation,
 writeback buffer with read-after-evict forwarding, background scrub), far
 atomics through the bank, the two AXI4 memory ports with ID pools (R beats
 counted per ID: a wrong RLAST is answered with error beats or dropped beats
-and reported), the APB
+and reported; tested in the memory unit bench only, known issue
+`rlast-top-untested`), the APB
 register block (error logs fed by every error source, data and tag-parity
 error injection, interrupt, partition masks, counters), the I/O-coherent DMA
 port (W beats counted against AWLEN: a wrong count gets SLVERR and is
 reported), maintenance commands (clean, invalidate and flush by address, by
-set/way and for the whole cache, walks by row in all banks in parallel under
-traffic) and a per-bank stride prefetcher (one stream per client, into L2
-only, throttled by free MSHRs). Unit names are those of the requirements
+set/way and for the whole cache, walks by row in all banks in parallel;
+under random traffic only whole-cache clean and flush and set/way flush are
+tested, invalidate only idle or beside one hot line on min: known issue
+`cmo-invalidate-traffic`) and a per-bank prefetcher trained on bank-local
+strides (one stream per client, into L2 only, throttled by free MSHRs; with
+more than one bank, the default build included, strides other than one line
+are mostly not prefetched, known issue `prefetch-strides`; the throttle is
+tested at its ends only, `pf-throttle-middle`). Unit names are those of the requirements
 (`pyl2_fabric`, `pyl2_pipe`, `pyl2_tagdir`, `pyl2_data`,
 `pyl2_mshr`, `pyl2_probe`, `pyl2_evict`, `pyl2_mem`, `pyl2_amo`,
 `pyl2_cmo`, `pyl2_pf`, `pyl2_csr`).
@@ -78,14 +84,22 @@ protocol model, `make formal`, `make mutants`, and `make coverage
 UNIT_FOLDERS=none` in place of `make test` (the same top-level tests, verdicts
 and known-failure matching, on builds that also count coverage); coverage
 starts once elab is done, the rest side by side; it prints each stage's wall
-and CPU time. Release 1.0 is not claimed: `make synth` runs on this RTL but
+and CPU time. Release 1.0 is not claimed. `make synth`, last run on 1c06dd7,
 misses setup at the slow corner by 177.3 ps on the memory R hand-off (known
-issues `synth`, `timing-miss-path`); `make pnr` passes for cmo, pf, csr,
-tagdir, evict and the fabric part dma_issue on this RTL, the pipe passes
-global route, and data and the other parts of mshr and fabric are not
-routed (known issue `pnr`); completion of every acquire is proved only for
-the acquires accepted by cycle 3 (BMC to depth 28); the gate-level test
-(`make pnr-gatesim`) passed on the RTL before and was not rerun. The known-issues list (doc/) is the list.
+issues `synth`, `timing-miss-path`); the split of the MSHR file's
+next-allocation logic in 10216b9, the next fix `timing-miss-path` names, has
+not been timed. `make pnr`
+passes for cmo, pf, csr, tagdir, evict and the fabric part dma_issue on
+this RTL; the pipe passed global route on 1c06dd7, mem passed on ec168d9,
+and data and the other parts of mshr and fabric are not routed (`pnr`).
+Completion within a bound is checked by BMC to depth 28 only for the
+acquires accepted by cycle 3, on one line (`formal-progress`), and the
+protocol model's full configuration has not run to the end
+(`protocol-model`). Invalidate is not run under random traffic
+(`cmo-invalidate-traffic`); 16 and 32,768 sets per bank, ADDR_BITS 32 and 56
+and SOURCE_BITS 1 and 6 are linted, not simulated (`sizes-untested`). The
+gate-level test (`make pnr-gatesim`) passed on 604ff53 and was not rerun
+(`gatesim`). The known-issues list (doc/) is the list.
 
 ## Configurations
 
@@ -116,53 +130,58 @@ its tests.
 ## Measured results
 
 Performance figures are printed by the benchmarks of `make test` (default
-build unless noted); those below are from the `.ci/run` of e2ab5c4, whose
-RTL and tests are those of this README. The other rows name their run.
+build unless noted). CI runs the same tests under `make coverage`; rows
+that name no run are from `make coverage` in the `.ci/run` of e2ab5c4,
+whose tests are those of this README and whose RTL is this one but for
+10216b9 (the MSHR file's next-allocation split: the MSHR offered to S0 and
+prefetch admission change, so traces differ); nothing has been measured on
+10216b9 yet.
 
 | figure | target | result |
 |---|---|---|
 | idle load hit, first beat after the accepted acquire (`make test`, `bench_hit_latency`) | <= 12 cycles | 10 cycles (9 before the D lanes) |
 | uniform random hits, 8 clients (`make test`, `bench_hit_bw`) | >= 96 B/cycle | 112.7 B/cycle |
-| streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 85.62%; mean MSHR hold phases: S0 to S2 2.00, S2 to AR 1.17, AR to first R 66.81, first to last R 1.00, last R to free 1.00, free to next S0 2.75 cycles; no read waited for a fill credit |
+| streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 85.62%; mean MSHR hold phases (the benchmark's notes, last read on the RTL of ec168d9, known issue `miss-phases-unread`): S0 to S2 2.00, S2 to AR 1.17, AR to first R 66.81, first to last R 1.00, last R to free 1.00, free to next S0 2.75 cycles; no read waited for a fill credit |
 | streaming read misses as above, PF_EN on (`make test`, `bench_miss_bw`, second window) | reported | 85.91% |
 | eight clients reading one stream at once (`make test`, `bench_merge_stream`) | reported (reads per line must be 1.00) | 1.00 memory reads per distinct line; mean A to first D 134.60 cycles for primaries, 134.92 for merged secondaries |
 | demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | 65.96 cycles for 352 demands that met their prefetch in flight, against 73.22 for 32 plain misses |
 | prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
-| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client's D stalls | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 566 (max) |
+| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client waits over 2,000 cycles for D (the test's bound; it passed before the lanes too, known issue `d-lanes`) | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 566 (max) |
 | max build elaboration (`make elab`, yosys's figures in the `.ci/run` of 3f05cb3) | reported | 888 s (556 s CPU) and 11.52 GB peak (solo 438 s, 332 s and 8.17 GB, run after max; the other builds under 3 GB); with the elab sequence before this RTL's 2,880 s (1,017 s) and 10.32 GB in a two-core run |
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
-| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,893 cycles; odd 909 / 3,840; pnr 807 / 8,310; solo 120 / 189; default 798 / 5,394 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 11,433 (before: over the runner's limit) |
-| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | `make protocol-full`: unfinished: stopped itself at its 6 GB cap after 5,808 s on 2 threads with 72,350,000 states explored, 402.3 million rules fired, 16.9 million queued, no violation; liveness not reached (known issue `protocol-model`); bounded at 25 steps from reset (`make -C dv/protocol full FULL_THREADS=1 FULL_RUMUR_OPTS='--set-capacity 68719476736 --bound 25'`): explored to the end, no violation, every cover hit; `make protocol`: races (128,588 states) and io (218,827 states, with liveness) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI, previous model): 4,273,385 states without a violation, liveness unfinished (Protocol model, Results) |
-| formal (`make formal`; `make formal-deep`) | proved | unbounded (k-induction): one MSHR per request and victim line (MSHRS 2 in `make formal`, 4 in `make formal-deep`), directory single writer; one bank by BMC to depth 18..28 with inclusion; completion within 22 cycles by BMC to depth 28, for the acquires accepted by cycle 3 only, every acquire not proved (known issue `formal-progress`): three-line BMC to depth 30, and, assuming bounded completions from the harness's free inputs, every allocated MSHR frees within 265 cycles (k-induction, `make formal-deep`, `lock.progress`); victim choice with and without the ways ahead differs at step 22 (`make formal-deep`, `victim-ahead`: known issue `victim-ahead`); `make formal` in the `.ci/run` of 3f05cb3: pass, 9.8 CPU minutes |
+| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,893 cycles; odd 909 / 4,404; pnr 807 / 8,310; solo 120 / 189; default 798 / 4,431 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 7,845 (before: over the runner's limit) |
+| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` unfinished: stopped itself at its 5,720 MB address-space cap after 5,808 s on 2 threads with 72,350,000 states explored, 402.3 million rules fired, 16.9 million queued, no violation; liveness not reached; bounded at 25 steps from reset (`make -C dv/protocol full FULL_THREADS=1 FULL_RUMUR_OPTS='--set-capacity 68719476736 --bound 25'`): explored to the end, no violation, every cover hit; `make protocol`: races (128,588 states) and io (218,827 states, with liveness) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI, previous model): 4,273,385 states without a violation, liveness unfinished (Protocol model, Results) |
+| formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; completion within 22 cycles by BMC to depth 28 for the acquires accepted by cycle 3, one line only; three-line BMC to depth 30; every allocated MSHR frees within 265 cycles under assumed completion bounds (`make formal-deep`, `lock.progress`); victim choice without the ways ahead differs at step 22 (`make formal-deep`, `victim-ahead`: known issue `victim-ahead`); `make formal-deep` last ran before the MSHR file changed for the S1 allocation request, the set/way park and the next-allocation split (`formal-deep-stale`); `make formal` in the `.ci/run` of e2ab5c4: pass, 9.2 CPU minutes (7.0 wall) |
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 98.7% of lines (689 of 698), 97.7% of branches (1,143 of 1,170), 16 of 16 cover points, 781 test runs (the eight-core `.ci/run` of e2ab5c4) |
-| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 proved by eqy, 2 waived by reading, 0 open (the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
-| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, e2ab5c4 (this RTL and its tests), clean clone, empty HOME, beside `make synth` and the end of another `.ci/run`: passed in 67.2 minutes wall and 341.4 CPU minutes: lint 5.1, elab 17.7, units 46.2, protocol 3.4, formal 9.2, mutants 31.0, test and coverage 228.8 (775 top-level runs passed, 6 known, 609 unit tests passed), 11.9 GB peak of one process; ec946d8 beside `make synth`, a layout and five builds: 81.2 minutes and 356.9 CPU minutes; before, 2453dbe beside one layout: 54.6 minutes and 317.8 CPU minutes; pinned to two cores on earlier RTL (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
-| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`), second run: worst setup slack WC -177.3 ps (was -382.2 before the fill queue's last-beat flop), BC +1022.9 ps; register to register WC +604.3 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; the worst paths still run from `mem_rid_i` through the memory unit (650 ps), the fill queue (826 ps) and the MSHR file (801 ps) into the next-allocation registers, in each bank; 1,877,509 cells with 440 macros, 1,143,442 um^2; on 1c06dd7 (the set/way park change came after), a clean clone beside `.ci/run`, 2 hours 20 minutes, 11.0 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); mem passed on the RTL before its R beat count, not rerun; pipe passes global route on this RTL (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
-| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on the RTL before this one, not rerun (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only) |
+| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
+| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, e2ab5c4 (this README's tests, the RTL before 10216b9), clean clone, empty HOME, beside `make synth` and the end of another `.ci/run`: passed in 67.2 minutes wall and 341.4 CPU minutes: lint 5.1, elab 17.7, units 46.2, protocol 3.4, formal 9.2, mutants 31.0, test and coverage 228.8 (775 top-level runs passed, 6 known, 609 unit tests passed), 11.3 GiB peak of one process; ec946d8 beside `make synth`, a layout and five builds: 81.2 minutes and 356.9 CPU minutes; before, 2453dbe beside one layout: 54.6 minutes and 317.8 CPU minutes; pinned to two cores on earlier RTL (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
+| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`), second run: worst setup slack WC -177.3 ps (was -382.2 before the fill queue's last-beat flop), BC +1022.9 ps; register to register WC +604.3 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; the worst paths still run from `mem_rid_i` through the memory unit (650 ps), the fill queue (826 ps) and the MSHR file (801 ps) into the next-allocation registers, in each bank; 1,877,509 cells with 440 macros, 1,143,442 um^2; on 1c06dd7 (the set/way park change and the MSHR file's next-allocation split, 10216b9, came after), a clean clone beside `.ci/run`, 2 hours 20 minutes, 11.0 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); mem passed on the RTL before its R beat count, not rerun; pipe passed global route on 1c06dd7, before the set/way park change of `pyl2_pipe_decide` (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
+| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on 604ff53, not rerun (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
 and fast corner BC; cells and area from the unit's synthesis, macros
-included, of the RTL each row names; "Synthesis and layout" (syn/) says why unit by unit):
+included; RTL: the commit whose sources of the unit the run had; "Synthesis
+and layout" (syn/) says why unit by unit):
 
-| unit | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
-|---|---|---|---|---|---|---|---|
-| cmo | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`) |
-| pf | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
-| csr | 8,585 | 1,256 | +618.4 / +937.3 | +60.6 / +4.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
-| mem | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passed on the RTL before its R beat count per ID; not rerun (`make pnr-check PNR_UNIT=mem`) |
-| tagdir | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (macro pairs, core sized to them) (`make pnr-check PNR_UNIT=tagdir`) |
-| evict | 7,718 with 3 macros | 1,260 | +605.3 / +917.3 | +78.9 / +4.4 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
-| dma_issue | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
-| data | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
-| pipe | 26,994 | 3,992 |  |  |  |  | not finished: global route passed (estimated setup WC +0.1 ps, hold WC +5.1 ps; CTS left -1.4 ps at one port, before the port-path fixes -18 to -39 ps at 381); detailed routing stopped after eight minutes (`make pnr-check PNR_UNIT=pipe`) |
-| fabric_only | 22,907 | 3,498 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
-| fillq (4 of 12 entries) | 30,129 | 3,504 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
-| dma_read (8 of 16 buffers) | 29,046 | 4,056 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
-| dma_write (8 of 16 buffers) | 33,437 | 4,487 |  |  |  |  | not run on this RTL; on the RTL before, stopped at the start of detailed routing for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_write`) |
-| mshr_ctrl | 28,703 | 3,770 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.6 GB at 60 % of its first iteration (part of mshr) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
+| unit | RTL | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
+|---|---|---|---|---|---|---|---|---|
+| cmo | ec168d9 | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`) |
+| pf | ec168d9 | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
+| csr | 604ff53 | 8,585 | 1,256 | +618.4 / +937.3 | +60.6 / +4.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
+| mem | ec168d9 | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passed on the RTL before its R beat count per ID; not rerun (`make pnr-check PNR_UNIT=mem`) |
+| tagdir | ec168d9 | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (macro pairs, core sized to them) (`make pnr-check PNR_UNIT=tagdir`) |
+| evict | ec168d9 | 7,718 with 3 macros | 1,260 | +605.3 / +917.3 | +78.9 / +4.4 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
+| dma_issue | 655aa76 | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
+| data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
+| pipe | 1c06dd7 | 26,994 | 3,992 |  |  |  |  | not finished on 1c06dd7: global route passed (estimated setup WC +0.1 ps, hold WC +5.1 ps; CTS left -1.4 ps at one port, before the port-path fixes -18 to -39 ps at 381); detailed routing stopped after eight minutes (`make pnr-check PNR_UNIT=pipe`) |
+| fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
+| fillq (4 of 12 entries) | 604ff53 | 30,129 | 3,504 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
+| dma_read (8 of 16 buffers) | 604ff53 | 29,046 | 4,056 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
+| dma_write (8 of 16 buffers) | 604ff53 | 33,437 | 4,487 |  |  |  |  | not run on this RTL; on the RTL before, stopped at the start of detailed routing for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_write`) |
+| mshr_ctrl | 604ff53 | 28,703 | 3,770 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.6 GB at 60 % of its first iteration (part of mshr) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
 
 ## Tools
 
