@@ -43,7 +43,8 @@ Missed targets and unfinished checks
   the N 53 and N 90 checks cover no acquire. The unbounded attempts
   (k-induction with an age counter; abc pdr with the MSHR-file invariants)
   stayed undecided. A third, assume-guarantee on the lock harness
-  (``lock.sby`` task ``progress``, ``make formal-deep``, 4 CPU minutes), proves
+  (``lock.sby`` task ``progress``, ``make formal-deep``, 4 CPU minutes;
+  ``formal-deep-stale``), proves
   by k-induction that every allocated MSHR frees within 265 cycles when the
   completions that harness leaves free come within 4 cycles each, S0 takes the
   work register at once and an allocation gets at most 4 S2 outcomes; the
@@ -57,7 +58,8 @@ Missed targets and unfinished checks
   unbounded, one MSHR per line for request and victim lines on the MSHR file,
   work issue and line-lock cam, with the pipe reduced to its lock rule and its
   victim choice over an abstract tag array and fill queue (MSHRS 2; MSHRS 4 in
-  ``make formal-deep``, about 10 minutes, not in CI), and single writer in the
+  ``make formal-deep``, about 6 minutes, not in CI, last run before the MSHR
+  file's later changes: ``formal-deep-stale``), and single writer in the
   directory on the pipe's S2 decision. The tag-array and fill-queue models
   stand for the RTL's tag array, row forwarding and ``pyl2_fillq`` by
   argument, not by proof, and the lock harness admits outcome codes up to
@@ -66,6 +68,14 @@ Missed targets and unfinished checks
   (depths 21, 18 and 28, no eviction reached) and in simulation
   (``directory_includes_holders`` in every test), not unboundedly. The data
   arrays are a stand-in with zero data.
+- ``formal-deep-stale``: the ``make formal-deep`` figures (Formal checks,
+  Results: ``lock4``, ``lock.cover``, ``lock.progress``, ``victim-ahead``,
+  ``walk``) were taken before later changes to ``pyl2_mshr_file``, which the
+  lock harness holds and the bank harness holds with the rest of the bank:
+  an atomic's hit count (design review P8), the S1 allocation request
+  (a6d8e0f), the set/way park (89e664a) and the next-allocation split
+  (10216b9). Not rerun since. ``make formal`` passed whole in the
+  ``.ci/run`` of e2ab5c4, before 10216b9 only.
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines, 2
   data values, with secondary-miss merging and the prefetcher; AMO and DMA
   off) runs as ``make protocol-full`` (2 threads, address space capped at
@@ -95,13 +105,15 @@ Missed targets and unfinished checks
   sign-off); it takes about an hour on eight cores. Measured on clean clones
   with an empty HOME (stage CPU minutes, user + sys; wall in brackets):
 
-  - eight cores, e2ab5c4 (this RTL and tests), beside ``make synth`` and the
+  - eight cores, e2ab5c4 (these tests, the RTL before 10216b9), beside
+    ``make synth`` and the
     end of the run below: passed in 67.2 minutes and 341.4 CPU minutes: lint
     5.1 (3.7), elab 17.7 (20.1), units 46.2 (23.1), protocol 3.4 (4.7),
     formal 9.2 (7.0), mutants 31.0 (9.9), test and coverage 228.8 (43.5);
     775 top-level runs passed, 6 known, 609 unit tests passed;
-  - eight cores, ec946d8 (this RTL but for the set/way park; new tests and
-    unit tests), beside ``make synth``, a layout and five helpers' builds:
+  - eight cores, ec946d8 (this RTL but for the set/way park and 10216b9;
+    new tests and unit tests), beside ``make synth``, a layout and five
+    other builds:
     passed in 81.2 minutes and 356.9 CPU minutes: lint 5.5 (2.8), elab 18.1
     (22.5), units 47.9 (24.7), protocol 3.7 (3.7), formal 10.7 (7.1),
     mutants 31.5 (12.4), test and coverage 239.5 (55.9); 772 top-level runs
@@ -161,12 +173,13 @@ Missed targets and unfinished checks
   ``--output-split-cfuncs 20000`` (the same C++). The slow files already
   compile without ``-O``, the runtime library comes from ccache and Verilator
   5.052 precompiles its headers. Not done: the mutants' unit baseline taken
-  from ``make units`` (about 4 to 6 CPU minutes). Of the 318 CPU minutes, the
+  from ``make units`` (about 4 to 6 CPU minutes). Of the 2453dbe run's 318
+  CPU minutes, the
   max build is 92 (its build 49, its runs 43), solo 38 and default 40.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
   e2ab5c4 (all seven builds merged, 781 test runs): 98.7 % of lines (689 of
   698) and 97.7 % of branches (1,143 of 1,170), all 16 cover points hit
-  (``cover_flush_under_traffic_mask_change`` 128 times,
+  (``cover_flush_under_traffic_mask_change`` 133 times,
   ``cover_inject_two_array_writes`` 634); before the memory RLAST count and
   the DMA W beat count 99.0 % and 98.3 %: the memory unit's error-beat
   insertion is reached by its unit bench only (``rlast-top-untested``), and
@@ -186,7 +199,10 @@ Missed targets and unfinished checks
   BC -35.6 ps is the netlist before any clock tree or hold repair (flop to a
   fakeregfile's write data against its 50 ps hold time), as in every earlier
   netlist run; the unit layouts repair hold. The set/way park change came
-  after this run (8 lines of ``pyl2_pipe_decide``, off this path).
+  after this run (8 lines of ``pyl2_pipe_decide`` and 23 of
+  ``pyl2_mshr_file``; by reading, neither is in the R hand-off's cone; not
+  timed), and so did 10216b9, the split of the MSHR file's next-allocation
+  logic that ``timing-miss-path`` names next (not timed yet).
 - ``timing-miss-path``: the memory R hand-off into the next-allocation
   registers misses 3.1 ns by 177.3 ps in ``make synth`` after the fill
   queue's last beat came from a flop per MSHR (no cycle moved; 382.2 ps
@@ -200,7 +216,8 @@ Missed targets and unfinished checks
   hand-off a cycle later), estimated 350 to 400 ps. Fixes that keep the R
   slice's pass-through cost a cycle of MSHR hold against the 85 %
   miss-bandwidth target (85.62 %, ``bench_miss_bw``).
-- ``pnr``: the pnr build (367,253 cells) is laid out unit by unit, and
+- ``pnr``: the pnr build (367,253 cells on 604ff53; not synthesized
+  since) is laid out unit by unit, and
   mshr (123,759 cells) and fabric with the I/O adapter (143,125) in parts
   cut at module boundaries; the fill queue and the adapter's read and write
   sides are single modules past 40,000 cells at every legal size and are
@@ -216,7 +233,8 @@ Missed targets and unfinished checks
   count per ID (``pyl2_mem_rd``) and has not been laid out since. Failing or
   not finished:
 
-  - pipe (whole, 26,994 cells on this RTL, core at 18 % for its port bits):
+  - pipe (whole, 26,994 cells on 1c06dd7, before the set/way park change of
+    ``pyl2_pipe_decide``; core at 18 % for its port bits):
     with the port-to-port paths cut (``pipe-port-paths``), setup repair in
     CTS left one port failing by 1.4 ps (``tagdir_rd_set_o[4]``; before,
     381 output ports by 18 to 39 ps), and global route repaired it: estimated
@@ -258,7 +276,7 @@ Missed targets and unfinished checks
   outcome, ``gack_take`` and ``fill_wr_*``; fill and DMA write data into
   ``data_req_wdata_o`` through a 3:1 select. Whether the pipe's unit layout
   now closes is in ``pnr``.
-- ``gatesim``: ``make pnr-gatesim`` passed on the RTL before this one (pnr build, 367,253
+- ``gatesim``: ``make pnr-gatesim`` passed on 604ff53 (pnr build, 367,253
   cells; no unknown control output in the 2,000 cycles after reset from X,
   one AcquireS miss with its four GrantData beats checked), but it covers
   reset and that one miss only: no probe, writeback, DMA transfer, APB
@@ -266,13 +284,16 @@ Missed targets and unfinished checks
   (Synthesis and layout, Gate-level simulation). It has not been rerun on
   this RTL (the fill queue, memory read side, pipe, MSHR file, DMA write side
   and set/way park changed since).
-- ``release``: release 1.0 is not claimed. ``make synth`` runs on this RTL
-  but misses setup by 177.3 ps (``synth``); ``make pnr`` passes for cmo, pf,
-  csr, tagdir, evict and dma_issue, the pipe passes global route, mem passed
-  on the RTL before, and data and the other parts of mshr and fabric are not
-  routed (``pnr``); completion of every acquire is not proved and the
-  protocol model's full configuration has not run to completion; the
-  gate-level test passed on the RTL before and was not rerun (``gatesim``).
+- ``release``: release 1.0 is not claimed. ``make synth``, last run on
+  1c06dd7, misses setup by 177.3 ps (``synth``; 10216b9 not timed yet);
+  ``make pnr`` passes for cmo, pf, csr, tagdir, evict and dma_issue, the
+  pipe passed global route on 1c06dd7, mem passed on the RTL before, and
+  data and the other parts of mshr and fabric are not routed (``pnr``);
+  completion of every acquire is not proved and the protocol model's full
+  configuration has not run to completion; the gate-level test passed on
+  604ff53 and was not rerun (``gatesim``); invalidate is not run under random
+  traffic (``cmo-invalidate-traffic``) and the sizes of ``sizes-untested``
+  are not simulated.
 
 Implementation and test weaknesses
 ----------------------------------
@@ -305,6 +326,11 @@ Implementation and test weaknesses
   tests is off where acquires may wait outside the bank (groups larger than
   MSHRS, ``merge_gack_short``, the sweep), and the one-read check assumes no
   DMA read and no clean prefetched line evicted unseen.
+- ``miss-phases-unread``: the per-phase means of ``bench_miss_bw``'s MSHR
+  hold in the README were last read from the benchmark's notes on the RTL
+  of ec168d9; CI logs keep only its FIGURE and PASS lines (85.62 and 85.91 %
+  in the ``.ci/run`` of e2ab5c4), so a phase that moved since is not seen.
+  10216b9 changes which MSHR is offered after a hand-off.
 - ``d-lanes``: the lane select (``pyl2_d_lanes``) sits beside each bank in
   ``pyl2_top``, not inside ``pyl2_bank``: the bank bench, its reference model
   and the formal bank harness keep the slot interface and do not cover it; the
@@ -350,18 +376,18 @@ Implementation and test weaknesses
   per bank in flight (row ops included), so a walk slows with its bank's
   demand traffic. Flush walk times, CMO_CMD to DONE in cycles, one seed each,
   before the row walk and now (``make coverage`` in the ``.ci/run`` of
-  3f05cb3):
+  e2ab5c4):
 
   =======  ==============================  ==============================
   build    ``cmo_all`` (idle), before/now  ``cmo_all_traffic``, before/now
   =======  ==============================  ==============================
   min      4,140 / 1,335                   11,880 / 4,893
-  odd      not recorded / 909              33,738 / 3,840
+  odd      not recorded / 909              33,738 / 4,404
   pnr      not recorded / 807              57,633 / 8,310
   solo     not recorded / 120              303 / 189
   crowd    not recorded / 231              137,433 / 13,338
-  default  not recorded / 798              59,958 / 5,394
-  max      16,413 / 1,566                  time-out / 11,433
+  default  not recorded / 798              59,958 / 4,431
+  max      16,413 / 1,566                  time-out / 7,845
   =======  ==============================  ==============================
 
   The pipe-slot count of the interface specification (section 6) is worked
@@ -385,11 +411,14 @@ Implementation and test weaknesses
   ``cmo_setway_hot_line``, ``cmo_flush_granted_fill_pending``,
   ``review_cmo_walk_merged_fill`` and ``review_cmo_walk_gack_held``; whether
   the random maintenance tests reach it is not measured.
-- ``cmo-invalidate-traffic``: invalidate, by address, by set/way and for the
-  whole cache, runs idle only (``cmo_addr``, ``cmo_setway``, ``cmo_all``);
-  under traffic only clean and flush are tested (``cmo_all_traffic``,
-  ``cmo_setway_mask``), while the requirements ask it of every maintenance
-  command.
+- ``cmo-invalidate-traffic``: no invalidate meets random traffic: by
+  address it runs idle only (``cmo_addr``); by set/way and for the whole
+  cache idle (``cmo_setway``, ``cmo_all``) and beside two clients
+  re-acquiring one line, on min only (``cmo_setway_hot_line``,
+  ``cmo_walk_hot_line``). Under random traffic only whole-cache clean and
+  flush (``cmo_all_traffic``) and set/way flush (``cmo_setway_mask``) run;
+  clean by set/way and clean or flush by address never do, while the
+  requirements ask it of every maintenance command.
 - ``tag-parity-inject``: the ``err_tag_*`` tests rely on two readings of the
   specification: a Release's directory update is a tag-row write
   (``err_tag_cmo`` makes its second flip with one), and a whole-cache clean
@@ -410,8 +439,9 @@ Implementation and test weaknesses
   against one version of the line, one that was the latest at some time since
   the read's AR; which version is not known at the ports, and a run whose
   window starts before the eight versions kept per line is counted as
-  undecided, not checked (``dma_random`` reports the count: 0 on min, pnr,
-  odd and default).
+  undecided, not checked (``dma_random`` reports the count: 0 on all seven
+  builds, both seeds, in the ``.ci/run`` of e2ab5c4; an undecided beat does
+  not fail the run).
 - ``dma-guard``: ``dma_hit_stream`` runs one-beat DMA read hits into one bank
   while clients miss into other sets of that bank and checks that every
   client operation finishes within 2,000 cycles; whether the S0 hold of DMA
@@ -442,10 +472,11 @@ Implementation and test weaknesses
 - ``review``: the prefetcher (with its tag-row bit and S0 rules), the DMA
   line operations, the maintenance engine and secondary-miss merging have
   been reviewed as built, by reading the RTL against the specification
-  (design review, the last two sections: P1 to P8, M1 to M6). M1 (a flush by
-  address of a line in flight reporting another way's tag parity error) is
-  fixed; P2, M2, M4 and P6 were fixed in the documents; the others are listed
-  here. The D lanes, the miss path and the walks by row were reviewed as
+  (design review, the last two sections: P1 to P8, M1 to M6; M7 was found
+  later by a test). M1 (a flush by address of a line in flight reporting
+  another way's tag parity error) and M7 are fixed; P2, M2, M4 and P6 were
+  fixed in the documents; the others are listed here. The D lanes, the miss
+  path and the walks by row were reviewed as
   planned, not as built.
 - ``timing-dma-lookup``: a DMA write hit's bytes go from the pipe's request
   through the I/O adapter's 16-to-1 line-buffer mux and back into the data
@@ -471,6 +502,12 @@ Implementation and test weaknesses
   beats are in. A slave that keeps sending beats of that burst gets them
   reported as stray while the ID is free, and once the ID is reused they are
   taken as the new burst's beats, which by AXI they are.
+- ``mem-stray-untested``: R and B with an ID that has no outstanding burst
+  (interface specification, memory ports: dropped and logged as PROTOCOL
+  errors) are tested in the memory unit bench only (``unknown_ids``, with
+  the slave-rule assertions off); at the top level ``r_id_outstanding`` and
+  ``b_id_outstanding`` (``pyl2_mem_sva``) forbid them and the memory model
+  sends none.
 - ``dma-wlast``: a W burst whose beat count is not AWLEN+1 gets B SLVERR
   and a DMA protocol error (interface specification, DMA port). AXI4 W
   carries no ID, so a missing WLAST takes the next bursts' beats as its
@@ -481,8 +518,13 @@ Implementation and test weaknesses
   wrong counts are covered by the unit bench only (``wlast_early``,
   ``wlast_late``, ``wlast_missing``, ``wlast_random``). The added logic has
   not been laid out (``pnr``: dma_write).
+- ``dma-w-before-aw``: no top-level test offers a burst's W beats before its
+  AW, which AXI4 allows: the DMA model starts W only after the AW
+  handshake. The I/O adapter bench queues W apart from AW, so W can lead
+  there, but it does not count how often it does.
 - ``starve-probes``: ``cmo_walk_hot_line`` and ``set_full_hot_hits`` pass on
-  min (walks 1,383 to 2,779 cycles under the hot line against 1,302 idle;
+  min (walks 1,379 to 1,399 cycles under the hot line against 1,302 idle,
+  ``.ci/run`` of e2ab5c4;
   misses into a set of held ways granted in 54 to 105 cycles, hits waiting for
   a grant-ack entry in 182 to 221, none overtaken), each against a stated
   bound of 5,000 cycles of hot traffic, as the specification gives none. That
@@ -586,7 +628,8 @@ Implementation and test weaknesses
   dv/faults victim_ignores_ahead``). The lock cam's bypass of the S2 outcome
   still leaves out a CMO writeback (``OUT_CMO_WB``), so the ahead term alone
   keeps that way from a miss one stage behind (``make formal-deep``,
-  ``victim-ahead``). The S0 distance between the flush and the acquire is not
+  ``victim-ahead``; ``formal-deep-stale``). The S0 distance between the
+  flush and the acquire is not
   visible at the ports: the test sweeps the acquire from -4 to 20 cycles
   around the CMO_CMD write and counts the first offset whose acquire waits
   behind the flush as the one-stage case; with the bug that round fails
@@ -663,7 +706,8 @@ Implementation and test weaknesses
 - ``illegal-builds``: ``make lint`` (``lint-illegal``) elaborates the 22
   illegal builds of dv/illegal/builds.txt with slang and passes only if each
   stops with exactly its listed ``$fatal`` messages and every ``$fatal`` in
-  the RTL is reached: 22 of 22 and 10 of 10 on this RTL, 9.7 s CPU. Slang
+  the RTL is reached: 22 of 22 and 10 of 10 in the ``.ci/run`` of e2ab5c4,
+  10.7 s CPU. Slang
   rather than Verilator, which reports an elaboration ``$fatal`` as the
   warning ``USERFATAL`` (a waiver could hide it) and took 35 s CPU for one
   such build. Each case changes one to three keys of the default build
