@@ -4,7 +4,8 @@ Test plan
 Last full run: the ``.ci/run`` of e2ab5c4 on a clean clone, all seven
 builds: 775 top-level runs passed, 6 known failures (``merge_release_rejoin``
 on the six builds with two or more clients; known issues, failing tests),
-none failed; 609 unit-bench tests passed (``make units``).
+none failed; 609 unit-bench tests passed (``make units``). Its RTL is this
+one but for the MSHR file's next-allocation split (10216b9), not yet run.
 Status columns below are of that run; a unit-bench
 row names the configurations its folder runs.
 
@@ -268,8 +269,8 @@ poisoned.
        still shows BUSY counts as in flight; none in a run fails it); a dirty
        line pinned in way 0 flushed at the end
      - ``cmo_setway_mask``
-     - pass on all seven builds, with 40 (max, solo) to 78 (default) mask
-       writes seen in flight
+     - pass on all seven builds, with 40 (solo) to 94 (default) mask writes
+       seen in flight
    * - Starvation probes, against a stated bound of 5,000 cycles of
        continuing hot traffic (the specification gives none): a set/way
        clean, flush or invalidate of the way of a line two clients keep
@@ -277,7 +278,9 @@ poisoned.
        set whose ways are all held, and a clean hit waiting for a grant-ack
        entry, while other clients keep hitting the set
      - ``cmo_setway_hot_line``, ``cmo_walk_hot_line``, ``set_full_hot_hits``
-     - min only; ``cmo_setway_hot_line`` failed before the set/way park
+     - pass on min (run on min only): worst BUSY 67 cycles, walks 1,379 to
+       1,399 against 1,302 idle, held-set misses 54 to 105, grant-ack waits
+       182 to 221; ``cmo_setway_hot_line`` failed before the set/way park
        became a line waiter (design review M7)
    * - DONE only after the B of every writeback (memory B delayed 1,500
        cycles): by address, set/way, whole cache, and a demand victim's
@@ -330,7 +333,10 @@ poisoned.
 Not covered yet by these tests: a maintenance command ended with ERROR by a
 BRESP error at the top level (the tag parity case is ``err_tag_cmo``, and
 the DMA SLVERR of a tag parity error ``err_tag_dma``); an invalidate under
-traffic (known issue ``cmo-invalidate-traffic``); a middle PF_THRESHOLD
+random traffic, and by address beside any traffic (set/way and whole-cache
+invalidates meet only a hot line, on min: starvation probes; known issue
+``cmo-invalidate-traffic``); clean by set/way and clean or flush by address
+under random traffic; a middle PF_THRESHOLD
 (``pf-throttle-middle``); that lines allocated behind a whole-cache walk are
 left alone; that a prefetch is dropped for a present or locked line and
 that a demand waits behind its line's prefetch (both seen only through
@@ -355,7 +361,9 @@ I/O adapter unit bench
 memory (beat addresses and lanes from the AXI4 rules) and a bank model per
 bank (random accept, latency and beat order; poisoned words and failing
 writes by line). Every test also checks one line operation per line touched.
-Status: all seven pass on each of the seven configurations, seed 1.
+Status: all eleven (the seven below and ``wlast_early``, ``wlast_late``,
+``wlast_missing``, ``wlast_random``) pass on each of the seven
+configurations, seed 1 (77 runs).
 
 .. list-table::
    :header-rows: 1
@@ -536,7 +544,8 @@ counts are the specification's tables. Memory latency is fixed (300 to 784
 cycles) so that every acquire of a group reaches its bank inside the merge
 window, unless a row says otherwise.
 
-Status in the ``.ci/run`` of 3f05cb3: every test of this section passes on
+Status in the ``.ci/run`` of e2ab5c4 (the figures are those of 3f05cb3
+too): every test of this section passes on
 every build it runs on but ``merge_release_rejoin`` (its case cannot form,
 every build; known issues, failing tests). ``bench_merge_stream`` (default) printed 1.00 reads
 per line, 134.60 cycles to the first beat for primaries and 134.92 for merged
@@ -668,4 +677,4 @@ shown that it fails on a D return that blocks a bank.
        memory latency: one read, all S, no probe; a load behind a parked
        store is served after it (ProbeS to the writer)
      - ``merge_join`` (dv/unit/bank)
-     - pass on min
+     - pass on min and default
