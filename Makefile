@@ -7,7 +7,7 @@ ROOT := $(abspath .)
 BUILD ?= $(ROOT)/build
 JOBS ?= $(shell nproc)
 
-# name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS ADDR_BITS SOURCE_BITS (doc/architecture.rst)
+# name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS ADDR_BITS SOURCE_BITS (interface specification, section 1)
 CONFIG_default := 8 4 16 2048 16 256 40 4
 CONFIG_min     := 2 1 4 128 4 256 40 4
 CONFIG_max     := 16 8 16 8192 32 256 40 4
@@ -17,7 +17,7 @@ CONFIG_solo    := 1 8 4 128 32 256 40 4
 CONFIG_crowd   := 16 1 16 128 8 128 40 4
 CORNERS := min max pnr odd solo crowd
 # lint only: the smallest and largest sets per bank and the ADDR_BITS and SOURCE_BITS limits,
-# which no test build reaches (doc/known_issues.rst, sizes-untested)
+# which no test build reaches (known issues, sizes-untested)
 CONFIG_sets16  := 2 8 16 128 16 256 56 6
 CONFIG_sets32k := 8 1 4 8192 16 256 32 1
 
@@ -97,7 +97,7 @@ units:
 
 # make test on coverage builds (one verilation per build, the same runs give the verdicts and the
 # coverage data), then the merge of all builds: lines, branches, cover points, and control-state
-# toggles of the TOGGLE_BUILDS (doc/coverage.rst). Fails on a failed test, below target, or on
+# toggles of the TOGGLE_BUILDS (Coverage and mutants). Fails on a failed test, below target, or on
 # missing data.
 TOGGLE_BUILDS ?= min
 coverage:
@@ -108,7 +108,7 @@ coverage:
 	exit $$rc
 
 # The 30 faults of dv/mutants/mutants.tsv, each on a copy of the tree against its named test or
-# proof; MUTANT_UNITS are the units whose share runs (doc/coverage.rst names those still to come)
+# proof; MUTANT_UNITS are the units whose share runs
 MUTANT_UNITS ?= arrays cmo common csr fabric mem mshr pf pipe
 MUTANT_JOBS ?= 4
 mutants:
@@ -124,14 +124,14 @@ protocol-full:
 formal:
 	$(MAKE) -C dv/formal BUILD=$(BUILD)/formal
 
-# long proofs and deep bounded checks, not in CI (dv/formal/README.rst)
+# long proofs and deep bounded checks, not in CI (Formal checks)
 formal-deep:
 	$(MAKE) -C dv/formal deep BUILD=$(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis and layout on OpenROAD-flow-scripts, ASAP7 (syn/README.rst).
+# Synthesis and layout on OpenROAD-flow-scripts, ASAP7 (Synthesis and layout).
 # synth: the default build, synthesized with the banks' shared module mapped once, and timed
 # flat at both corners. pnr: the pnr build is synthesized whole; past 40,000 cells it is laid
 # out unit by unit (PNR_UNIT; a unit with interface ports through its layout wrapper

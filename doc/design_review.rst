@@ -13,7 +13,7 @@ RTL. A fourth review, of secondary-miss merging as planned, found R22 to
 R24, and of the walks by row R25; their top-level tests are the ``merge_*``
 cases and ``cmo_flush_granted_fill_pending`` of
 ``dv/tests/cases/tests_merge.svh``, and the protocol model reaches R22 to R24
-(each has a planted protocol mutant, dv/protocol/README.rst). Test names are
+(each has a planted protocol mutant: Protocol model, Deliberate test bugs). Test names are
 top-level tests (``dv/tests/cases``), bank testbench tests (``dv/unit/bank``),
 unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
 
