@@ -74,8 +74,8 @@ tested, invalidate only idle or beside one hot line on min: known issue
 strides (one stream per client, into L2 only, throttled by free MSHRs; with
 more than one bank, the default build included, strides other than one line
 are mostly not prefetched, known issue `prefetch-strides`; the throttle is
-tested at its ends only, `pf-throttle-middle`). Unit names are those of the requirements
-(`pyl2_fabric`, `pyl2_pipe`, `pyl2_tagdir`, `pyl2_data`,
+tested at its ends only, `pf-throttle-middle`). Unit names are those of
+the requirements (`pyl2_fabric`, `pyl2_pipe`, `pyl2_tagdir`, `pyl2_data`,
 `pyl2_mshr`, `pyl2_probe`, `pyl2_evict`, `pyl2_mem`, `pyl2_amo`,
 `pyl2_cmo`, `pyl2_pf`, `pyl2_csr`).
 
