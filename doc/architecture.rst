@@ -315,7 +315,8 @@ pyl2_pipe_mshr_if (pipe <-> MSHR unit)
 group         cycle    direction    signals and meaning
 ============  =======  ===========  =================================================================
 alloc         S0       mshr->pipe   ``can_alloc``, ``can_alloc_pf`` (free MSHRs exceed the
-                                    prefetch threshold), ``alloc_id``
+                                    prefetch threshold; an MSHR freed by a last R beat counts
+                                    a cycle later), ``alloc_id``
 alloc         S0       pipe->mshr   ``alloc_valid``: S0 took an A-side request; it owns
                                     ``alloc_id`` from now
 alloc         S1       pipe->mshr   ``alloc_req``: that request, from the S1 register; the MSHR
@@ -816,7 +817,8 @@ first to last R beat (256-bit: 2 beats)    1
 last R beat to MSHR free                   1     R slice passes through; hand-off and free in
                                                  the cycle the beat reaches the fill entry
 free to the next reservation at S0         0     the allocation pick counts MSHRs handing off
-                                                 in that cycle as free
+                                                 in that cycle as free (their own encoder,
+                                                 used when no other MSHR is free)
 =========================================  ====  ===============================================
 
 A read waits for a fill credit only when every fill entry is live or promised;
