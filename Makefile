@@ -108,12 +108,15 @@ coverage:
 	exit $$rc
 
 # The 30 faults of dv/mutants/mutants.tsv, each on a copy of the tree against its named test or
-# proof; MUTANT_UNITS are the units whose share runs (doc/coverage.rst names those still to come)
+# proof; MUTANT_UNITS are the units whose share runs (doc/coverage.rst names those still to come).
+# MUTANT_BASELINE=tree runs the unit benches' baseline from the binaries of make units in this tree
+# (.ci/run, after make units; not beside it, as both would build the same folders)
 MUTANT_UNITS ?= arrays cmo common csr fabric mem mshr pf pipe
 MUTANT_JOBS ?= 4
+MUTANT_BASELINE ?= copy
 mutants:
 	python3 $(ROOT)/dv/mutants/run_mutants.py --work $(BUILD)/mutants --baseline --units "$(MUTANT_UNITS)" \
-	  --parallel $(MUTANT_JOBS)
+	  --baseline-units $(MUTANT_BASELINE) --parallel $(MUTANT_JOBS)
 
 protocol:
 	$(MAKE) -C dv/protocol

@@ -117,17 +117,19 @@ def run_command(cmd, dest, log_name, time_limit):
     return proc, out
 
 
-def run_tests(dest, kind, folder, config, names, time_limit):
-    # runs tests of one build or unit bench on a copy; returns {name: (verdict, detail)}
+def run_tests(dest, kind, folder, config, names, time_limit, unit_tree=None):
+    # runs tests of one build or unit bench on a copy; returns {name: (verdict, detail)}. With
+    # unit_tree a unit bench runs in that tree's own build folder (the binaries of make units)
     if kind == "top":
         cmd = ["python3", "-u", "dv/run_tests.py", "--build-root", os.path.join(dest, "build", "t"), "--jobs", "2",
                "--units", "none", "--build", f"{config}:{build_config(config)}", "--only", ",".join(names), "--opt=-O0"]
     else:
         # -O0 C++ (passed through to Verilator's makefile): the benches' runs are short, so compiling
         # dominates; about half the CPU time of the default -Os for the pipe bench
-        cmd = ["make", "-C", os.path.join("dv", "unit", folder), f"CONFIGS={config}",
-               f"BUILD={os.path.join(dest, 'build', 'unit', folder)}", "OPT_FAST=-O0", "OPT_SLOW=-O0",
-               "OPT_GLOBAL=-O0"]
+        cmd = ["make", "-C", os.path.join(unit_tree or dest, "dv", "unit", folder), f"CONFIGS={config}",
+               "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+        if not unit_tree:
+            cmd.append(f"BUILD={os.path.join(dest, 'build', 'unit', folder)}")
     proc, out = run_command(cmd, dest, f"run-{kind}-{folder or config}.log", time_limit)
     if proc is None:
         return {n: ("timeout", f"no verdict within {time_limit} s") for n in names}
@@ -188,6 +190,9 @@ def main():
     ap.add_argument("--only", default="", help="comma-separated mutant ids")
     ap.add_argument("--units", default="", help="units whose share runs (default: all); the rest are to come")
     ap.add_argument("--baseline", action="store_true", help="run each named test on an unchanged copy first")
+    ap.add_argument("--baseline-units", choices=["copy", "tree"], default="copy",
+                    help="tree: the unit benches' baseline runs the binaries make units built in this tree "
+                         "(rebuilt by their Makefiles if out of date), not a copy's")
     ap.add_argument("--update", action="store_true", help="write the results into mutants.tsv")
     ap.add_argument("--parallel", type=int, default=1, help="runs at once")
     ap.add_argument("--time-limit", type=int, default=1200, help="wall-clock seconds per run")
@@ -212,7 +217,9 @@ def main():
             groups.setdefault((kind, folder, config), []).append(name)
         failures = 0
         with cf.ThreadPoolExecutor(max_workers=max(1, args.parallel)) as pool:
-            futs = {pool.submit(run_tests, base, kind, folder, config, names, args.time_limit): (kind, folder, config)
+            unit_tree = ROOT if args.baseline_units == "tree" else None
+            futs = {pool.submit(run_tests, base, kind, folder, config, names, args.time_limit, unit_tree):
+                    (kind, folder, config)
                     for (kind, folder, config), names in sorted(groups.items())}
             for fut in cf.as_completed(futs):
                 kind, folder, config = futs[fut]
