@@ -129,7 +129,7 @@ def applies(test, build_name, cfg):
     return build_name in test["builds"]
 
 
-def verilate(build_root, folder, cfg, jobs, coverage=False, opt="-O1", toggle=False):
+def verilate(build_root, folder, cfg, jobs, coverage=False, opt="-Og", toggle=False):
     out = os.path.join(build_root, folder, "tb")
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
@@ -219,7 +219,9 @@ def main():
     ap.add_argument("--units", default="all", help="comma-separated dv/unit folders, 'all' or 'none'")
     ap.add_argument("--coverage", action="store_true", help="line, branch and cover-point counts per test run")
     ap.add_argument("--toggle-builds", default="", help="comma-separated builds whose coverage build counts toggles")
-    ap.add_argument("--opt", default="-O1", help="C++ optimisation of the testbench build (mutant runs use -O0)")
+    # -Og: the model's hot files compile in about 0.6 of -O1's CPU time, min's runs as fast and their
+    # coverage data the same (Coverage and mutants, CI time)
+    ap.add_argument("--opt", default="-Og", help="C++ optimisation of the testbench build (mutant runs use -O0)")
     ap.add_argument("--list", action="store_true", help="print each build's name and test runs, build nothing")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
