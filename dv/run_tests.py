@@ -61,6 +61,16 @@ def named_builds():
     return named
 
 
+def size_builds():
+    # the Makefile's SIZE_BUILDS: builds that run only the testlist rows that name them, never
+    # the 'all' or 'corners' rows
+    with open(os.path.join(ROOT, "Makefile")) as f:
+        m = re.search(r"^SIZE_BUILDS\s*:=\s*([\w ]+)$", f.read(), re.M)
+    if not m:
+        sys.exit("FAIL no SIZE_BUILDS := <names> in the Makefile")
+    return set(m.group(1).split())
+
+
 def parse_builds(specs):
     # -> (name, parameters, folder); the folder under --build-root keeps the name given
     named = named_builds()
@@ -119,9 +129,11 @@ def known_unit_failures(name, out, known_units):
     return listed
 
 
-def applies(test, build_name, cfg):
+def applies(test, build_name, cfg, sizes):
     if cfg["CLIENTS"] < test["clients"]:
         return False
+    if build_name in sizes:
+        return build_name in test["builds"]
     if "all" in test["builds"]:
         return True
     if "corners" in test["builds"] and build_name != "default":
@@ -224,6 +236,7 @@ def main():
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
     builds = parse_builds(args.build)
+    sizes = size_builds()
     tests = read_testlist()
     if args.only:
         tests = [t for t in tests if t["name"] in args.only.split(",")]
@@ -231,7 +244,7 @@ def main():
         given = f" (given as {folder})" if folder != name else ""
         print(f"build {name}{given}: {' '.join(f'{k}={cfg[k]}' for k in KEYS)}", flush=True)
         if args.list:  # test names, with ':<seeds>' where a test runs more than one seed
-            chosen = [t for t in tests if applies(t, name, cfg)]
+            chosen = [t for t in tests if applies(t, name, cfg, sizes)]
             print(f"  {len(chosen)} tests, {sum(t['seeds'] for t in chosen)} runs: "
                   + " ".join(t["name"] + (f":{t['seeds']}" if t["seeds"] > 1 else "") for t in chosen), flush=True)
     if args.list:
@@ -249,7 +262,7 @@ def main():
         os.makedirs(logdir, exist_ok=True)
         runs = []
         for t in tests:
-            if not applies(t, name, cfg):
+            if not applies(t, name, cfg, sizes):
                 continue
             length = t["len_default"] if name == "default" else t["len_corner"]
             for k in range(t["seeds"]):
