@@ -16,10 +16,11 @@ CONFIG_odd     := 3 2 12 768 6 128 40 4
 CONFIG_solo    := 1 8 4 128 32 256 40 4
 CONFIG_crowd   := 16 1 16 128 8 128 40 4
 CORNERS := min max pnr odd solo crowd
-# lint only: the smallest and largest sets per bank and the ADDR_BITS and SOURCE_BITS limits,
-# which no test build reaches (doc/known_issues.rst, sizes-untested)
+# the smallest and largest sets per bank and the ADDR_BITS and SOURCE_BITS limits, which no
+# corner reaches: linted, and in test and coverage a short subset (the testlist rows naming them)
 CONFIG_sets16  := 2 8 16 128 16 256 56 6
 CONFIG_sets32k := 8 1 4 8192 16 256 32 1
+SIZE_BUILDS := sets16 sets32k
 
 CONFIG_KEYS := CLIENTS BANKS WAYS KIB MSHRS DATA_BITS ADDR_BITS SOURCE_BITS
 GIVEN := $(strip $(foreach k,$(CONFIG_KEYS),$(if $(filter command line,$(origin $(k))),$(k))))
@@ -39,7 +40,9 @@ ifneq ($(GIVEN),)
   BUILDS := custom
 else
   BUILDS ?= default $(CORNERS)
-  LINT_ONLY := sets16 sets32k
+  LINT_ONLY := $(SIZE_BUILDS)
+  # test and coverage run the size builds too, unless BUILDS is given
+  TEST_SIZES := $(if $(filter command line,$(origin BUILDS)),,$(SIZE_BUILDS))
 endif
 
 # defines for a build name
@@ -89,7 +92,7 @@ elab-%:
 UNIT_FOLDERS ?= all
 test:
 	python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD) --jobs $(JOBS) --units $(UNIT_FOLDERS) \
-	  $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))")
+	  $(foreach b,$(BUILDS) $(TEST_SIZES),--build "$(b):$(CONFIG_$(b))")
 
 # the unit folders alone, as make test runs them
 units:
@@ -101,10 +104,10 @@ units:
 # missing data.
 TOGGLE_BUILDS ?= min
 coverage:
-	rm -rf $(addsuffix /tb/logs,$(addprefix $(BUILD)/coverage/,$(BUILDS)))
+	rm -rf $(addsuffix /tb/logs,$(addprefix $(BUILD)/coverage/,$(BUILDS) $(TEST_SIZES)))
 	rc=0; python3 $(ROOT)/dv/run_tests.py --build-root $(BUILD)/coverage --jobs $(JOBS) --coverage --units $(UNIT_FOLDERS) \
-	  --toggle-builds "$(TOGGLE_BUILDS)" $(foreach b,$(BUILDS),--build "$(b):$(CONFIG_$(b))") || rc=1; \
-	python3 $(ROOT)/dv/coverage/report.py --data $(BUILD)/coverage --builds "$(BUILDS)" || rc=1; \
+	  --toggle-builds "$(TOGGLE_BUILDS)" $(foreach b,$(BUILDS) $(TEST_SIZES),--build "$(b):$(CONFIG_$(b))") || rc=1; \
+	python3 $(ROOT)/dv/coverage/report.py --data $(BUILD)/coverage --builds "$(strip $(BUILDS) $(TEST_SIZES))" || rc=1; \
 	exit $$rc
 
 # The 30 faults of dv/mutants/mutants.tsv, each on a copy of the tree against its named test or
