@@ -115,14 +115,20 @@ task t_sizes_addr_extremes();
     elog_wait();
     elog_check("RRESP error at the top of the space");
   end
-  details = {details, $sformatf("lines=%0d ", lines.size())};
+  details = $sformatf("lines=%0d ", lines.size());  // not the per-command cycles of cmo_run
   end_check();
 endtask
+
+// Line k of client cl in round c of t_sizes_all_sources: distinct over clients and rounds
+function u64 source_line(input int c, input int cl, input int k);
+  return any_line(8192 + 1024 * c + 4 * NSRC * cl + k);
+endfunction
 
 // Every client keeps all 2^SOURCE_BITS sources in flight at once (a client gives each
 // outstanding A its own source): loads, stores and atomics of distinct lines against a slow
 // memory, each client alone and then all together. The depth of overlapping A-to-last-D
-// windows per client must reach NSRC.
+// windows per client must reach NSRC wherever the first NSRC requests of the round's clients
+// need no more MSHRs in a bank than it has (a bank takes an A only with an MSHR, rule H3).
 task t_sizes_all_sources();
   int depth[NCL];
   l1_capacity = 4 * NSRC + 8;
@@ -131,10 +137,16 @@ task t_sizes_all_sources();
   mem_lat_max = 400;
   for (int c = 0; c <= NCL; c++) begin
     int ids[NCL][$];
+    int per_bank[NBANKS];
+    logic must_fill = 1'b1;
     int first = (c < NCL) ? c : 0, last = (c < NCL) ? c : NCL - 1;
+    foreach (per_bank[b]) per_bank[b] = 0;
+    for (int cl = first; cl <= last; cl++)
+      for (int k = 0; k < NSRC; k++) per_bank[bank_of(source_line(c, cl, k))]++;
+    foreach (per_bank[b]) if (per_bank[b] > NMSHRS) must_fill = 1'b0;
     for (int cl = first; cl <= last; cl++)
       for (int k = 0; k < 2 * NSRC; k++) begin
-        u64 line = any_line(8192 + 1024 * c + 4 * NSRC * cl + k);
+        u64 line = source_line(c, cl, k);
         case (k % 4)
           1: ids[cl].push_back(push(cl, OP_STORE, line, 8 * (k % 8), 8, 64'h50C0_0000_0000_0000 | u64'(k)));
           3: begin
@@ -161,11 +173,11 @@ task t_sizes_all_sources();
         end
         if (n > depth[cl]) depth[cl] = n;
       end
-      if (depth[cl] != NSRC)
+      if (must_fill ? depth[cl] != NSRC : depth[cl] < 1)
         tb_error($sformatf("round %0d: client %0d had at most %0d requests in flight, expected %0d (every source)", c,
-                           cl, depth[cl], NSRC));
+                           cl, depth[cl], must_fill ? NSRC : 1));
     end
-    details = {details, $sformatf("round%0d_depth=%0d ", c, depth[first])};
+    details = {details, $sformatf("round%0d_depth=%0d%s ", c, depth[first], must_fill ? "" : "(mshr_bound)")};
   end
   end_check();
 endtask
