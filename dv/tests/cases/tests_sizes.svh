@@ -139,6 +139,7 @@ task t_sizes_all_sources();
     int ids[NCL][$];
     int per_bank[NBANKS];
     logic must_fill = 1'b1;
+    string bound;
     int first = (c < NCL) ? c : 0, last = (c < NCL) ? c : NCL - 1;
     foreach (per_bank[b]) per_bank[b] = 0;
     for (int cl = first; cl <= last; cl++)
@@ -177,7 +178,8 @@ task t_sizes_all_sources();
         tb_error($sformatf("round %0d: client %0d had at most %0d requests in flight, expected %0d (every source)", c,
                            cl, depth[cl], must_fill ? NSRC : 1));
     end
-    details = {details, $sformatf("round%0d_depth=%0d%s ", c, depth[first], must_fill ? "" : "(mshr_bound)")};
+    bound = must_fill ? "" : "(mshr_bound)";
+    details = {details, $sformatf("round%0d_depth=%0d%s ", c, depth[first], bound)};
   end
   end_check();
 endtask
