@@ -20,6 +20,18 @@ Failing tests
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
 
+- ``test:rand_evict@sets32k``: its second seed (93706) reads line 0x8_8000
+  (byte 0x0220_0000) from memory port 0 at cycle 16801 while the line's
+  writeback is outstanding (last W beat 16800, B 16847), after a client's
+  AcquireM waited on the line through its eviction; the interface allows one
+  burst per line and serves that read from the writeback buffer (Memory
+  ports, per line). ``one_read_burst_per_line`` and the memory model report
+  it; the data was right only because the memory model applied the write
+  first. Seed 1 fails the same way (line 0x9_8025: W 14591, read 14649, B
+  14661); 2 of 17 seeds fail, both runner seeds pass on sets16. A race in the
+  bank, not in the test; not yet fixed, and not known to be limited to this
+  build (the other builds' tests have not shown it).
+
 Missed targets and unfinished checks
 ------------------------------------
 
@@ -717,16 +729,14 @@ Implementation and test weaknesses
   also give range or width errors beside their ``$fatal`` (CLIENTS=0,
   CLIENTS=17, BANKS=0, DATA_BITS=512); the check reads only the ``$fatal``
   messages.
-- ``sizes-untested``: 16 and 32,768 sets per bank, ADDR_BITS 32 and 56 and
-  SOURCE_BITS 1 and 6 are linted, not simulated, in the whole design: builds
-  ``sets16`` and ``sets32k`` of ``make lint`` (README, Configurations),
-  Verilator -Wall and slang, both passing on this RTL (51.0 s and 11.4 s CPU).
-  Slang's one warning there, on sets32k, a shift past the sink width in
-  ``pyl2_pipe_decide`` (``sink_of``), is printed for every one-bank build
-  (min, pnr and crowd too) and is harmless, as the one bank's index is 0.
-  Neither is run by ``make elab``, ``make test`` or ``make coverage``: a
-  testbench build costs 10 to 20 CPU minutes, and CI is over its time budget
-  (``ci-time``). The smallest set count simulated is solo's 64, the largest
-  max's 1,024; every top-level test build has ADDR_BITS 40 and SOURCE_BITS 4
-  (only the csr and pf unit benches run ADDR_BITS 32 and 56, on those units
-  alone).
+- ``sizes-subset``: 16 and 32,768 sets per bank, ADDR_BITS 56 and 32 and
+  SOURCE_BITS 6 and 1 (builds ``sets16`` and ``sets32k``, Makefile
+  ``SIZE_BUILDS``) run a short subset in ``make test`` and ``make coverage``:
+  the testlist rows that name them, 22 runs each (directed basics,
+  ``evict_modified``, ``writeback_reread``, ``rand_evict``, ``rand_amo``,
+  three DMA tests, ``cmo_setway``, ``cmo_all``, ``sizes_addr_extremes``,
+  ``sizes_all_sources``), C++ at ``-O0``. The other tests and ``make elab``
+  do not cover them. Measured by hand at ``-Og`` under ``/usr/bin/time`` on a
+  loaded machine (user + sys): sets16 build 1,625 s, runs 43 s; sets32k
+  build 532 to 565 s, runs 41 s (``cmo_all`` 16 s: three 32,768-set walks of
+  about 49,000 cycles).

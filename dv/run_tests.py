@@ -294,8 +294,9 @@ def main():
         # largest builds first: their builds and runs are the longest, so they set the wall time
         order = sorted(builds, key=lambda b: -b[1]["CLIENTS"] * b[1]["BANKS"] * b[1]["WAYS"] * b[1]["KIB"])
         toggles = args.toggle_builds.split(",")
-        futs = {build_pool.submit(verilate, args.build_root, folder, cfg, jobs, args.coverage, args.opt,
-                                  name in toggles): (name, cfg, folder)
+        # the size builds run a short subset, so their C++ goes at -O0 (compiling is most of their CPU)
+        futs = {build_pool.submit(verilate, args.build_root, folder, cfg, jobs, args.coverage,
+                                  "-O0" if name in sizes else args.opt, name in toggles): (name, cfg, folder)
                 for name, cfg, folder in order}
         for fut in cf.as_completed(futs):
             name, cfg, folder = futs[fut]

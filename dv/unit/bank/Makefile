@@ -8,7 +8,8 @@ RTL ?= $(ROOT)/rtl
 DUT ?= rtl
 # C++ at -O0: the runs take six times longer than at -Os, but the builds a third of the time
 # (min and default 793 s of CPU at -Os, 611 s at -O0; the longest run 17 s)
-OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# OPT_SLOW empty (g++ default -O0): a key apart from OPT_FAST's, so ccache keeps both precompiled headers
+OPT ?= OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0
 
 # name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS
 CONFIG_min     := 2 1 4 128 4 256

@@ -34,7 +34,7 @@ all: $(addprefix run-,$(CONFIGS))
 run-%:
 	@echo "== fabric $*"
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  --top-module tb_fabric -Mdir $(BUILD)/$* -o tb_fabric $(call defines,$*) $(SOURCES) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; false)
 	-$(BUILD)/$*/tb_fabric +seed=$(SEED) > $(BUILD)/$*/run.log 2>&1

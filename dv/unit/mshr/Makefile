@@ -4,7 +4,8 @@ ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/mshr/unit
 SEED ?= 1
 # C++ at -O0: the runs are short, so compiling is most of the folder's CPU time (-O0 about half of -Os)
-OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# OPT_SLOW empty (g++ default -O0): a key apart from OPT_FAST's, so ccache keeps both precompiled headers
+OPT ?= OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0
 
 # name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS
 CONFIG_default := 8 4 16 2048 16 256

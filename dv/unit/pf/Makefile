@@ -26,7 +26,7 @@ all: $(addprefix run-,$(CONFIGS))
 
 $(BUILD)/%/Vtb_pf: tb_pf.sv $(ROOT)/rtl/pf/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_pf --Mdir $(BUILD)/$* -o Vtb_pf $(call defines,$*) $(SRCS) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
