@@ -193,7 +193,12 @@ module tb_dma
     int n;
     logic any_okay = 1'b0;
     rbeat_t last_beat[$];
-    if (why == "") return "";
+    if (why == "") begin
+      if (inval_pending.exists(line) && inval_pending[line] == INVAL_ENDED &&
+          run_vs_version(mem_version(line), beats) != "")
+        inval_pending.delete(line);  // the latest value, not memory's: the invalidate came before it
+      return "";
+    end
     foreach (beats[i]) if (beats[i].resp == RESP_OKAY) any_okay = 1'b1;
     if (any_okay && rops.exists(line)) begin
       foreach (rops[line][k]) if (!rops[line][k].applied) pend.push_back(k);
@@ -216,6 +221,12 @@ module tb_dma
       end
     end
     if (fits_a_version(line, beats, issued)) return "";
+    if (inval_pending.exists(line) && !holders.exists(line) && run_vs_version(mem_version(line), beats) == "") begin
+      gold_put(line, mem_version(line));  // an invalidate came first (golden memory, invalidate under traffic)
+      inval_pending.delete(line);
+      inval_placed++;
+      return "";
+    end
     if (hist_since[line][0] > issued) begin
       dma_reads_undecided++;  // the versions of the window's start were dropped
       return "";

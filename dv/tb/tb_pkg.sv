@@ -354,6 +354,7 @@ package tb_pkg;
     rops.delete();
     last_activity.delete();
     held_answer.delete();
+    inval_pending.delete();
     elog_reset();
     mon_reset();
     merge_reset();
@@ -464,6 +465,63 @@ package tb_pkg;
     gold_put(line, rop_apply(g_before, r));
   endfunction
 
+  // ---- invalidate under traffic ---------------------------------------------
+  // Interface specification, maintenance commands: an invalidate leaves a line with
+  // memory's value, at a point in the line's order that the ports do not show. A line a
+  // running invalidate may cover also fits memory's value at its next observation, which
+  // then places the invalidate. Once the command has ended, a line no L1 holds and whose
+  // latest value differs from memory's is decided by its next observation: the latest
+  // value (the invalidate came before its last grant) or memory's.
+  localparam int INVAL_RUNNING = 1;
+  localparam int INVAL_ENDED = 2;
+  int inval_pending[u64];
+  int inval_placed = '0;  // observations that placed an invalidate
+
+  // What memory holds for the line, as the golden memory keeps a line
+  function automatic gline_t mem_version(input u64 line);
+    gline_t g;
+    g.data = mem_read(line);
+    g.poison = '0;
+    for (int b = 0; b < NBEATS; b++) if (mem_poison_of(line)[b] || mem_rerr_of(line)[b]) g.poison |= beat_words(b);
+    return g;
+  endfunction
+
+  function automatic void inval_begin(input u64 line);
+    inval_pending[line] = INVAL_RUNNING;
+  endfunction
+
+  // The command has ended (BUSY low): every line it covered has been invalidated
+  function automatic void inval_end();
+    foreach (inval_pending[line]) begin
+      if (inval_pending[line] != INVAL_RUNNING) continue;
+      if (holders.exists(line) || gold_get(line) == mem_version(line)) inval_pending.delete(line);
+      else inval_pending[line] = INVAL_ENDED;
+    end
+  endfunction
+
+  // Observed data fitting the latest value decides an ended command's line, unless memory's
+  // value fits it too
+  function automatic void inval_fits_latest(input u64 line, input line_data_t obs, input logic [7:0] corrupt_beats,
+                                            input logic [63:0] byte_mask);
+    if (inval_pending.exists(line) && inval_pending[line] == INVAL_ENDED &&
+        compare_line(mem_version(line), obs, corrupt_beats, byte_mask) != "")
+      inval_pending.delete(line);
+  endfunction
+
+  // Observed data fitting neither the latest value nor pending remote writes: memory's value
+  // places the invalidate of a covered line
+  function automatic logic inval_explains(input u64 line, input line_data_t obs, input logic [7:0] corrupt_beats,
+                                          input logic [63:0] byte_mask);
+    gline_t g;
+    if (!inval_pending.exists(line) || holders.exists(line)) return 1'b0;  // a holder was granted after it
+    g = mem_version(line);
+    if (compare_line(g, obs, corrupt_beats, byte_mask) != "") return 1'b0;
+    gold_put(line, g);
+    inval_pending.delete(line);
+    inval_placed++;
+    return 1'b1;
+  endfunction
+
   // An observation of the line (grant data, DMA read) may show remote writes that the
   // golden memory has not placed yet; place them in the order that explains it.
   function automatic string ref_observe(input u64 line, input line_data_t obs, input logic [7:0] corrupt_beats,
@@ -471,7 +529,10 @@ package tb_pkg;
     gline_t g = gold_get(line);
     string why = compare_line(g, obs, corrupt_beats, byte_mask);
     int pend[$];
-    if (why == "") return "";
+    if (why == "") begin
+      inval_fits_latest(line, obs, corrupt_beats, byte_mask);
+      return "";
+    end
     if (rops.exists(line))
       foreach (rops[line][k]) if (!rops[line][k].applied) pend.push_back(k);
     // depth-first over up to three pending writes
@@ -479,6 +540,7 @@ package tb_pkg;
       gline_t g1 = rop_apply(g, rops[line][pend[i]]);
       if (compare_line(g1, obs, corrupt_beats, byte_mask) == "") begin
         rop_commit(line, pend[i], g);
+        inval_fits_latest(line, obs, corrupt_beats, byte_mask);
         return "";
       end
       foreach (pend[j]) begin
@@ -488,10 +550,12 @@ package tb_pkg;
         if (compare_line(g2, obs, corrupt_beats, byte_mask) == "") begin
           rop_commit(line, pend[i], g);
           rop_commit(line, pend[j], g1);
+          inval_fits_latest(line, obs, corrupt_beats, byte_mask);
           return "";
         end
       end
     end
+    if (inval_explains(line, obs, corrupt_beats, byte_mask)) return "";
     return why;
   endfunction
 
