@@ -61,14 +61,17 @@ function void ct_dma_step();
 endfunction
 
 // Wait for BUSY low within the bound, keeping DMA traffic going; busy_seen: a poll found traffic
-// holding a line of (bank, set) (set < 0: any traffic line)
-task ct_wait(input int bank, input int set, input int bound, input string what, output logic busy_seen);
+// holding a line of (bank, set) (set < 0: any traffic line); target_seen: holding the target
+task ct_wait(input int bank, input int set, input u64 target, input int bound, input string what,
+             output logic busy_seen, output logic target_seen);
   logic [31:0] status, irq_status;
   logic err;
   status = CMO_BUSY;
   busy_seen = 1'b0;
+  target_seen = 1'b0;
   while (status[0] && cycle - cmo_started_at < 100000) begin
     if (ct_busy_lines(bank, set) > 0) busy_seen = 1'b1;
+    if (ct_line_busy(target)) target_seen = 1'b1;
     ct_dma_step();
     csr_read(REG_CMO_STATUS, status, err);
   end
@@ -112,7 +115,7 @@ task t_cmo_line_traffic(input int op, input int scope);
   int bank = NBANKS - 1, set = 57;
   logic [31:0] traffic_ways = 32'((1 << NWAYS) - 1) & ~(32'(1) << CT_PIN_WAY);
   int rounds = (len > 0) ? len : 12;
-  int formed = 0;
+  int formed = 0, target_held = 0;
   string name = (op == CMO_INVAL) ? "invalidate" : (op == CMO_CLEAN) ? "clean" : "flush";
   name = {name, (scope == SCOPE_ADDR) ? " by address" : " by set/way"};
   ct_worst_busy = 0;
@@ -131,7 +134,7 @@ task t_cmo_line_traffic(input int op, input int scope);
     int way = $urandom_range(NWAYS - 1, 1);
     gline_t old_mem;
     longint placed_at = cycle;
-    logic err, busy_seen;
+    logic err, busy_seen, target_seen;
     string what = $sformatf("%s, round %0d (%s)", name, r, pinned ? "pinned line" : "traffic");
     if (pinned) begin
       ct_traffic_off();
@@ -149,8 +152,9 @@ task t_cmo_line_traffic(input int op, input int scope);
       if (scope == SCOPE_ADDR) inval_begin(target);
       else foreach (ct_traffic[i]) inval_begin(ct_traffic[i]);  // any of them may be in the way
     end
-    ct_wait(bank, set, CT_LINE_BOUND, what, busy_seen);
+    ct_wait(bank, set, target, CT_LINE_BOUND, what, busy_seen, target_seen);
     if (busy_seen) formed++;
+    if (target_seen && !pinned) target_held++;
     if (op == CMO_INVAL) inval_end();
     if (pinned) begin
       // nothing but the command touches the line: its results are exact
@@ -182,9 +186,9 @@ task t_cmo_line_traffic(input int op, input int scope);
   for (int c = 0; c < NCL; c++) write_mask(c, 32'((1 << NWAYS) - 1));
   if (2 * formed < rounds)
     tb_error($sformatf("case not formed: %0d of %0d commands ran while traffic held a line of the set", formed, rounds));
-  details = {details, $sformatf("commands=%0d formed=%0d worst_busy=%0d bound=%0d dma_bursts=%0d inval_placed=%0d undecided=%0d ",
-                                rounds, formed, ct_worst_busy, CT_LINE_BOUND, ct_dma_bursts, inval_placed,
-                                ct_undecided)};
+  details = {details, $sformatf("commands=%0d formed=%0d traffic_target_held=%0d worst_busy=%0d bound=%0d dma_bursts=%0d ",
+                                rounds, formed, target_held, ct_worst_busy, CT_LINE_BOUND, ct_dma_bursts),
+             $sformatf("inval_placed=%0d undecided=%0d ", inval_placed, ct_undecided)};
   end_check();
 endtask
 
@@ -209,7 +213,7 @@ task t_cmo_inval_all_traffic();
     u64 quiet[$];
     gline_t old_mem[$];
     longint placed_at;
-    logic err, busy_seen;
+    logic err, busy_seen, unused;
     string what = $sformatf("whole-cache invalidate, round %0d", r);
     op_result_t res;
     logic [63:0] v;
@@ -242,7 +246,7 @@ task t_cmo_inval_all_traffic();
       foreach (quiet[i]) if (quiet[i] == l) is_quiet = 1'b1;
       if (!is_quiet) inval_begin(l);
     end
-    ct_wait(0, -1, CT_WALK_BOUND, what, busy_seen);
+    ct_wait(0, -1, quiet[0], CT_WALK_BOUND, what, busy_seen, unused);
     if (busy_seen) formed++;
     inval_end();
     foreach (quiet[i]) begin
