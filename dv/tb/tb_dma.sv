@@ -223,7 +223,7 @@ module tb_dma
     if (fits_a_version(line, beats, issued)) return "";
     if (inval_pending.exists(line) && !holders.exists(line) && run_vs_version(mem_version(line), beats) == "") begin
       gold_put(line, mem_version(line));  // an invalidate came first (golden memory, invalidate under traffic)
-      inval_pending.delete(line);
+      if (inval_pending[line] == INVAL_ENDED) inval_pending.delete(line);
       inval_placed++;
       return "";
     end

@@ -468,10 +468,11 @@ package tb_pkg;
   // ---- invalidate under traffic ---------------------------------------------
   // Interface specification, maintenance commands: an invalidate leaves a line with
   // memory's value, at a point in the line's order that the ports do not show. A line a
-  // running invalidate may cover also fits memory's value at its next observation, which
-  // then places the invalidate. Once the command has ended, a line no L1 holds and whose
-  // latest value differs from memory's is decided by its next observation: the latest
-  // value (the invalidate came before its last grant) or memory's.
+  // running invalidate may cover also fits memory's value at any observation while it runs
+  // (a walk's way operation also meets a line refilled into that way after the walk read the
+  // set, so one command may invalidate a line more than once). Once the command has ended, a
+  // line no L1 holds and whose latest value differs from memory's is decided by its next
+  // observation: the latest value (the invalidate came before its last grant) or memory's.
   localparam int INVAL_RUNNING = 1;
   localparam int INVAL_ENDED = 2;
   int inval_pending[u64];
@@ -517,7 +518,7 @@ package tb_pkg;
     g = mem_version(line);
     if (compare_line(g, obs, corrupt_beats, byte_mask) != "") return 1'b0;
     gold_put(line, g);
-    inval_pending.delete(line);
+    if (inval_pending[line] == INVAL_ENDED) inval_pending.delete(line);
     inval_placed++;
     return 1'b1;
   endfunction
