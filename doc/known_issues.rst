@@ -423,14 +423,25 @@ Implementation and test weaknesses
   ``cmo_setway_hot_line``, ``cmo_flush_granted_fill_pending``,
   ``review_cmo_walk_merged_fill`` and ``review_cmo_walk_gack_held``; whether
   the random maintenance tests reach it is not measured.
-- ``cmo-invalidate-traffic``: no invalidate meets random traffic: by
-  address it runs idle only (``cmo_addr``); by set/way and for the whole
-  cache idle (``cmo_setway``, ``cmo_all``) and beside two clients
-  re-acquiring one line, on min only (``cmo_setway_hot_line``,
-  ``cmo_walk_hot_line``). Under random traffic only whole-cache clean and
-  flush (``cmo_all_traffic``) and set/way flush (``cmo_setway_mask``) run;
-  clean by set/way and clean or flush by address never do, while the
-  requirements ask it of every maintenance command.
+- ``cmo-invalidate-traffic``: invalidate runs under random client and DMA
+  traffic in all three scopes (``cmo_inval_addr_traffic``,
+  ``cmo_inval_setway_traffic``, ``cmo_inval_all_traffic``), beside clean by
+  address and by set/way and flush by address (``cmo_clean_addr_traffic``,
+  ``cmo_clean_setway_traffic``, ``cmo_flush_addr_traffic``), on min, odd and
+  default. Exact results (an invalidate leaves memory's old value with no
+  memory write and no holder; a clean or flush makes the one writeback and
+  leaves no owner or no holder) are checked only on lines no traffic touches:
+  a line pinned Dirty in the way every partition mask leaves out, and for the
+  whole cache lines in sets the traffic does not use. Where an invalidate
+  falls in a traffic line's order is not seen at the ports, so the golden
+  memory accepts memory's value at any observation of a line the running
+  command may cover (a walk may invalidate a line refilled into a way it has
+  yet to operate on, so more than once), and after DONE decides a line no L1
+  holds by its next observation: an invalidate that keeps a traffic line's
+  dirty data is caught on the pinned and quiet lines only. A set/way clean
+  of a traffic way has no check of its own beyond the golden memory. The BUSY
+  bounds (5,000 cycles by address and set/way, 40,000 for a walk) are the
+  tests', as the specification gives none.
 - ``tag-parity-inject``: the ``err_tag_*`` tests rely on two readings of the
   specification: a Release's directory update is a tag-row write
   (``err_tag_cmo`` makes its second flip with one), and a whole-cache clean
