@@ -514,6 +514,35 @@ begin
   end;
 end;
 
+function probe_line(m: mshr_t): line_t;
+begin
+  if mshr[m].phase = PH_PROBE then return mshr[m].line; end;
+  return mshr[m].victim;
+end;
+
+-- one probe into its target's B queue
+procedure send_probe(m: mshr_t; t: client_t);
+begin
+  -- rule (2): never a probe to a client whose grant of this line is unacknowledged
+  assert !(exists g: ga_t do grant_ack[g].valid & grant_ack[g].client = t &
+                             grant_ack[g].line = probe_line(m) end)
+    "probe to a client with an unacknowledged grant";
+  send_b(t, mshr[m].probe_op, probe_line(m));
+  mshr[m].to_probe[t] := false;
+end;
+
+-- the fan-out goes out in the step that decides it: one way means one probing transaction at a
+-- time, so every target's B queue is empty here (asserted) and no probe order is lost (README.rst)
+procedure send_probes(m: mshr_t);
+begin
+  for t: client_t do
+    if mshr[m].to_probe[t] then
+      assert cl[t].b.count < B_DEPTH "probe decided while its target's B queue is busy";
+      send_probe(m, t);
+    end;
+  end;
+end;
+
 -- start probing: request line (hit) or victim (miss)
 procedure start_hit(m: mshr_t);
 var any: boolean;
@@ -545,6 +574,7 @@ begin
     end;
     if any then
       r.phase := PH_PROBE;
+      send_probes(m);
     else
       undefine r.probe_op;
       r.phase := PH_READY;
@@ -593,6 +623,7 @@ begin
         r.to_probe[t] := way.sharer[t];
         r.ack_wait[t] := way.sharer[t];
       end;
+      send_probes(m);
     end;
   end;
 end;
@@ -603,12 +634,6 @@ begin
   undefine dma_op;
   undefine dma_line;
   undefine dma_data;
-end;
-
-function probe_line(m: mshr_t): line_t;
-begin
-  if mshr[m].phase = PH_PROBE then return mshr[m].line; end;
-  return mshr[m].victim;
 end;
 
 -- what a lookup needs: a hit, a claimable way for an allocating miss, no older write for a DMA write
@@ -818,6 +843,41 @@ begin
     end;
     mshr[m].phase := PH_LOOKUP;
     if lookup_ready(m) then do_lookup(m); end;
+  end;
+end;
+
+-- the victim's probes are acked: it leaves the way, to a writeback entry if dirty
+function victim_can_finish(m: mshr_t): boolean;
+begin
+  return mshr[m].victim_state = V_PROBE & probes_done(m) &
+         (!way.dirty | exists w: wb_t do !wb[w].valid end);
+end;
+
+procedure victim_done(m: mshr_t);
+var w: wb_t; v: line_t; l: line_t;
+begin
+  alias r: mshr[m] do
+    v := r.victim;
+    l := r.line;
+    assert way_holds(v) "victim left the array";
+    assert forall t: client_t do !way.sharer[t] end "victim still has sharers";
+    if way.dirty then
+      undefine w;
+      for x: wb_t do
+        if isundefined(w) & !wb[x].valid then w := x; end;
+      end;
+      wb[w].behind := wb_has(v);
+      wb[w].valid := true;
+      wb[w].line := v;
+      wb[w].data := way.data;
+    end;
+    clear_way();
+    r.victim_state := V_NONE;
+    undefine r.victim;
+    undefine r.probe_op;
+    miss_progress(m);
+    release_line(v);
+    release_line(l);
   end;
 end;
 
@@ -1111,7 +1171,11 @@ ruleset c: client_t do
               end;
               way.owned := false;
               mshr[m].ack_wait[c] := false;
-              if mshr[m].phase = PH_PROBE & probes_done(m) then
+              -- the victim leaves in the step of its last ack when it can: nothing else reads
+              -- the way or the victim's lock in between (README.rst, Reductions)
+              if mshr[m].phase = PH_MISS then
+                if victim_can_finish(m) then victim_done(m); end;
+              elsif probes_done(m) then
                 undefine mshr[m].probe_op;
                 mshr[m].phase := PH_READY;
                 if ready_resources(m) then
@@ -1259,32 +1323,10 @@ ruleset m: mshr_t do
   end;
 
   rule "bank victim done"
-    r.kind != M_FREE & r.phase = PH_MISS & r.victim_state = V_PROBE & probes_done(m) &
-    (!way.dirty | exists w: wb_t do !wb[w].valid end)
+    r.kind != M_FREE & r.phase = PH_MISS & victim_can_finish(m)
   ==>
-  var w: wb_t; v: line_t; l: line_t;
   begin
-    v := r.victim;
-    l := r.line;
-    assert way_holds(v) "victim left the array";
-    assert forall t: client_t do !way.sharer[t] end "victim still has sharers";
-    if way.dirty then
-      undefine w;
-      for x: wb_t do
-        if isundefined(w) & !wb[x].valid then w := x; end;
-      end;
-      wb[w].behind := wb_has(v);
-      wb[w].valid := true;
-      wb[w].line := v;
-      wb[w].data := way.data;
-    end;
-    clear_way();
-    r.victim_state := V_NONE;
-    undefine r.victim;
-    undefine r.probe_op;
-    miss_progress(m);
-    release_line(v);
-    release_line(l);
+    victim_done(m);
   end;
 
   -- R beats land in the miss's fill entry (its credit was taken with the AR)
@@ -1330,23 +1372,6 @@ ruleset m: mshr_t do
     release_line(l);
   end;
 
-  end;
-end;
-
--- probe fan-out: one B per target client
-ruleset m: mshr_t; t: client_t do
-  rule "bank sends probe"
-    mshr[m].kind != M_FREE &
-    (mshr[m].phase = PH_PROBE | mshr[m].phase = PH_MISS & mshr[m].victim_state = V_PROBE) &
-    mshr[m].to_probe[t] & cl[t].b.count < B_DEPTH
-  ==>
-  begin
-    -- rule (2): never a probe to a client whose grant of this line is unacknowledged
-    assert !(exists g: ga_t do grant_ack[g].valid & grant_ack[g].client = t &
-                               grant_ack[g].line = probe_line(m) end)
-      "probe to a client with an unacknowledged grant";
-    send_b(t, mshr[m].probe_op, probe_line(m));
-    mshr[m].to_probe[t] := false;
   end;
 end;
 
