@@ -91,28 +91,22 @@ Missed targets and unfinished checks
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines, 2
   data values, with secondary-miss merging and the prefetcher; AMO and DMA
   off) runs as ``make protocol-full`` (2 threads, address space capped at
-  5,720 MB) and does not finish. It stopped itself on the cap (rumur's ``out
-  of memory``) after 5,808 s (8,608 CPU-seconds): 72,350,000 states explored,
-  402.3 million rules fired, 16.9 million states queued and growing, 5.98 GB
-  peak resident, no invariant, assertion or deadlock failure. Its liveness
-  pass (every acquire gets its grant) was never reached; that pass is
-  single-threaded and needs several full sweeps of the stored states.
-  Breadth-first level sizes grow 1.4 to 1.55 times a level through depth 20;
-  the size of the whole is not known, and rumur has no hash compaction.
-  Bounded at 25 steps from reset (``make -C dv/protocol full FULL_THREADS=1
-  FULL_RUMUR_OPTS='--set-capacity 68719476736 --bound 25'``), the
-  configuration was explored to the end with no invariant, assertion or
-  deadlock failure and every cover hit (at least 8,561,330 states); that
-  checks neither longer runs nor progress. CI runs ``make protocol``: two
-  reduced configurations of 3 clients and 1 line (``io`` with at most 2
-  requests outstanding). No two-line configuration is in CI: ``make -C
-  dv/protocol eviction`` (2 clients, one MSHR, 2 requests outstanding) last
-  explored to the end on the previous model (4,273,385 states, no invariant,
-  assertion or deadlock failure; its liveness pass was stopped unfinished)
-  and is too long for CI. The model admits joins until
-  the FILL pass, a superset of the RTL's window (which closes at the first R
-  beat); the model merges some bank passes into single steps (Protocol
-  model, Reductions).
+  4,768 MB) and has not been run to the end. With probes sent in the step
+  that decides them and the victim leaving in the step of its last ack
+  (Protocol model, Reductions), it was stopped by hand after 5,019 s (3,488
+  CPU-seconds at a load average of 20 to 25): 31,170,000 states explored,
+  162.2 million rules fired, 7.6 million queued and growing, 3.14 GB peak, no
+  invariant, assertion or deadlock failure. Its liveness pass was never
+  reached. The cap holds about 57 million states; the model before these
+  steps passed 72 million at 6 GB without finishing, and rumur has no hash
+  compaction. ``make -C dv/protocol eviction`` (2 clients, 2 lines, one MSHR,
+  2 requests outstanding) now runs to the end with its liveness pass
+  (1,456,001 states, 203 CPU-seconds with its compile); it is outside CI, so
+  CI checks no two-line configuration. CI runs ``make protocol``: two reduced
+  configurations of 3 clients and 1 line (``races`` 87,669 states, ``io``
+  145,461, both with liveness). The model admits joins until the FILL pass, a
+  superset of the RTL's window (which closes at the first R beat); the model
+  merges some bank passes into single steps (Protocol model, Reductions).
 - ``ci-time``: CI aims at half an hour (requirements, verification and
   sign-off); it takes about an hour on eight cores. Measured on clean clones
   with an empty HOME (stage CPU minutes, user + sys; wall in brackets):
