@@ -5,7 +5,7 @@
 ROOT := $(abspath ../..)
 BUILD ?= $(ROOT)/build/formal
 # make formal (CI): the proofs that close within minutes
-PROVE ?= lock.lock2 dir.prove dir.cover  # file.task of the k-induction proofs and their covers
+PROVE ?= lock.lock2 dir.prove dir.cover grant.lemmas grant.cover  # file.task of the unbounded proofs and covers
 TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
 # make formal-deep (not in CI): the long proofs (README.rst, with the assume-guarantee MSHR
 # completion, lock.progress), the victim-choice trace and the random walk that finds the
@@ -16,17 +16,21 @@ DEEP_PROVE ?= lock.lock4 lock.cover lock.progress
 DEEP_TASKS ?=
 # bank.sby tasks that must fail on the named assertion: a trace that a planted fault changes
 DEEP_TRACES ?= victim-ahead
+# grant.sby tasks that must fail (bounds below the shortest delivery): the bound checks can fail
+TIGHT ?= fill pool
 WALK := $(BUILD)/walk
 SIM_TESTS ?= smoke release_cross evict_dirty upgrade park_race random:1 random_hot:1 random_stress:1
 # the checkers are bound through the units' sva lists, which the bank testbench reads
 SVA := $(addprefix $(ROOT)/rtl/,arrays/pyl2_dir_sva.sv mshr/pyl2_mshr_line_sva.sv \
   bank/pyl2_bank_progress_sva.sv mshr/pyl2_mshr_file_sva.sv pipe/pyl2_decide_sva.sv)
+# grant delivery's checkers live here, with their proof; the bank testbench reads them as an extra file
+GRANT_SVA := $(abspath pyl2_grant_sva.sv)
 MAKEFLAGS += -j2  # two solvers or builds at a time
 
 .PHONY: all deep proofs sva sva-selftest walk walk-soak victim-ahead clean
 all: sva-selftest proofs  # the longest jobs first: the testbench build, then progress
 
-proofs: $(addprefix proof-,$(TASKS)) $(addprefix prove-,$(PROVE))
+proofs: $(addprefix proof-,$(TASKS)) $(addprefix prove-,$(PROVE)) $(addprefix grant-tight-,$(TIGHT))
 
 deep: $(addprefix prove-,$(DEEP_PROVE)) $(addprefix proof-,$(DEEP_TASKS)) $(DEEP_TRACES) walk
 
@@ -52,15 +56,26 @@ victim-ahead:
 	grep -q 'DONE (FAIL' $(BUILD)/bank_victim_ahead.log
 	grep -E 'failed assertion .*victim_same_without_ahead' $(BUILD)/bank_victim_ahead.log
 
+# grant delivery with bounds of 3 (fill) and 2 (pool) cycles: passes only when bmc3 finds the
+# trace of the named bound
+grant-tight-%:
+	@mkdir -p $(BUILD)
+	! sby -f --prefix $(BUILD)/grant grant.sby tight_$* > $(BUILD)/grant_tight_$*.log 2>&1
+	grep -q 'DONE (FAIL' $(BUILD)/grant_tight_$*.log
+	grep -E 'failed assertion .*$(if $(filter fill,$*),fill_grants,pool_done)_in_bound' \
+	  $(BUILD)/grant_tight_$*.log
+
 # the bank testbench's own dependencies do not list the checkers here
 sva:
 	@bin=$(BUILD)/bank_tb/rtl-min/Vbank_tb; \
-	  if [ -e $$bin ] && [ -n "$$(find $(SVA) -newer $$bin)" ]; then rm -f $$bin; fi
-	$(MAKE) -C $(ROOT)/dv/unit/bank BUILD=$(BUILD)/bank_tb CONFIGS=min TESTS="$(SIM_TESTS)"
+	  if [ -e $$bin ] && [ -n "$$(find $(SVA) $(GRANT_SVA) -newer $$bin)" ]; then rm -f $$bin; fi
+	$(MAKE) -C $(ROOT)/dv/unit/bank BUILD=$(BUILD)/bank_tb CONFIGS=min TESTS="$(SIM_TESTS)" \
+	  VFLAGS="$(GRANT_SVA)"
 
 # The bound checkers must be able to fail: with a 30-cycle bound the random test trips
-# acquire_done_in_bound, and inclusion without the fill entries' images trips
-# directory_includes_holders (same build as sva)
+# acquire_done_in_bound, inclusion without the fill entries' images trips
+# directory_includes_holders, and bounds of 3 and 2 cycles trip fill_grants_in_bound and
+# pool_done_in_bound (same build as sva)
 sva-selftest: sva
 	! $(BUILD)/bank_tb/rtl-min/Vbank_tb +test=random +seed=1 +sva_done_bound=30 \
 	  > $(BUILD)/sva_selftest.log 2>&1
@@ -68,6 +83,12 @@ sva-selftest: sva
 	! $(BUILD)/bank_tb/rtl-min/Vbank_tb +test=random +seed=1 +sva_incl_no_fill \
 	  > $(BUILD)/sva_selftest_incl.log 2>&1
 	grep -q 'directory_includes_holders' $(BUILD)/sva_selftest_incl.log
+	! $(BUILD)/bank_tb/rtl-min/Vbank_tb +test=random +seed=1 +sva_fill_bound=3 \
+	  > $(BUILD)/sva_selftest_fill.log 2>&1
+	grep -q 'fill_grants_in_bound' $(BUILD)/sva_selftest_fill.log
+	! $(BUILD)/bank_tb/rtl-min/Vbank_tb +test=random +seed=1 +sva_pool_bound=2 \
+	  > $(BUILD)/sva_selftest_pool.log 2>&1
+	grep -q 'pool_done_in_bound' $(BUILD)/sva_selftest_pool.log
 
 # Random walk of the bank harness (pyl2_formal_bank_rand.sv, 3 lines): the shortest trace found
 # of two evict-refill sequences (seed and rates fixed), the longest waits over 480 walks of 3,000

@@ -1,0 +1,51 @@
+# Grant delivery on the fill queue, grant-ack table, D pool and D lanes (MSHRS 2): every grant of
+# a fill entry and every opened pool slot reaches its client within a bound, unbounded (pdr)
+[tasks]
+lemmas
+prove
+prove_fast
+pool_fast
+cover
+tight_fill
+tight_pool
+
+[options]
+lemmas: mode prove
+lemmas: depth 4
+prove: mode prove
+prove_fast: mode prove
+pool_fast: mode prove
+cover: mode cover
+cover: depth 30
+tight_fill: mode bmc
+tight_fill: depth 16
+tight_pool: mode bmc
+tight_pool: depth 16
+multiclock off
+timeout 1800
+
+[engines]
+lemmas: smtbmc bitwuzla
+prove: abc scleanup; dc2; scorr; dc2; pdr
+prove_fast: abc scleanup; dc2; scorr; dc2; pdr
+pool_fast: abc scleanup; dc2; scorr; dc2; pdr
+tight_fill: abc bmc3
+tight_pool: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+lemmas: read_slang -G CHECK_BOUNDS=0 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+prove: read_slang -G ASSUME_LEMMAS=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+prove_fast: read_slang -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+pool_fast: read_slang -G CHECK_BOUNDS=4 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+cover: read_slang -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+tight_fill: read_slang -G FILL_BOUND=3 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+tight_pool: read_slang -G POOL_BOUND=2 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+prep -top pyl2_formal_grant
+memory_map
+opt -fast
+setundef -anyseq -undriven
+
+[files]
+dv/formal .
+rtl ../../rtl
