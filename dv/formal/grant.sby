@@ -5,6 +5,9 @@ lemmas
 prove
 prove_fast
 pool_fast
+pool_ind
+pool_cover
+fill_pdr
 cover
 tight_fill
 tight_pool
@@ -15,6 +18,11 @@ lemmas: depth 4
 prove: mode prove
 prove_fast: mode prove
 pool_fast: mode prove
+pool_ind: mode prove
+pool_ind: depth 3
+pool_cover: mode cover
+pool_cover: depth 24
+fill_pdr: mode prove
 cover: mode cover
 cover: depth 30
 tight_fill: mode bmc
@@ -29,6 +37,9 @@ lemmas: smtbmc bitwuzla
 prove: abc scleanup; dc2; scorr; dc2; pdr
 prove_fast: abc scleanup; dc2; scorr; dc2; pdr
 pool_fast: abc scleanup; dc2; scorr; dc2; pdr
+pool_ind: smtbmc bitwuzla
+pool_cover: smtbmc bitwuzla
+fill_pdr: abc scleanup; dc2; scorr; dc2; pdr
 tight_fill: abc bmc3
 tight_pool: abc bmc3
 cover: smtbmc bitwuzla
@@ -37,7 +48,10 @@ cover: smtbmc bitwuzla
 lemmas: read_slang -G CHECK_BOUNDS=0 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 prove: read_slang -G ASSUME_LEMMAS=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 prove_fast: read_slang -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
-pool_fast: read_slang -G CHECK_BOUNDS=4 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+pool_fast: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+pool_ind: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+pool_cover: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+fill_pdr: read_slang -G CHECK_BOUNDS=1 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G ASSUME_POOL_INVARIANTS=1 -G POOL_BOUND=20 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 cover: read_slang -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 tight_fill: read_slang -G FILL_BOUND=3 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 tight_pool: read_slang -G POOL_BOUND=2 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant

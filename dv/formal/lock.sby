@@ -6,6 +6,7 @@ cover
 progress
 progress_ind: progress
 progress_cover
+progress_fill
 
 [options]
 lock2: mode prove
@@ -14,6 +15,8 @@ progress: mode prove
 lock2: depth 4
 lock4: depth 4
 progress: depth 12
+progress_fill: mode prove
+progress_fill: depth 12
 progress_cover: mode cover
 progress_cover: depth 40
 cover: mode cover
@@ -21,6 +24,7 @@ cover: depth 18
 timeout 600
 lock4: timeout 3000
 progress: timeout 1800
+progress_fill: timeout 3600
 progress_cover: timeout 1800
 cover: timeout 1800
 
@@ -32,6 +36,8 @@ progress_ind: smtbmc --induction bitwuzla
 lock2: read_slang -DPYL2_MSHRS=2 -F dv/formal/lock.f --top pyl2_formal_lock
 lock4: read_slang -DPYL2_MSHRS=4 -F dv/formal/lock.f --top pyl2_formal_lock
 progress: read_slang -G PROGRESS=1 -DPYL2_MSHRS=2 -F dv/formal/lock.f --top pyl2_formal_lock
+# the fill bound of the grant proof (FREE_BOUND, grant.sby) in place of FILL_WAIT 4
+progress_fill: read_slang -G PROGRESS=1 -G FILL_WAIT=126 -DPYL2_MSHRS=2 -F dv/formal/lock.f --top pyl2_formal_lock
 progress_cover: read_slang -G PROGRESS=1 -DPYL2_MSHRS=2 -F dv/formal/lock.f --top pyl2_formal_lock
 cover: read_slang -DPYL2_MSHRS=4 -F dv/formal/lock.f --top pyl2_formal_lock
 prep -top pyl2_formal_lock

@@ -26,7 +26,11 @@ module pyl2_formal_grant
     // the invariants below (each proved by task lemmas) as assumptions, for the bound proofs
     parameter bit ASSUME_LEMMAS = 1'b0,
     // the bounds checked: [0] fill grants, [1] fill freed, [2] pool slots (none in task lemmas)
-    parameter logic [2:0] CHECK_BOUNDS = 3'b111
+    parameter logic [2:0] CHECK_BOUNDS = 3'b111,
+    parameter bit CHECK_SAFETY = 1'b1,  // off where task lemmas has proved them: one bound alone
+    // the invariants that make pool_done_in_bound inductive with every wait 1 (task pool_ind)
+    parameter bit POOL_INVARIANTS = 1'b0,
+    parameter bit ASSUME_POOL_INVARIANTS = 1'b0  // the same, proved there, as assumptions
 ) (
     input logic clk_i,
 
@@ -78,7 +82,6 @@ module pyl2_formal_grant
     input line_t       open_line,
     input way_t        open_way,
     input logic        pool_beat_go,
-    input dpool_id_t   pool_beat_pick,
 
     // clients: D return asks, E
     input logic     [CLIENTS-1:0] ask_go,
@@ -406,6 +409,10 @@ module pyl2_formal_grant
           r_tag[p] = MEM_TAG_W'(m);
         end
       end
+      // a late burst already begun goes first (with waits of 1, bursts do not interleave)
+      for (int m = MSHRS - 1; m >= 0; m--) begin
+        if (on_lane[m] && rd_late[m] && rd_beats_q[m] != '0) r_tag[p] = MEM_TAG_W'(m);
+      end
       if (!found && r_go[p] && on_lane[r_pick[p]]) begin
         found = 1'b1;
         r_tag[p] = MEM_TAG_W'(r_pick[p]);
@@ -420,6 +427,9 @@ module pyl2_formal_grant
         fwd_valid = 1'b1;
         fwd_tag = mshr_id_t'(m);
       end
+    end
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (rd_q[m] && rd_fwd_q[m] && rd_late[m] && rd_beats_q[m] != '0) fwd_tag = mshr_id_t'(m);
     end
     if (!fwd_valid && fwd_beat_go && rd_q[fwd_pick] && rd_fwd_q[fwd_pick]) begin
       fwd_valid = 1'b1;
@@ -626,24 +636,40 @@ module pyl2_formal_grant
     };
   end
 
+  // slots waiting for beats, in open order: the head gets its beats, within POOL_BEAT_WAIT
+  localparam int unsigned PQ_W = $clog2(DPOOL + 1);
+  dpool_id_t [DPOOL-1:0] pq_id_q;
+  logic [PQ_W-1:0] pq_count_q;
+  logic pq_push;
+  logic pq_pop;
+
   always_comb begin
-    logic [DPOOL-1:0] want;
-    logic found;
-    found = 1'b0;
-    pool_beat_id = '0;
-    for (int s = 0; s < DPOOL; s++) want[s] = pool_open_q[s] && (pool_next_q[s] != pool_need_q[s]);
-    for (int s = DPOOL - 1; s >= 0; s--) begin
-      if (want[s] && (32'(pool_wait_q[s]) + 1 >= POOL_BEAT_WAIT)) begin
-        found = 1'b1;
-        pool_beat_id = dpool_id_t'(s);
-      end
-    end
-    if (!found && pool_beat_go && want[pool_beat_pick]) begin
-      found = 1'b1;
-      pool_beat_id = pool_beat_pick;
-    end
-    pool_beat = rst_ni && found;
+    pool_beat_id = pq_id_q[0];
+    pool_beat = rst_ni && (pq_count_q != '0) &&
+        (pool_beat_go || (32'(pool_wait_q[pq_id_q[0]]) + 1 >= POOL_BEAT_WAIT));
     pool_beat_idx = beat_t'(pool_next_q[pool_beat_id]);
+    pq_pop = pool_beat && (pool_next_q[pool_beat_id] + 1'b1 == pool_need_q[pool_beat_id]);
+    pq_push = pool_open && !pool_open_dataless;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pq_id_q <= '0;
+      pq_count_q <= '0;
+    end else begin
+      automatic dpool_id_t [DPOOL-1:0] ids = pq_id_q;
+      automatic logic [PQ_W-1:0] count = pq_count_q;
+      if (pq_pop) begin
+        for (int k = 0; k < DPOOL - 1; k++) ids[k] = ids[k+1];
+        count = count - 1'b1;
+      end
+      if (pq_push) begin
+        ids[count] = pool_open_id;
+        count = count + 1'b1;
+      end
+      pq_id_q <= ids;
+      pq_count_q <= count;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -820,6 +846,7 @@ module pyl2_formal_grant
   logic [CLIENTS-1:0] lane_matches;
   logic joins_match;
   logic order_strict;
+  logic pool_queue_ok;  // the slots waiting for beats are the queue's, only its head begun
   logic [FILLQ-1:0] in_pass;  // a FILL pass of the entry is between its load and its S2
 
   always_comb begin
@@ -978,7 +1005,7 @@ module pyl2_formal_grant
   logic lemmas_hold;
   assign lemmas_hold = credits_match && (read_matches == '1) && (entry_matches == '1) &&
       (handoff_matches == '1) && (gack_matches == '1) && (pool_matches == '1) &&
-      (lane_matches == '1) && joins_match && order_strict;
+      (lane_matches == '1) && joins_match && order_strict && pool_queue_ok;
 
   if (ASSUME_LEMMAS) begin : g_assume_lemmas
     always_comb if (rst_ni) assume (lemmas_hold);
@@ -994,7 +1021,137 @@ module pyl2_formal_grant
         lemma_lanes : assert (lane_matches == '1);
         lemma_joins : assert (joins_match);
         lemma_order : assert (order_strict);
+        lemma_pool_queue : assert (pool_queue_ok);
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pool bound, with every wait 1: a slot waits for its beats behind the slots opened before it
+  // (age plus the beats still owed up to it stays within the pool's beats), then its client is
+  // served one beat every cycle, each of a message not younger than it, so its age plus the
+  // beats still to send up to it never grows
+  // ---------------------------------------------------------------------------
+  localparam int unsigned POOL_WAIT_SUM = 2 * DPOOL;  // BEATS beats per slot, one a cycle
+  // beats a client can owe: 4 pool slots and the fill slots that hold the other grant-ack
+  // entries, BEATS each
+  localparam int unsigned FILL_SEND_MAX = BEATS * (DPOOL + GACK_ENTRIES);
+
+  function automatic int unsigned beats_to_send(input int unsigned slot);
+    automatic int unsigned count = d_beats(d_bus.hdr[slot].opcode);
+    automatic client_t c = d_bus.hdr[slot].client;
+    if (u_lanes.prog_q[c] && 32'(u_lanes.prog_slot_q[c]) == slot)
+      count = count - 32'(u_lanes.prog_beat_q[c]);
+    return count;
+  endfunction
+
+  logic pool_beats_ok;
+  logic pool_send_ok;
+  logic fill_send_ok;
+  age_t [FILLQ-1:0] fill_send_age_q;  // cycles the entry's D slot has offered its grant
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) fill_send_age_q <= '0;
+    else begin
+      for (int f = 0; f < FILLQ; f++) begin
+        fill_send_age_q[f] <= fill_d.valid[f] ? older_by_one(fill_send_age_q[f]) : '0;
+      end
+    end
+  end
+  logic fill_beats_ok;
+  logic lanes_flow_ok;
+  always_comb begin
+    automatic int unsigned owed = 0;
+    pool_queue_ok = (32'(pq_count_q) <= DPOOL);
+    pool_beats_ok = 1'b1;
+    for (int k = 0; k < DPOOL; k++) begin
+      if (k < 32'(pq_count_q)) begin
+        automatic dpool_id_t id = pq_id_q[k];
+        owed = owed + 32'(pool_need_q[id] - pool_next_q[id]);
+        if (!pool_open_q[id]) pool_queue_ok = 1'b0;
+        for (int j = 0; j < k; j++) if (pq_id_q[j] == id) pool_queue_ok = 1'b0;
+        if (32'(pool_age_q[id]) + owed > POOL_WAIT_SUM) pool_beats_ok = 1'b0;
+        if (k > 0 && pool_next_q[id] != '0) pool_queue_ok = 1'b0;  // only the head has begun
+      end
+    end
+    for (int t = 0; t < DPOOL; t++) begin
+      automatic logic queued = 1'b0;
+      for (int k = 0; k < DPOOL; k++) if (k < 32'(pq_count_q) && pq_id_q[k] == dpool_id_t'(t)) queued = 1'b1;
+      if (pool_open_q[t] != queued) pool_queue_ok = 1'b0;
+    end
+    // a slot offered to its client: its age plus what its client still owes up to it
+    pool_send_ok = 1'b1;
+    for (int t = 0; t < DPOOL; t++) begin
+      if (u_dpool.state[t] == SLOT_OPEN && d_bus.valid[t]) begin
+        automatic client_t c = d_bus.hdr[t].client;
+        automatic int unsigned ahead = 0;
+        for (int v = 0; v < DSLOTS; v++) begin
+          if (d_bus.valid[v] && d_bus.hdr[v].client == c &&
+              (v == t || u_lanes.u_d_order.older[v][t]))
+            ahead = ahead + beats_to_send(v);
+        end
+        if (u_lanes.prog_q[c] && 32'(u_lanes.prog_slot_q[c]) != t &&
+            !u_lanes.u_d_order.older[u_lanes.prog_slot_q[c]][t])
+          ahead = ahead + beats_to_send(32'(u_lanes.prog_slot_q[c]));
+        if (32'(pool_age_q[t]) + ahead > POOL_BOUND - 1) pool_send_ok = 1'b0;
+      end
+    end
+    // the same for a fill entry's D slot, from the cycle it offers its grant
+    fill_send_ok = 1'b1;
+    for (int f = 0; f < FILLQ; f++) begin
+      if (fill_d.valid[f]) begin
+        automatic int unsigned t = DPOOL + f;
+        automatic client_t c = d_bus.hdr[t].client;
+        automatic int unsigned ahead = 0;
+        for (int v = 0; v < DSLOTS; v++) begin
+          if (d_bus.valid[v] && d_bus.hdr[v].client == c &&
+              (v == t || u_lanes.u_d_order.older[v][t]))
+            ahead = ahead + beats_to_send(v);
+        end
+        if (u_lanes.prog_q[c] && 32'(u_lanes.prog_slot_q[c]) != t &&
+            !u_lanes.u_d_order.older[u_lanes.prog_slot_q[c]][t])
+          ahead = ahead + beats_to_send(32'(u_lanes.prog_slot_q[c]));
+        if (32'(fill_send_age_q[f]) + ahead > FILL_SEND_MAX) fill_send_ok = 1'b0;
+      end
+    end
+    // a fill entry's D slot has every beat: a begun burst goes first on its lane
+    fill_beats_ok = 1'b1;
+    for (int f = 0; f < FILLQ; f++) begin
+      if (fill_live[f] && 32'(u_fillq.beats_q[f]) != BEATS && u_fillq.gack_held_q[f])
+        fill_beats_ok = 1'b0;
+    end
+    for (int p = 0; p <= MEM_PORTS; p++) begin
+      automatic int unsigned begun = 0;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (rd_q[m] && rd_beats_q[m] != '0 &&
+            ((p == MEM_PORTS) ? rd_fwd_q[m] : (!rd_fwd_q[m] && 32'(rd_port_q[m]) == p)))
+          begun++;
+      end
+      if (begun > 1) fill_beats_ok = 1'b0;
+    end
+    // a client's message in progress has its next beat written
+    lanes_flow_ok = 1'b1;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (u_lanes.prog_q[c] && !d_bus.beat_valid[u_lanes.prog_slot_q[c]][u_lanes.prog_beat_q[c]])
+        lanes_flow_ok = 1'b0;
+    end
+  end
+
+  if (POOL_INVARIANTS) begin : g_pool_invariants
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        pool_beats_in_bound : assert (pool_beats_ok);
+        pool_send_in_bound : assert (pool_send_ok);
+        fill_send_in_bound : assert (fill_send_ok);
+        fill_slot_has_its_beats : assert (fill_beats_ok);
+        lanes_never_stall : assert (lanes_flow_ok);
+      end
+    end
+  end
+  if (ASSUME_POOL_INVARIANTS) begin : g_assume_pool_invariants
+    always_comb begin
+      if (rst_ni) assume (pool_beats_ok && pool_send_ok && fill_send_ok && fill_beats_ok &&
+                          lanes_flow_ok);
     end
   end
 
@@ -1003,14 +1160,17 @@ module pyl2_formal_grant
       if (CHECK_BOUNDS[0]) fill_grants_in_bound : assert (fill_grant_late == '0);
       if (CHECK_BOUNDS[1]) fill_freed_in_bound : assert (fill_free_late == '0);
       if (CHECK_BOUNDS[2]) pool_done_in_bound : assert (pool_late == '0);
-      r_beat_taken : assert ((r_valid & ~r_ready) == '0);
-      fwd_beat_taken : assert (!(fwd_valid && !fwd_ready));
-      grant_names_its_entry : assert (grant_sink_bad == '0);
-      e_finds_its_entry : assert (!gack_err_valid);
+      if (CHECK_SAFETY) r_beat_taken : assert ((r_valid & ~r_ready) == '0);
+      if (CHECK_SAFETY) fwd_beat_taken : assert (!(fwd_valid && !fwd_ready));
+      if (CHECK_SAFETY) grant_names_its_entry : assert (grant_sink_bad == '0);
+      if (CHECK_SAFETY) e_finds_its_entry : assert (!gack_err_valid);
       cover_joined_grant : cover (join_start != '0);
       cover_fill_waits_for_gack : cover (fairness_hold);
       cover_fill_freed : cover (fill_freed && u_fillq.grant_q[fill_freed_id]);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
+      cover_pool_slot_waits : cover (d_bus.done[3] && pool_age_q[3] >= age_t'(10));
+      cover_fill_grant_waits : cover (fill_freed && fill_age_q[fill_freed_id] >= age_t'(12) &&
+                                      u_fillq.grant_q[fill_freed_id]);
     end
   end
 

@@ -21,6 +21,10 @@ module pyl2_fillq_grant_sva
   logic [ENTRIES-1:0][AGE_W-1:0] age_q;  // cycles since the entry's first beat
   logic grant_late_q;
   logic free_late_q;
+  int unsigned longest_grant;  // reported at the end, beside the formal bound (int starts at 0)
+  int unsigned longest_life;
+  final $display("fill queue: longest grant %0d cycles, longest entry life %0d cycles",
+                 longest_grant, longest_life);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -33,6 +37,9 @@ module pyl2_fillq_grant_sva
       for (int f = 0; f < ENTRIES; f++) begin
         age_q[f] <= (live[f] && age_q[f] != '1) ? age_q[f] + 1'b1 : (live[f] ? age_q[f] : '0);
         if (live[f] && grant[f] && !d_done[f] && 32'(age_q[f]) >= bound) grant_late_q <= 1'b1;
+        if (live[f] && grant[f] && !d_done[f] && 32'(age_q[f]) + 1 > longest_grant)
+          longest_grant <= 32'(age_q[f]) + 1;
+        if (live[f] && 32'(age_q[f]) + 1 > longest_life) longest_life <= 32'(age_q[f]) + 1;
         // the FILL pass and the last grant's done each take a share: twice the bound
         if (live[f] && 32'(age_q[f]) >= 2 * bound) free_late_q <= 1'b1;
       end
@@ -62,6 +69,8 @@ module pyl2_dpool_grant_sva
 
   logic [DPOOL-1:0][AGE_W-1:0] age_q;  // cycles since the slot opened
   logic late_q;
+  int unsigned longest;  // int starts at 0
+  final $display("D pool: longest slot %0d cycles from open to done", longest);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -72,6 +81,7 @@ module pyl2_dpool_grant_sva
       for (int s = 0; s < DPOOL; s++) begin
         age_q[s] <= (open[s] && age_q[s] != '1) ? age_q[s] + 1'b1 : (open[s] ? age_q[s] : '0);
         if (open[s] && 32'(age_q[s]) >= bound) late_q <= 1'b1;
+        if (open[s] && 32'(age_q[s]) + 1 > longest) longest <= 32'(age_q[s]) + 1;
       end
     end
   end
