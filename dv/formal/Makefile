@@ -1,23 +1,26 @@
-# Formal checks: k-induction proofs of the line lock and the directory decision, bounded model
+# Formal checks: k-induction proofs of the line lock, the directory decision and grant delivery, bounded model
 # checks of one bank (SymbiYosys), then the same properties as bound SVA in the bank testbench
 # under Verilator (min build). Any task that does not pass fails.
 
 ROOT := $(abspath ../..)
 BUILD ?= $(ROOT)/build/formal
 # make formal (CI): the proofs that close within minutes
-PROVE ?= lock.lock2 dir.prove dir.cover grant.lemmas grant.cover  # file.task of the unbounded proofs and covers
+PROVE ?= lock.lock2 dir.prove dir.cover grant.lemmas grant.pool_ind grant.cover  # file.task of the
+# unbounded proofs and their covers
 TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
 # make formal-deep (not in CI): the long proofs (README.rst, with the assume-guarantee MSHR
 # completion, lock.progress), the victim-choice trace and the random walk that finds the
 # evict-refill cover traces; the completion attempts and the eviction covers (bank.sby
-# progress_ind, progress_pdr, progress_deep, progress3, cover_evict, reach_one, reach_two) do not
-# end within their timeouts and are run by hand
-DEEP_PROVE ?= lock.lock4 lock.cover lock.progress
+# progress_ind, progress_pdr, progress_deep, progress3, cover_evict, reach_one, reach_two), the
+# grant bounds by pdr (grant.sby prove, prove_fast, pool_fast, fill_pdr) and lock.progress_fill
+# do not end within their timeouts and are run by hand
+DEEP_PROVE ?= lock.lock4 lock.cover lock.progress grant.pool_cover
 DEEP_TASKS ?=
 # bank.sby tasks that must fail on the named assertion: a trace that a planted fault changes
 DEEP_TRACES ?= victim-ahead
 # grant.sby tasks that must fail (bounds below the shortest delivery): the bound checks can fail
-TIGHT ?= fill pool
+TIGHT ?= pool
+DEEP_TIGHT ?= fill
 WALK := $(BUILD)/walk
 SIM_TESTS ?= smoke release_cross evict_dirty upgrade park_race random:1 random_hot:1 random_stress:1
 # the checkers are bound through the units' sva lists, which the bank testbench reads
@@ -32,7 +35,8 @@ all: sva-selftest proofs  # the longest jobs first: the testbench build, then pr
 
 proofs: $(addprefix proof-,$(TASKS)) $(addprefix prove-,$(PROVE)) $(addprefix grant-tight-,$(TIGHT))
 
-deep: $(addprefix prove-,$(DEEP_PROVE)) $(addprefix proof-,$(DEEP_TASKS)) $(DEEP_TRACES) walk
+deep: $(addprefix prove-,$(DEEP_PROVE)) $(addprefix proof-,$(DEEP_TASKS)) $(DEEP_TRACES) walk \
+  $(addprefix grant-tight-,$(DEEP_TIGHT))
 
 # sby exits non-zero on FAIL, UNKNOWN, TIMEOUT or ERROR; the summary names each property
 prove-%:

@@ -8,6 +8,8 @@ pool_fast
 pool_ind
 pool_cover
 fill_pdr
+fill_ind
+fill_cover
 cover
 tight_fill
 tight_pool
@@ -21,8 +23,12 @@ pool_fast: mode prove
 pool_ind: mode prove
 pool_ind: depth 3
 pool_cover: mode cover
-pool_cover: depth 24
+pool_cover: depth 20
 fill_pdr: mode prove
+fill_ind: mode prove
+fill_ind: depth 3
+fill_cover: mode cover
+fill_cover: depth 16
 cover: mode cover
 cover: depth 30
 tight_fill: mode bmc
@@ -40,6 +46,8 @@ pool_fast: abc scleanup; dc2; scorr; dc2; pdr
 pool_ind: smtbmc bitwuzla
 pool_cover: smtbmc bitwuzla
 fill_pdr: abc scleanup; dc2; scorr; dc2; pdr
+fill_ind: smtbmc bitwuzla
+fill_cover: smtbmc bitwuzla
 tight_fill: abc bmc3
 tight_pool: abc bmc3
 cover: smtbmc bitwuzla
@@ -50,6 +58,8 @@ prove: read_slang -G ASSUME_LEMMAS=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top p
 prove_fast: read_slang -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 pool_fast: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 pool_ind: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+fill_ind: read_slang -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=10 -G FILL_BOUND=802 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+fill_cover: read_slang -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=10 -G FILL_BOUND=802 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 pool_cover: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 fill_pdr: read_slang -G CHECK_BOUNDS=1 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G ASSUME_POOL_INVARIANTS=1 -G POOL_BOUND=20 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 cover: read_slang -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant

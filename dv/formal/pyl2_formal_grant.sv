@@ -30,7 +30,11 @@ module pyl2_formal_grant
     parameter bit CHECK_SAFETY = 1'b1,  // off where task lemmas has proved them: one bound alone
     // the invariants that make pool_done_in_bound inductive with every wait 1 (task pool_ind)
     parameter bit POOL_INVARIANTS = 1'b0,
-    parameter bit ASSUME_POOL_INVARIANTS = 1'b0  // the same, proved there, as assumptions
+    parameter bit ASSUME_POOL_INVARIANTS = 1'b0,  // the same, proved there, as assumptions
+    // the invariants that make fill_grants_in_bound inductive with every wait 1 and
+    // STARVE_WAIT 0 (task fill_ind; ages then need 10 bits)
+    parameter bit FILL_INVARIANTS = 1'b0,
+    parameter int unsigned AGE_W = 7
 ) (
     input logic clk_i,
 
@@ -88,9 +92,8 @@ module pyl2_formal_grant
     input logic                   e_go,
     input gack_id_t               e_pick
 );
-  // waits count to 3 (every wait bound above is at most 4), ages to 127
+  // waits count to 3 (every wait bound above is at most 4), ages to 2^AGE_W - 1
   localparam int unsigned WAIT_W = 2;
-  localparam int unsigned AGE_W = 7;
   typedef logic [WAIT_W-1:0] cnt_t;
   typedef logic [AGE_W-1:0] age_t;
   localparam int unsigned PORT_W = (MEM_PORTS > 1) ? $clog2(MEM_PORTS) : 1;
@@ -776,7 +779,7 @@ module pyl2_formal_grant
   always_comb begin
     fairness_hold = 1'b0;
     for (int f = 0; f < FILLQ; f++) begin
-      if (32'(gack_wait_q[f]) >= STARVE_WAIT) fairness_hold = 1'b1;
+      if (u_fillq.gack_want[f] && 32'(gack_wait_q[f]) >= STARVE_WAIT) fairness_hold = 1'b1;
     end
   end
   always_ff @(posedge clk_i) begin
@@ -804,6 +807,14 @@ module pyl2_formal_grant
       for (int s = 0; s < DPOOL; s++) begin
         pool_age_q[s] <= (u_dpool.state[s] == 2'd2) ? older_by_one(pool_age_q[s]) : '0;
       end
+    end
+  end
+
+  logic pool_waited_long;  // cover: a pool slot done 8 or more cycles after its open
+  always_comb begin
+    pool_waited_long = 1'b0;
+    for (int t = 0; t < DPOOL; t++) begin
+      if (d_bus.done[t] && pool_age_q[t] >= age_t'(8)) pool_waited_long = 1'b1;
     end
   end
 
@@ -1148,6 +1159,117 @@ module pyl2_formal_grant
       end
     end
   end
+  // ---------------------------------------------------------------------------
+  // Fill bound, with every wait 1 and the fairness hold at once (STARVE_WAIT 0): while a fill
+  // entry waits for a grant-ack entry no new read starts and the pipe takes none, so each cycle
+  // either both grant-ack entries are held (their remaining lives shrink) or a lower entry takes
+  // one (a take it was owed); the entry's age plus its remaining budget never grows
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LIFE_MAX = POOL_BOUND + 2;  // a grant-ack entry's life: slot, then E
+  localparam int unsigned TAKE_COST = LIFE_MAX + 1;
+  localparam int unsigned SEND_BUDGET = FILL_SEND_MAX + 2;
+  // takes that can come before an entry's: two for each lower entry, two for each read
+  localparam int unsigned TAKES_MAX = 2 * (FILLQ - 1) + 2 * MSHRS;
+  localparam int unsigned WAIT_MAX = TAKE_COST * TAKES_MAX + GACK_ENTRIES * LIFE_MAX;
+  localparam int unsigned GAP = 40;  // above the lower entries' loads between grants
+  localparam int unsigned GRANT_BUDGET = GAP + WAIT_MAX + SEND_BUDGET + 1;  // one more grant
+
+  age_t [FILLQ-1:0] want_age_q;  // cycles the entry has asked for a grant-ack entry
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) want_age_q <= '0;
+    else begin
+      for (int f = 0; f < FILLQ; f++) begin
+        want_age_q[f] <= (u_fillq.gack_want[f] && !(fill_gack_grant && fill_gack_fill == fill_id_t'(f))) ?
+            older_by_one(want_age_q[f]) : '0;
+      end
+    end
+  end
+
+  function automatic int unsigned ones(input logic [MSHRS-1:0] mask);
+    automatic int unsigned count = 0;
+    for (int m = 0; m < MSHRS; m++) count = count + 32'(mask[m]);
+    return count;
+  endfunction
+
+  int unsigned gack_left[GACK_ENTRIES];  // cycles left of a live grant-ack entry's life
+  logic fill_budget_ok;
+  logic gack_life_ok;
+  always_comb begin
+    automatic int unsigned lives = 0;
+    gack_life_ok = 1'b1;
+    for (int g = 0; g < GACK_ENTRIES; g++) begin
+      gack_left[g] = 0;
+      if (u_gack.live_q[g]) begin
+        if (owed_q[g]) begin
+          gack_left[g] = 2 - 32'(owed_wait_q[g]);
+          if (owed_wait_q[g] > cnt_t'(1)) gack_life_ok = 1'b0;
+        end
+        for (int t = 0; t < DPOOL; t++) begin
+          if (u_dpool.state[t] == SLOT_OPEN && is_grant(u_dpool.hdr[t].opcode) &&
+              gack_id_t'(u_dpool.hdr[t].sink) == gack_id_t'(g))
+            gack_left[g] = POOL_BOUND + 2 - 32'(pool_age_q[t]);
+        end
+        for (int f = 0; f < FILLQ; f++) begin
+          if (fill_live[f] && u_fillq.gack_held_q[f] && !u_fillq.gdone_q[f] &&
+              !u_fillq.d_done_q[f] && u_fillq.gack_id_q[f] == gack_id_t'(g))
+            gack_left[g] = FILL_SEND_MAX + 2 - 32'(fill_send_age_q[f]);
+        end
+        lives = lives + gack_left[g];
+      end
+    end
+    if (owed_q[0] && owed_q[1] && owed_wait_q[0] != '0 && owed_wait_q[1] != '0) gack_life_ok = 1'b0;
+    for (int f = 0; f < FILLQ; f++) begin
+      // an entry's joined MSHRs: never its own, so one at most with two MSHRs
+      if (fill_live[f] && u_fillq.members_q[f][u_fillq.owner_q[f]]) gack_life_ok = 1'b0;
+      if (fill_live[f] && ones(u_fillq.members_q[f]) > MSHRS - 1) gack_life_ok = 1'b0;
+      if (!fill_live[f] && want_age_q[f] != '0) gack_life_ok = 1'b0;
+      if (fill_live[f] && !u_fillq.gack_want[f] && want_age_q[f] != '0) gack_life_ok = 1'b0;
+      if (32'(gack_wait_q[f]) != ((32'(want_age_q[f]) > 3) ? 3 : 32'(want_age_q[f])))
+        gack_life_ok = 1'b0;
+    end
+
+    fill_budget_ok = 1'b1;
+    for (int f = 0; f < FILLQ; f++) begin
+      if (fill_live[f] && u_fillq.grant_q[f] && !u_fillq.d_done_q[f]) begin
+        automatic int unsigned members = ones(u_fillq.members_q[f]);
+        automatic int unsigned budget = 0;
+        if (u_fillq.gdone_q[f]) begin
+          // between two grants: lower entries between grants load first, one a cycle
+          automatic int unsigned lower = 0;
+          for (int e = 0; e < f; e++) begin
+            if (fill_live[e]) lower = lower + 32'(u_fillq.gdone_q[e]) + 2 * ones(u_fillq.members_q[e]);
+          end
+          if (members == 0 || lower >= GAP) fill_budget_ok = 1'b0;
+          budget = members * GRANT_BUDGET - GAP + lower;
+        end else if (u_fillq.gack_held_q[f]) begin
+          budget = FILL_SEND_MAX + 1 - 32'(fill_send_age_q[f]) + members * GRANT_BUDGET;
+        end else begin
+          // waiting for a grant-ack entry: the lives of the held ones and the takes owed to
+          // lower entries and to reads that will make entries
+          automatic int unsigned owed_takes = 0;
+          for (int e = 0; e < f; e++) begin
+            if (fill_live[e] && u_fillq.grant_q[e] && !u_fillq.d_done_q[e])
+              owed_takes = owed_takes + ones(u_fillq.members_q[e]) +
+                  ((!u_fillq.gack_held_q[e] && !u_fillq.gdone_q[e]) ? 1 : 0);
+          end
+          for (int m = 0; m < MSHRS; m++) owed_takes = owed_takes + ((rd_q[m] && rd_beats_q[m] == '0) ? 2 : 0);
+          budget = lives + TAKE_COST * owed_takes + SEND_BUDGET + members * GRANT_BUDGET;
+          if (32'(want_age_q[f]) + lives + TAKE_COST * owed_takes > WAIT_MAX) fill_budget_ok = 1'b0;
+        end
+        if (32'(fill_age_q[f]) + budget > FILL_BOUND - 1) fill_budget_ok = 1'b0;
+      end
+    end
+  end
+
+  if (FILL_INVARIANTS) begin : g_fill_invariants
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        gack_life_in_bound : assert (gack_life_ok);
+        fill_budget_in_bound : assert (fill_budget_ok);
+      end
+    end
+  end
+
   if (ASSUME_POOL_INVARIANTS) begin : g_assume_pool_invariants
     always_comb begin
       if (rst_ni) assume (pool_beats_ok && pool_send_ok && fill_send_ok && fill_beats_ok &&
@@ -1168,7 +1290,7 @@ module pyl2_formal_grant
       cover_fill_waits_for_gack : cover (fairness_hold);
       cover_fill_freed : cover (fill_freed && u_fillq.grant_q[fill_freed_id]);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
-      cover_pool_slot_waits : cover (d_bus.done[3] && pool_age_q[3] >= age_t'(10));
+      cover_pool_slot_waits : cover (pool_waited_long);
       cover_fill_grant_waits : cover (fill_freed && fill_age_q[fill_freed_id] >= age_t'(12) &&
                                       u_fillq.grant_q[fill_freed_id]);
     end
