@@ -12,9 +12,9 @@ TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
 # completion, lock.progress), the victim-choice trace and the random walk that finds the
 # evict-refill cover traces; the completion attempts and the eviction covers (bank.sby
 # progress_ind, progress_pdr, progress_deep, progress3, cover_evict, reach_one, reach_two), the
-# grant bounds by pdr (grant.sby prove, prove_fast, pool_fast, fill_pdr) and lock.progress_fill
-# do not end within their timeouts and are run by hand
-DEEP_PROVE ?= lock.lock4 lock.cover lock.progress grant.pool_cover
+# grant bounds by pdr (grant.sby prove, prove_fast, pool_fast, fill_pdr), grant.pool_cover and
+# lock.progress_fill do not end within their timeouts and are run by hand
+DEEP_PROVE ?= lock.lock4 lock.cover lock.progress grant.fill_ind grant.fill_cover
 DEEP_TASKS ?=
 # bank.sby tasks that must fail on the named assertion: a trace that a planted fault changes
 DEEP_TRACES ?= victim-ahead

@@ -28,7 +28,7 @@ fill_pdr: mode prove
 fill_ind: mode prove
 fill_ind: depth 3
 fill_cover: mode cover
-fill_cover: depth 16
+fill_cover: depth 20
 cover: mode cover
 cover: depth 30
 tight_fill: mode bmc

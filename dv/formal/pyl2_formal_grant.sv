@@ -1290,9 +1290,21 @@ module pyl2_formal_grant
       cover_fill_waits_for_gack : cover (fairness_hold);
       cover_fill_freed : cover (fill_freed && u_fillq.grant_q[fill_freed_id]);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
-      cover_pool_slot_waits : cover (pool_waited_long);
-      cover_fill_grant_waits : cover (fill_freed && fill_age_q[fill_freed_id] >= age_t'(12) &&
-                                      u_fillq.grant_q[fill_freed_id]);
+    end
+  end
+
+  // with every wait 1 a pool slot waits less: no trace within 17 steps (task pool_cover)
+  if (POOL_BEAT_WAIT > 1) begin : g_cover_pool_wait
+    always_ff @(posedge clk_i) if (rst_ni) cover_pool_slot_waits : cover (pool_waited_long);
+  end
+  // a granting entry freed 12 or more cycles after its first beat: with every wait 1 at step 16
+  // (tasks pool_cover, fill_cover); with waits of 2 none within 14 steps in 4 minutes
+  if (POOL_BEAT_WAIT == 1) begin : g_cover_fill_wait
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        cover_fill_grant_waits : cover (fill_freed && fill_age_q[fill_freed_id] >= age_t'(12) &&
+                                        u_fillq.grant_q[fill_freed_id]);
+      end
     end
   end
 
