@@ -35,37 +35,31 @@ Failing tests
 Missed targets and unfinished checks
 ------------------------------------
 
-- ``formal-progress``: bounded completion is checked for the first acquires
-  only: the ``progress`` task (one line, no atomics, MSHRS 2, memory and
-  clients answering at once, bound 22 cycles) passes BMC to depth 28, which
-  covers the As accepted by cycle 3 (not by 6: an A's age counts
-  from the cycle after acceptance and the clocked assertion reports a step
-  late). 22 is no bound of the design: one step deeper a legal trace breaks it
-  (an AcquireM accepted in cycle 4 behind the other client's AcquireS miss,
-  still open at 27), also with one A per client. The harness's random walks
-  measure waits up to 52 cycles on one line and 88 on three, so N is 53 and
-  90 (measured, not derived). Two complete miss, eviction, writeback and
-  refill sequences appear by step 69 in the shortest walk found (``make -C
-  dv/formal walk``, in ``make formal-deep``); BMC finds none within 24
-  steps, and shorter traces than 69 are not
-  ruled out. BMC (``bmc3`` after ``scorr``) reaches depth 35 on one line (1,360 s)
-  and 30 on three (9,191 s of abc, then stopped at its 170-minute
-  timeout, still short of the first writeback near step 33), each step 1.4 to 1.7 times the last, against the
-  69 + 90 cycles a proof of those sequences with N 90 needs; at these depths
-  the N 53 and N 90 checks cover no acquire. The unbounded attempts
-  (k-induction with an age counter; abc pdr with the MSHR-file invariants)
-  stayed undecided. A third, assume-guarantee on the lock harness
-  (``lock.sby`` task ``progress``, ``make formal-deep``, 4 CPU minutes;
-  ``formal-deep-stale``), proves
-  by k-induction that every allocated MSHR frees within 265 cycles when the
-  completions that harness leaves free come within 4 cycles each, S0 takes the
-  work register at once and an allocation gets at most 4 S2 outcomes; the
-  wakeups and the pass count are assumed and grant delivery is outside that
-  harness, so completion of every acquire is still not proved. Completion of later acquires, three and four lines and
-  evictions is checked in simulation only (``acquire_done_in_bound``, 20,000
-  cycles, in every test: a hang bound; the hot-line and one-set tests of the
-  default build wait past 2,000 cycles by design, and the min build's
-  2,000-cycle target is measured by ``bench_worst_wait``).
+- ``formal-progress``: completion of every acquire is proved only under
+  assumptions, at formal sizes (MSHRS 2). The lock proof (``lock.sby`` task
+  ``progress``, ``make formal-deep``) frees every allocated MSHR within 265
+  cycles when the completions its harness leaves free come within 4 cycles
+  each, S0 takes the work register at once and an allocation gets at most 4
+  S2 outcomes. The grant proof (``grant.sby``: ``pool_ind`` in ``make
+  formal``, ``fill_ind`` in ``make formal-deep``) delivers a pool slot's
+  message within 20 cycles of its open and every grant of a fill entry within
+  802 cycles of the entry's first beat; it assumes memory, the pipe's beats,
+  FILL passes and clients answering at once, the fairness hold of
+  ``gack-fairness``, and at most 2 Releases and 2 cam hits per entry.
+  Together: 1,067 cycles from acceptance. Not discharged between the two
+  proofs: the lock proof's wakeup (4) and fill-written (4) bounds (a fill
+  entry's free, ``fill_freed_in_bound``, is unproved: pdr undecided; ``lock.sby
+  progress_fill`` with 126 stopped undecided), and the grant proof's
+  hand-off (1, against 25) and FILL-load bounds. Unconditionally, the
+  ``progress`` task of the bank harness (one line, no atomics, MSHRS 2,
+  memory and clients answering at once, bound 22 cycles) passes BMC to depth
+  28, which covers the As accepted by cycle 3; deeper BMC (``bmc3`` after
+  ``scorr``) reaches depth 35 on one line and 30 on three, short of the first
+  writeback sequences (near step 69 in the shortest walk found, ``make -C
+  dv/formal walk``). Completion of later acquires, three and four lines and
+  evictions without those assumptions is checked in simulation only
+  (``acquire_done_in_bound``, 20,000 cycles, in every test: a hang bound; the
+  min build's 2,000-cycle target is measured by ``bench_worst_wait``).
 - ``formal``: ``make formal`` (Formal checks, Proofs) proves by k-induction,
   unbounded, one MSHR per line for request and victim lines on the MSHR file,
   work issue and line-lock cam, with the pipe reduced to its lock rule and its
@@ -80,6 +74,13 @@ Missed targets and unfinished checks
   (depths 21, 18 and 28, no eviction reached) and in simulation
   (``directory_includes_holders`` in every test), not unboundedly. The data
   arrays are a stand-in with zero data.
+- ``gack-fairness``: ``pyl2_gack`` gives a free grant-ack entry to the pipe
+  before any fill entry, and among fill entries to the lowest, with no age. A
+  miss's GrantData can wait behind clean hits whose takes meet each freed
+  entry, or behind lower fill entries refilled by new misses (a possible
+  unbounded wait, found by reading for the grant proof; ``grant.sby
+  fill_ind`` assumes a fairness hold instead). No bank trace that starves a
+  fill was built, and no test shows it.
 - ``formal-deep-stale``: the ``make formal-deep`` figures (Formal checks,
   Results: ``lock4``, ``lock.cover``, ``lock.progress``, ``victim-ahead``,
   ``walk``) were taken before later changes to ``pyl2_mshr_file``, which the
