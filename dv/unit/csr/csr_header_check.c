@@ -36,6 +36,38 @@ enum { OBS_PF_EN, OBS_SCRUB_EN, OBS_PF_THRESHOLD, OBS_SCRUB_INTERVAL, OBS_PART_M
 /* OBS_CMO_OP answers 0 clean, 1 invalidate, 2 flush (pyl2_pkg names); OBS_CMO_SCOPE 0 by
  * address, 1 by set/way, 2 whole cache */
 
+/* Fields a read is decoded into with PYL2_FIELD_GET */
+enum { DEC_NONE, DEC_VERSION_MAJOR, DEC_VERSION_MINOR, DEC_CLIENTS, DEC_BANKS, DEC_WAYS, DEC_ADDR_BITS, DEC_KIB,
+       DEC_MSHRS, DEC_BEAT_BYTES, DEC_INFO_KIND, DEC_INFO_CLIENT, DEC_INFO_BANK, DEC_INFO_SOURCE, DEC_INFO_WAY,
+       DEC_SETWAY_SET, DEC_SETWAY_WAY, DEC_SETWAY_BANK, DEC_INJECT_BANK, DEC_INJECT_WAY, DEC_CMO_OP, DEC_CMO_SCOPE };
+
+static uint32_t decoded(int decode, uint32_t reg) {
+  switch (decode) {
+    case DEC_VERSION_MAJOR: return PYL2_FIELD_GET(reg, PYL2_VERSION_MAJOR);
+    case DEC_VERSION_MINOR: return PYL2_FIELD_GET(reg, PYL2_VERSION_MINOR);
+    case DEC_CLIENTS: return PYL2_FIELD_GET(reg, PYL2_CONFIG0_CLIENTS);
+    case DEC_BANKS: return PYL2_FIELD_GET(reg, PYL2_CONFIG0_BANKS);
+    case DEC_WAYS: return PYL2_FIELD_GET(reg, PYL2_CONFIG0_WAYS);
+    case DEC_ADDR_BITS: return PYL2_FIELD_GET(reg, PYL2_CONFIG0_ADDR_BITS);
+    case DEC_KIB: return PYL2_FIELD_GET(reg, PYL2_CONFIG1_KIB);
+    case DEC_MSHRS: return PYL2_FIELD_GET(reg, PYL2_CONFIG1_MSHRS);
+    case DEC_BEAT_BYTES: return PYL2_FIELD_GET(reg, PYL2_CONFIG1_BEAT_BYTES);
+    case DEC_INFO_KIND: return PYL2_FIELD_GET(reg, PYL2_ERR_INFO_KIND);
+    case DEC_INFO_CLIENT: return PYL2_FIELD_GET(reg, PYL2_ERR_INFO_CLIENT);
+    case DEC_INFO_BANK: return PYL2_FIELD_GET(reg, PYL2_ERR_INFO_BANK);
+    case DEC_INFO_SOURCE: return PYL2_FIELD_GET(reg, PYL2_ERR_INFO_SOURCE);
+    case DEC_INFO_WAY: return PYL2_FIELD_GET(reg, PYL2_ERR_INFO_WAY);
+    case DEC_SETWAY_SET: return PYL2_FIELD_GET(reg, PYL2_CMO_SETWAY_SET);
+    case DEC_SETWAY_WAY: return PYL2_FIELD_GET(reg, PYL2_CMO_SETWAY_WAY);
+    case DEC_SETWAY_BANK: return PYL2_FIELD_GET(reg, PYL2_CMO_SETWAY_BANK);
+    case DEC_INJECT_BANK: return PYL2_FIELD_GET(reg, PYL2_ERR_INJECT_BANK);
+    case DEC_INJECT_WAY: return PYL2_FIELD_GET(reg, PYL2_ERR_INJECT_WAY);
+    case DEC_CMO_OP: return PYL2_FIELD_GET(reg, PYL2_CMO_CMD_OP);
+    case DEC_CMO_SCOPE: return PYL2_FIELD_GET(reg, PYL2_CMO_CMD_SCOPE);
+    default: return reg;
+  }
+}
+
 #define MAX_STEPS 4096
 #define MAX_GROUPS 16
 
@@ -49,6 +81,7 @@ typedef struct {
   uint32_t expect;
   uint32_t compare;
   int expect_error;
+  int decode; /* a read decoded with PYL2_FIELD_GET, compared with expect */
   int group;
   char what[96];
 } step_t;
@@ -124,6 +157,14 @@ static void rd_field(uint32_t addr, uint32_t compare, uint32_t expect, const cha
   s->expect = expect & compare;
 }
 
+/* Read, decoding one field with PYL2_FIELD_GET */
+static void rd_decode(uint32_t addr, int decode, uint32_t expect, const char *what) {
+  step_t *s = add(STEP_READ, what);
+  s->addr = addr;
+  s->decode = decode;
+  s->expect = expect;
+}
+
 static void rd_error(uint32_t addr, const char *what) {
   step_t *s = add(STEP_READ, what);
   s->addr = addr;
@@ -181,6 +222,8 @@ static void plan_reset_values(void) {
   rd(PYL2_VERSION, PYL2_VERSION_VALUE, "VERSION");
   rd_field(PYL2_VERSION, PYL2_VERSION_MAJOR_MASK, PYL2_FIELD_SET(PYL2_VERSION_MAJOR, 1), "VERSION.MAJOR 1");
   rd_field(PYL2_VERSION, PYL2_VERSION_MINOR_MASK, PYL2_FIELD_SET(PYL2_VERSION_MINOR, 0), "VERSION.MINOR 0");
+  rd_decode(PYL2_VERSION, DEC_VERSION_MAJOR, 1, "VERSION.MAJOR decoded");
+  rd_decode(PYL2_VERSION, DEC_VERSION_MINOR, 0, "VERSION.MINOR decoded");
   rd(PYL2_CTRL, 0, "CTRL");
   rd(PYL2_PF_THRESHOLD, PYL2_FIELD_SET(PYL2_PF_THRESHOLD, PYL2_PF_THRESHOLD_RESET), "PF_THRESHOLD");
   rd(PYL2_SCRUB_INTERVAL, PYL2_FIELD_SET(PYL2_SCRUB_INTERVAL, PYL2_SCRUB_INTERVAL_RESET), "SCRUB_INTERVAL");
@@ -221,6 +264,13 @@ static void plan_config(void) {
   rd_field(PYL2_CONFIG1, PYL2_CONFIG1_MSHRS_MASK, PYL2_FIELD_SET(PYL2_CONFIG1_MSHRS, build.mshrs), "CONFIG1.MSHRS");
   rd_field(PYL2_CONFIG1, PYL2_CONFIG1_BEAT_BYTES_MASK, PYL2_FIELD_SET(PYL2_CONFIG1_BEAT_BYTES, build.data_bits / 8),
            "CONFIG1.BEAT_BYTES");
+  rd_decode(PYL2_CONFIG0, DEC_CLIENTS, build.clients, "CONFIG0.CLIENTS decoded");
+  rd_decode(PYL2_CONFIG0, DEC_BANKS, build.banks, "CONFIG0.BANKS decoded");
+  rd_decode(PYL2_CONFIG0, DEC_WAYS, build.ways, "CONFIG0.WAYS decoded");
+  rd_decode(PYL2_CONFIG0, DEC_ADDR_BITS, build.addr_bits, "CONFIG0.ADDR_BITS decoded");
+  rd_decode(PYL2_CONFIG1, DEC_KIB, build.kib, "CONFIG1.KIB decoded");
+  rd_decode(PYL2_CONFIG1, DEC_MSHRS, build.mshrs, "CONFIG1.MSHRS decoded");
+  rd_decode(PYL2_CONFIG1, DEC_BEAT_BYTES, build.data_bits / 8, "CONFIG1.BEAT_BYTES decoded");
   /* the fields cover the whole registers: no bit of either is left undescribed */
   constant("CONFIG0 field masks cover [31:0]",
            PYL2_CONFIG0_CLIENTS_MASK | PYL2_CONFIG0_BANKS_MASK | PYL2_CONFIG0_WAYS_MASK | PYL2_CONFIG0_ADDR_BITS_MASK,
@@ -285,11 +335,16 @@ static void plan_read_write(void) {
      PYL2_FIELD_SET(PYL2_CMO_SETWAY_SET, cmo_set) | PYL2_FIELD_SET(PYL2_CMO_SETWAY_WAY, build.ways - 1) |
          PYL2_FIELD_SET(PYL2_CMO_SETWAY_BANK, setway_bank),
      "CMO_SETWAY fields");
+  rd_decode(PYL2_CMO_SETWAY, DEC_SETWAY_SET, cmo_set, "CMO_SETWAY.SET decoded");
+  rd_decode(PYL2_CMO_SETWAY, DEC_SETWAY_WAY, build.ways - 1, "CMO_SETWAY.WAY decoded");
+  rd_decode(PYL2_CMO_SETWAY, DEC_SETWAY_BANK, setway_bank, "CMO_SETWAY.BANK decoded");
   line_lo = 0x89ABCDC0u & PYL2_CMO_ADDR_LO_MASK;
   wr(PYL2_CMO_ADDR_LO, line_lo, "CMO_ADDR_LO");
   wr(PYL2_CMO_ADDR_HI, 0, "CMO_ADDR_HI");
   wr(PYL2_CMO_CMD, PYL2_FIELD_SET(PYL2_CMO_CMD_OP, PYL2_CMO_OP_FLUSH) | PYL2_FIELD_SET(PYL2_CMO_CMD_SCOPE, PYL2_CMO_SCOPE_SETWAY),
      "CMO_CMD flush by set/way");
+  rd_decode(PYL2_CMO_CMD, DEC_CMO_OP, PYL2_CMO_OP_FLUSH, "CMO_CMD.OP decoded");
+  rd_decode(PYL2_CMO_CMD, DEC_CMO_SCOPE, PYL2_CMO_SCOPE_SETWAY, "CMO_CMD.SCOPE decoded");
   observe(OBS_CMO_OP, 0, 2, "CMO_CMD.OP flush");
   observe(OBS_CMO_SCOPE, 0, 1, "CMO_CMD.SCOPE by set/way");
   observe(OBS_CMO_SET, 0, cmo_set, "CMO_SETWAY.SET");
@@ -323,6 +378,8 @@ static void plan_read_write(void) {
   observe(OBS_INJECT_DOUBLE, 0, 1, "ERR_INJECT.DOUBLE");
   observe(OBS_INJECT_TAG, 0, 0, "ERR_INJECT.TAG off");
   observe(OBS_INJECT_WAY, 0, 5, "ERR_INJECT.WAY");
+  rd_decode(PYL2_ERR_INJECT, DEC_INJECT_BANK, build.banks - 1, "ERR_INJECT.BANK decoded");
+  rd_decode(PYL2_ERR_INJECT, DEC_INJECT_WAY, 5, "ERR_INJECT.WAY decoded");
   event(EV_INJECTED, (int)build.banks - 1, "armed bank stores its flip");
   rd(PYL2_ERR_INJECT, PYL2_ERR_INJECT_DOUBLE | PYL2_FIELD_SET(PYL2_ERR_INJECT_BANK, build.banks - 1) |
                           PYL2_FIELD_SET(PYL2_ERR_INJECT_WAY, 5),
@@ -464,6 +521,11 @@ static void plan_error_logs(void) {
            "ERR_CE_INFO.CLIENT");
   rd_field(PYL2_ERR_CE_INFO, PYL2_ERR_INFO_BANK_MASK, PYL2_FIELD_SET(PYL2_ERR_INFO_BANK, bank), "ERR_CE_INFO.BANK");
   rd_field(PYL2_ERR_CE_INFO, PYL2_ERR_INFO_WAY_MASK, PYL2_FIELD_SET(PYL2_ERR_INFO_WAY, way), "ERR_CE_INFO.WAY");
+  rd_decode(PYL2_ERR_CE_INFO, DEC_INFO_KIND, PYL2_ERR_DATA_CE, "ERR_CE_INFO.KIND decoded");
+  rd_decode(PYL2_ERR_CE_INFO, DEC_INFO_CLIENT, client, "ERR_CE_INFO.CLIENT decoded");
+  rd_decode(PYL2_ERR_CE_INFO, DEC_INFO_BANK, bank, "ERR_CE_INFO.BANK decoded");
+  rd_decode(PYL2_ERR_CE_INFO, DEC_INFO_SOURCE, PYL2_ERR_SOURCE_BANK, "ERR_CE_INFO.SOURCE decoded");
+  rd_decode(PYL2_ERR_CE_INFO, DEC_INFO_WAY, way, "ERR_CE_INFO.WAY decoded");
   rd_field(PYL2_ERR_CE_SET, PYL2_ERR_SET_MASK, set, "ERR_CE_SET");
   rd(PYL2_ERR_CE_ADDR_LO, (uint32_t)address, "ERR_CE_ADDR_LO");
   rd(PYL2_ERR_CE_ADDR_HI, (uint32_t)(address >> 32), "ERR_CE_ADDR_HI");
@@ -484,6 +546,7 @@ static void plan_error_logs(void) {
     report(FROM_BANK, ue_kinds[k].kind, (int)client, (int)bank, set, way, line, ue_kinds[k].name);
     rd_field(PYL2_ERR_UE_INFO, PYL2_ERR_INFO_VALID | PYL2_ERR_INFO_KIND_MASK,
              PYL2_ERR_INFO_VALID | PYL2_FIELD_SET(PYL2_ERR_INFO_KIND, ue_kinds[k].header_kind), ue_kinds[k].name);
+    rd_decode(PYL2_ERR_UE_INFO, DEC_INFO_KIND, ue_kinds[k].header_kind, ue_kinds[k].name);
     rd(PYL2_ERR_CE_INFO, 0, "ERR_CE_INFO untouched by an uncorrectable error");
     rd_field(PYL2_ERR_UE_SET, PYL2_ERR_SET_MASK, set, "ERR_UE_SET");
     rd(PYL2_ERR_UE_ADDR_LO, (uint32_t)address, "ERR_UE_ADDR_LO");
@@ -498,6 +561,7 @@ static void plan_error_logs(void) {
              PYL2_ERR_INFO_VALID | PYL2_FIELD_SET(PYL2_ERR_INFO_SOURCE, sources[k].header_source) |
                  PYL2_FIELD_SET(PYL2_ERR_INFO_KIND, PYL2_ERR_PROTOCOL),
              "ERR_UE_INFO.SOURCE");
+    rd_decode(PYL2_ERR_UE_INFO, DEC_INFO_SOURCE, sources[k].header_source, "ERR_UE_INFO.SOURCE decoded");
     clear_logs();
   }
   wr(PYL2_IRQ_STATUS, PYL2_IRQ_ALL, "IRQ_STATUS clear");
@@ -582,6 +646,14 @@ void header_result(int value, int error) {
              s->kind == STEP_READ ? "read" : "write", s->addr, error, s->expect_error);
       return;
     }
+  }
+  if (s->decode != DEC_NONE) {
+    if (decoded(s->decode, seen) != s->expect) {
+      group_failures[s->group]++;
+      printf("  %s: FAIL %s: read 0x%03x = 0x%08x decodes to 0x%x, expected 0x%x\n", name, s->what, s->addr, seen,
+             decoded(s->decode, seen), s->expect);
+    }
+    return;
   }
   if ((s->kind == STEP_READ || s->kind == STEP_OBSERVE) && (seen & s->compare) != s->expect) {
     group_failures[s->group]++;
