@@ -149,12 +149,135 @@ task t_pf_random();
   end_check();
 endtask
 
+// PF_THRESHOLD between its ends: a prefetch takes an MSHR only while more than PF_THRESHOLD
+// are free. MSHRs are not seen at the ports, so this checks the bound the rule implies there,
+// assuming a miss keeps its MSHR until its memory read returns. Memory holds every read of a
+// window longer than the window, so none frees: client 1's misses (holders), the stream's
+// third miss and each prefetch read hold one. At most MSHRS - PF_THRESHOLD - busy demands
+// prefetch reads may go out, and exactly as many as an unthrottled run (PF_THRESHOLD 0, no
+// holders) sends, up to that bound: fewer busy MSHRs must not throttle the prefetcher.
+localparam int PF_HOLD_LATENCY = 2000;
+localparam int PF_WINDOW = 600;
+
+// One window: client 1 holds `holders` MSHRs of bank NBANKS-1, client 0 misses on three
+// consecutive bank-local lines at a page start (the third one held). Returns the prefetch
+// reads seen in the window and the PF_ISSUED increase.
+task pf_middle_window(input int threshold, input int holders, input u64 tag, output int reads,
+                      output int issued);
+  int bank = NBANKS - 1;
+  u64 stream[$];
+  u64 held[$];
+  int ids[$];
+  int third;
+  int seen;
+  longint t_start, t0;
+  logic [31:0] issued0, issued1;
+  logic [63:0] v;
+  op_result_t r;
+  review_stream_lines(bank, tag, 16, stream);
+  // holder lines in another page, at growing index steps so client 1 confirms no stream
+  for (int k = 0; k < holders; k++) held.push_back(line_at(bank, (64 + k * (k + 1) / 2) % NSETS, tag + 1));
+  apb_write_ok(REG_PF_THRESHOLD, 32'(threshold), "PF_THRESHOLD");
+  apb_write_ok(12'h010, 32'h1, "CTRL PF_EN");
+  t_start = cycle;
+  mem_lat_min = PF_HOLD_LATENCY;
+  mem_lat_max = PF_HOLD_LATENCY;
+  foreach (held[k]) ids.push_back(push(1, OP_LOAD, held[k]));
+  seen = 0;
+  for (int n = 0; n < 2000 && seen < holders; n++) begin
+    tick(1);
+    seen = 0;
+    foreach (held[k]) seen += mem_count(MEV_AR, held[k], t_start);
+  end
+  if (seen != holders) tb_error($sformatf("%0d of %0d holder reads sent", seen, holders));
+  // the first two stream misses complete at once; the third is held
+  mem_lat_min = 20;
+  mem_lat_max = 20;
+  load(0, stream[0], 0, v, r);
+  load(0, stream[1], 0, v, r);
+  counter_read(CNT_PF_ISSUED, issued0);
+  mem_lat_min = PF_HOLD_LATENCY;
+  mem_lat_max = PF_HOLD_LATENCY;
+  t0 = cycle;
+  third = push(0, OP_LOAD, stream[2]);
+  tick(PF_WINDOW);
+  reads = 0;
+  foreach (mem_events[i]) begin
+    if (mem_events[i].kind == MEV_AR && mem_events[i].at >= t0 && mem_events[i].line != stream[2]) begin
+      logic in_stream = 1'b0;
+      for (int k = 3; k < stream.size(); k++) if (mem_events[i].line == stream[k]) in_stream = 1'b1;
+      if (in_stream) reads++;
+      else tb_error($sformatf("window: memory read of line %h, neither the stream's nor a holder's", mem_events[i].line));
+    end
+  end
+  counter_read(CNT_PF_ISSUED, issued1);
+  issued = int'(issued1 - issued0);
+  if (results[third].done) tb_error("case not formed: the stream's third miss completed inside the window");
+  foreach (ids[k]) if (results[ids[k]].done) tb_error("case not formed: a holder completed inside the window");
+  mem_lat_min = 20;
+  mem_lat_max = 20;
+  wait_op(third, 4 * PF_HOLD_LATENCY);
+  foreach (ids[k]) wait_op(ids[k], 4 * PF_HOLD_LATENCY);
+  wait_all_idle();
+  tick(500);  // prefetches admitted after the window land
+  apb_write_ok(12'h010, 32'h0, "CTRL off");  // drops the stream's remaining budget
+  tick(50);
+endtask
+
+task t_pf_threshold_middle();
+  int thresholds[$];
+  int unthrottled, reads, issued;
+  int case_index = 0;
+  logic ok;
+  need_clients(2, ok);
+  if (!ok) return;
+  max_outstanding = NSRC;
+  l1_capacity = 64;
+  silent_pct = 0;
+  // reference run, unthrottled: PF_THRESHOLD 0, only the stream's third miss busy
+  pf_middle_window(0, 0, 64'h700, unthrottled, issued);
+  details = {details, $sformatf("unthrottled=%0d ", unthrottled)};
+  if (unthrottled == 0) tb_error("case not formed: no prefetch read at PF_THRESHOLD 0");
+  if (issued != unthrottled) tb_error($sformatf("unthrottled: PF_ISSUED rose by %0d, %0d prefetch reads", issued, unthrottled));
+  thresholds.push_back((NMSHRS / 4 > 0) ? NMSHRS / 4 : 1);
+  if (NMSHRS / 2 != thresholds[0]) thresholds.push_back(NMSHRS / 2);
+  foreach (thresholds[t]) begin
+    int threshold = thresholds[t];
+    int limit = NMSHRS - threshold - 1;  // holders at which the stream's miss leaves none
+    int holder_counts[$];
+    holder_counts = '{0};
+    for (int d = limit - 2; d <= limit; d++) if (d > 0 && d != holder_counts[$]) holder_counts.push_back(d);
+    foreach (holder_counts[h]) begin
+      int holders = holder_counts[h];
+      int bound = NMSHRS - threshold - (holders + 1);  // free MSHRs beyond the threshold
+      int expected = (bound < unthrottled) ? bound : unthrottled;
+      if (expected < 0) expected = 0;
+      case_index++;
+      pf_middle_window(threshold, holders, 64'h700 + 64'(4 * case_index), reads, issued);
+      details = {details, $sformatf("t%0d/d%0d=%0d ", threshold, holders, reads)};
+      if (reads > bound)
+        tb_error($sformatf("PF_THRESHOLD %0d, %0d demand MSHRs busy: %0d prefetch reads, at most %0d may take an MSHR",
+                           threshold, holders + 1, reads, bound));
+      else if (reads != expected)
+        tb_error($sformatf("PF_THRESHOLD %0d, %0d demand MSHRs busy: %0d prefetch reads, expected %0d (unthrottled %0d)",
+                           threshold, holders + 1, reads, expected, unthrottled));
+      if (issued != reads)
+        tb_error($sformatf("PF_THRESHOLD %0d, %0d holders: PF_ISSUED rose by %0d, %0d prefetch reads", threshold,
+                           holders, issued, reads));
+    end
+  end
+  mem_lat_min = 10;
+  mem_lat_max = 60;
+  end_check();
+endtask
+
 task run_pf_test(input string name, output logic found);
   found = 1'b1;
   case (name)
     "pf_stream": t_pf_stream();
     "pf_threshold": t_pf_threshold();
     "pf_random": t_pf_random();
+    "pf_threshold_middle": t_pf_threshold_middle();
     default: found = 1'b0;
   endcase
 endtask
