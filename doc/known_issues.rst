@@ -676,14 +676,20 @@ Implementation and test weaknesses
   prefetcher (crowd build, unit alone, synthesis and netlist timing through
   ORFS; measured by hand, no target) has 26,133 cells against 7,076 in the
   pnr build, worst setup slack +720 ps and +913 ps.
-- ``pf-throttle-middle``: PF_THRESHOLD is tested at its ends only:
-  ``pf_threshold`` sets MSHRS and 63 (no prefetch) and PF_EN off, and the
-  other prefetch tests run at 0 or 1; no test checks that a value between
-  limits the MSHRs prefetches take.
+- ``pf-throttle-middle``: ``pf_threshold_middle`` (min, default) counts
+  prefetch reads at the ports while memory holds every read. Its bound assumes
+  a miss keeps its MSHR until its memory read returns, which the specification
+  does not state. Its exact count is relative to an unthrottled run of the
+  same traffic. It sets thresholds of MSHRS/4 and MSHRS/2 only, and no other
+  build runs it.
 - ``sram-tables``: the two RAM wrappers repeat their macro tables.
-- ``regs-header-unchecked``: ``include/pyl2_regs.h`` is written by hand; no
-  build or test compares its offsets and fields with ``pyl2_pkg`` (they agree
-  by reading).
+- ``regs-header-unchecked``: the csr unit folder's header check (``hdr_*``,
+  ``make -C dv/unit/csr``) compares ``include/pyl2_regs.h`` with ``pyl2_csr``
+  in four configurations, on the unit alone, not through ``pyl2_top``'s APB
+  port. PART_MASK is checked at clients 0 and CLIENTS-1 only. The header has
+  no CMO_ADDR_HI width macro; the check uses the specification's width. A
+  wrong top bit of a WAY field passes on min (4 ways) and fails on the other
+  three configurations.
 - ``pipe-bench-dma``: the pipe bench's ``dma_read`` reaches a DMA read
   parked on a locked line with the holder's replay two stages behind only
   with 256-bit data; on odd (128-bit) it passes without reaching that case.
