@@ -217,8 +217,11 @@ module tb_dma
     end
     if (fits_a_version(line, beats, issued)) return "";
     if (hist_since[line][0] > issued) begin
-      dma_reads_undecided++;  // the versions of the window's start were dropped
-      return "";
+      // the versions of the window's start were dropped: undecided, which is no pass
+      dma_reads_undecided++;
+      return $sformatf({"undecided: no kept version fits and the versions since the AR at cycle %0d were dropped ",
+                        "(%0d kept, the oldest since cycle %0d): %s"}, issued, hist[line].size(), hist_since[line][0],
+                       why);
     end
     last_beat.push_back(beats[beats.size()-1]);
     if (beats.size() > 1 && fits_a_version(line, last_beat, issued))
