@@ -2,6 +2,7 @@
 // unaligned transfers, random strobes, several IDs. Read beats (data and RRESP) are checked
 // against the golden versions since their AR, all beats of one line operation against one
 // version; BRESP against the memory port; writes enter the golden order as remote writes.
+// +dma_w_lead=N (N > 0) offers each burst's W beats before or with its AW, AW 0..N cycles behind.
 
 module tb_dma
   import tb_pkg::*;
@@ -54,6 +55,9 @@ module tb_dma
     longint issued;
     int key;  // run_beats index
     u64 run_line;  // line of the beats in run_beats
+    int w_seq;  // W lead mode: the write's place in AW order
+    int w_lead;  // W lead mode: cycles AW waits after its first W beat is offered
+    longint w_offered;  // W lead mode: cycle its first W beat went valid, -1 before
   } track_t;
 
   // Beats of a read's current run of beats in one line: one line operation, so they all come
@@ -71,6 +75,19 @@ module tb_dma
   track_t w_pending[$];  // writes whose W beats are still to send
   int rop_ids[int][$];  // opid -> remote write records (one per line)
   int w_beat;
+
+  // W lead mode: W takes writes from the command queue ahead of AW (up to W_AHEAD_MAX bursts)
+  // and offers their beats at once; each AW waits until its own first W beat has been offered
+  // for a random 0..w_lead_max cycles, so it never waits on its own WREADY. The port takes W
+  // only after its AW (interface specification, DMA port: W before AW).
+  localparam int W_AHEAD_MAX = 4;
+  int w_lead_max;
+  int w_ahead;  // writes at the front of dma_q that W has taken and AW has not sent
+  int w_taken;  // writes W has taken since reset
+  int aw_sent;  // AW handshakes since reset
+  int w_lead_seen[int];  // opid -> cycles its first W beat was valid before AWVALID (0: together)
+  logic w_dumped;  // the watchdog's dump printed
+  initial if (!$value$plusargs("dma_w_lead=%d", w_lead_max)) w_lead_max = 0;
 
   // the burst rules, data and strobes are the package's dma_* functions
   function automatic u64 beat_addr(input dma_cmd_t c, input int i);
@@ -268,14 +285,66 @@ module tb_dma
     if (why != "") tb_error($sformatf("DMA read id %0d addr %h beat %0d: %s", t.cmd.id, a, t.beat, why));
   endfunction
 
+  // result value: [1:0] the last response, [63:32] SLVERR beats of a read or, for a write in W
+  // lead mode, the cycles its first W beat was valid before AWVALID
   function automatic void finish(input track_t t, input logic [1:0] resp);
     op_result_t r;
     if (t.cmd.opid == 0) return;
     r = results[t.cmd.opid];
     r.done = 1'b1;
     r.value = {32'(t.slverr_beats), 30'd0, resp};
+    if (t.cmd.write && w_lead_seen.exists(t.cmd.opid)) begin
+      r.value[63:32] = 32'(w_lead_seen[t.cmd.opid]);
+      w_lead_seen.delete(t.cmd.opid);
+    end
     r.done_cycle = cycle;
     results[t.cmd.opid] = r;
+  endfunction
+
+  // W lead mode: the command queue's next write that W has not taken, as an index, or -1
+  function automatic int next_w_cmd();
+    int writes = 0;
+    foreach (dma_q[i])
+      if (dma_q[i].write) begin
+        if (writes == w_ahead) return i;
+        writes++;
+      end
+    return -1;
+  endfunction
+
+  // W lead mode: take writes ahead of AW; note when the head burst's first beat is offered
+  // (driven valid at this edge, or already valid)
+  function automatic void w_take_ahead();
+    while (w_ahead < W_AHEAD_MAX) begin
+      automatic int i = next_w_cmd();
+      automatic track_t t = '0;
+      if (i < 0) break;
+      t.cmd = dma_q[i];
+      t.w_seq = w_taken++;
+      t.w_lead = $urandom_range(w_lead_max);
+      t.w_offered = -1;
+      w_pending.push_back(t);
+      w_ahead++;
+    end
+    if (w_pending.size() != 0 && w_beat == 0 && w_pending[0].w_offered < 0) w_pending[0].w_offered = cycle;
+  endfunction
+
+  // W lead mode: the cycle the head write's first W beat went valid (-1: not yet), and the lead
+  // its AW waits for
+  function automatic longint head_w_offered(output int lead);
+    lead = 0;
+    foreach (w_pending[i])
+      if (w_pending[i].w_seq == aw_sent) begin
+        lead = w_pending[i].w_lead;
+        return w_pending[i].w_offered;
+      end
+    return -1;  // its W not taken yet
+  endfunction
+
+  function automatic logic aw_may_go();
+    int lead;
+    longint offered = head_w_offered(lead);
+    return offered >= 0 && cycle >= offered + longint'(lead);
   endfunction
 
   always @(posedge clk) begin
@@ -288,6 +357,11 @@ module tb_dma
       dma_rresps.delete();
       w_pending.delete();
       w_beat = 0;
+      w_ahead = 0;
+      w_taken = 0;
+      aw_sent = 0;
+      w_lead_seen.delete();
+      w_dumped = 1'b0;
       arvalid <= 1'b0;
       awvalid <= 1'b0;
       wvalid <= 1'b0;
@@ -308,9 +382,17 @@ module tb_dma
         t.issued = cycle;
         if (dma_legal(t.cmd)) add_write(t.cmd);
         wr_out.push_back(t);
-        w_pending.push_back(t);
+        if (w_lead_max == 0) w_pending.push_back(t);
+        else begin
+          aw_sent++;
+          w_ahead--;
+        end
       end
       if (wvalid && wready) begin
+        // the port takes W only after its AW; aw_sent already counts this cycle's AW
+        if (w_lead_max > 0 && w_pending[0].w_seq >= aw_sent - int'(awvalid && awready))
+          tb_error($sformatf("DMA W beat %0d of write id %0d addr %h taken %s its AW", w_beat, w_pending[0].cmd.id,
+                             w_pending[0].cmd.addr, (w_pending[0].w_seq >= aw_sent) ? "before" : "in the cycle of"));
         if (w_beat == dma_w_sent(w_pending[0].cmd) - 1) begin
           void'(w_pending.pop_front());
           w_beat = 0;
@@ -367,13 +449,20 @@ module tb_dma
         end
       end
 
-      // issue the queue head on AR or AW; W beats follow their AW
+      if (w_lead_max > 0) w_take_ahead();
+
+      // issue the queue head on AR or AW; W beats follow their AW (W lead mode: lead it)
       if (!(arvalid && !arready) && !(awvalid && !awready)) begin
         arvalid <= 1'b0;
         awvalid <= 1'b0;
-        if (dma_q.size() != 0 && (dma_back_to_back || (!(arvalid && arready) && !(awvalid && awready)))) begin
+        if (dma_q.size() != 0 && (dma_back_to_back || (!(arvalid && arready) && !(awvalid && awready))) &&
+            !(w_lead_max > 0 && dma_q[0].write && !aw_may_go())) begin
           automatic dma_cmd_t c = dma_q[0];
           if (c.write) begin
+            if (w_lead_max > 0) begin
+              automatic int lead;
+              w_lead_seen[c.opid] = int'(cycle - head_w_offered(lead));
+            end
             awvalid <= 1'b1;
             awid <= c.id;
             awaddr <= ABITS'(c.addr);
@@ -407,6 +496,13 @@ module tb_dma
       rready <= $urandom_range(99) < dma_rready_pct;
       bready <= $urandom_range(99) < dma_bready_pct;
       dma_idle = dma_q.size() == 0 && rd_out.size() == 0 && wr_out.size() == 0 && !arvalid && !awvalid;
+      if (dump_req && w_lead_max > 0 && !w_dumped) begin
+        w_dumped = 1'b1;
+        $display("%0d DMA W lead: %0d writes queued, %0d taken by W ahead of AW, W head %s, wvalid %0d awvalid %0d",
+                 cycle, dma_q.size(), w_ahead,
+                 (w_pending.size() != 0) ? $sformatf("id %0d beat %0d", w_pending[0].cmd.id, w_beat) : "none",
+                 wvalid, awvalid);
+      end
     end
   end
 
