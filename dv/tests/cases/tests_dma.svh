@@ -1,8 +1,8 @@
 // DMA port tests (interface specification, DMA port): hits and misses, narrow, unaligned, WRAP
 // and FIXED bursts with strobes, per-ID order, L1-dirty lines, a partial write miss met by an
 // acquire, refused bursts, error responses, poison under partial writes, random DMA traffic
-// beside the clients, a stream of DMA hits while clients miss, and W beat counts other than
-// AWLEN+1.
+// beside the clients, a stream of DMA hits while clients miss, W beat counts other than
+// AWLEN+1, and W offered before its AW.
 
 localparam int DMA_FIXED = 0, DMA_INCR = 1, DMA_WRAP = 2;
 localparam int CNT_HITS = 0, CNT_MISSES = 1, CNT_WRITEBACKS = 2, CNT_PROBES = 3;
@@ -1205,6 +1205,182 @@ task t_dma_wlast_error();
   end_check();
 endtask
 
+// ---------------------------------------------------------------------------------------
+// W before AW (AXI4 lets W lead AW): with the DMA model's W lead mode (+dma_w_lead) every
+// write offers its W beats before or with its AW; the port takes W only after its AW, which
+// the model checks at each W beat (interface specification, DMA port). Random writes and
+// reads beside client traffic, with R and B backpressure, data checked by the golden memory
+// and a full read-back; a hang shows as the cycle watchdog.
+// ---------------------------------------------------------------------------------------
+function int dma_w_lead_knob();
+  int lead_max;
+  if (!$value$plusargs("dma_w_lead=%d", lead_max)) lead_max = 0;
+  return lead_max;
+endfunction
+
+// Writes whose first W beat went valid before their AW, and with it (the model's W lead)
+function void dma_w_lead_count(input int ids[$], output int w_first, output int w_with, output longint lead_sum);
+  w_first = 0;
+  w_with = 0;
+  lead_sum = 0;
+  foreach (ids[i])
+    if (dma_cmds[ids[i]].write && results[ids[i]].done) begin
+      int lead = int'(results[ids[i]].value[63:32]);
+      if (lead > 0) w_first++;
+      else w_with++;
+      lead_sum += lead;
+    end
+endfunction
+
+task t_dma_w_before_aw();
+  localparam int NLINES = 32;
+  u64 base = 64'h53_0000;
+  int open_ids[$], all_ids[$], check_ids[$];
+  int bursts = 0, writes = 0, w_first, w_with;
+  longint lead_sum;
+  u64 lines[$];
+  line_data_t exp[u64];
+  int budget = (len > 0) ? len : 200;
+  if (dma_w_lead_knob() <= 0) begin
+    tb_error("needs the DMA model's W lead mode: +dma_w_lead=N with N > 0");
+    return;
+  end
+  rand_common();
+  footprint_lines(NLINES, base);
+  dma_rready_pct = 70;
+  dma_bready_pct = 70;
+  dma_back_to_back = 1'b1;
+  for (int c = 0; c < NCL; c++) rnd_ops[c] = budget / 2;
+  tick(2);
+  while (bursts < budget) begin
+    dma_cmd_t c;
+    u64 blines[$];
+    logic clash = 1'b0;
+    for (int i = open_ids.size() - 1; i >= 0; i--) if (results[open_ids[i]].done) open_ids.delete(i);
+    if (open_ids.size() >= 6) begin
+      tick(1);
+      continue;
+    end
+    c = dma_random_cmd(base, NLINES);
+    if ($urandom_range(3) != 0) c.write = 1'b1;  // mostly writes
+    dma_lines(c, blines);
+    // outstanding writes never share a line: their order would not be seen at the ports
+    if (c.write)
+      foreach (open_ids[i]) begin
+        u64 other[$];
+        if (!dma_cmds[open_ids[i]].write) continue;
+        dma_lines(dma_cmds[open_ids[i]], other);
+        foreach (blines[a]) foreach (other[o]) if (blines[a] == other[o]) clash = 1'b1;
+      end
+    if (clash) begin
+      tick(1);
+      continue;
+    end
+    open_ids.push_back(dma_push_cmd(c));
+    all_ids.push_back(open_ids[$]);
+    if (c.write) writes++;
+    bursts++;
+    if ($urandom_range(3) == 0) tick($urandom_range(20));
+  end
+  foreach (open_ids[i]) dma_wait(open_ids[i], "random burst", 40000);
+  dma_w_lead_count(all_ids, w_first, w_with, lead_sum);
+  // the mode must have made both cases, W first in most writes
+  if (w_first < writes / 4 || w_with == 0)
+    tb_error($sformatf("W lead mode: %0d of %0d writes had W valid before AWVALID and %0d together", w_first, writes,
+                       w_with));
+  for (int c = 0; c < NCL; c++) rnd_ops[c] = 0;
+  wait_all_idle(int'(max_cycles));
+  // every line read back whole by DMA against the golden memory
+  for (int k = 0; k < NLINES; k++) lines.push_back(base + u64'(k));
+  gold_lines(lines, exp);
+  foreach (lines[k]) check_ids.push_back(dma_push(0, k % 16, lines[k] << 6, 4, 4, DMA_INCR));
+  foreach (check_ids[k]) dma_wait(check_ids[k], "read-back");
+  foreach (check_ids[k]) begin
+    dma_expect_resp(check_ids[k], RESP_OKAY, "read-back");
+    dma_check_read(check_ids[k], exp, $sformatf("read-back of line %h", lines[k]));
+  end
+  dma_rready_pct = 90;
+  dma_bready_pct = 90;
+  dma_back_to_back = 1'b0;
+  details = {details, $sformatf("bursts=%0d writes=%0d w_first=%0d w_with=%0d mean_w_lead=%0d undecided_beats=%0d ",
+                                bursts, writes, w_first, w_with, (writes > 0) ? lead_sum / writes : 0,
+                                dma_reads_undecided)};
+  end_check();
+endtask
+
+// ---------------------------------------------------------------------------------------
+// Same-ID order under R and B backpressure with W before AW: per ID a slow miss then a fast
+// hit, for writes and reads, over several IDs at once. A read pair has different lengths and
+// lines, so an R burst given to the wrong read fails RLAST and data; a write hit answered
+// before the same ID's earlier miss shows as the miss's B ahead of its memory B (the model
+// gives each B to the oldest write of its ID).
+// ---------------------------------------------------------------------------------------
+task t_dma_w_id_order();
+  localparam int ROUNDS = 3, IDS = 4;
+  u64 wmiss[ROUNDS*IDS], whit[ROUNDS*IDS], rmiss[ROUNDS*IDS], rhit[ROUNDS*IDS];
+  int w_ids[$], r_ids[$], all_ids[$];
+  int w_first, w_with;
+  longint lead_sum;
+  line_data_t exp[u64];
+  u64 lines[$];
+  if (dma_w_lead_knob() <= 0) begin
+    tb_error("needs the DMA model's W lead mode: +dma_w_lead=N with N > 0");
+    return;
+  end
+  for (int k = 0; k < ROUNDS * IDS; k++) begin
+    wmiss[k] = any_line(1201 + k);
+    whit[k] = any_line(1241 + k);
+    rmiss[k] = any_line(1281 + k);
+    rhit[k] = any_line(1321 + k);
+    make_present(whit[k]);
+    make_present(rhit[k]);
+  end
+  wait_all_idle();
+  tick(50);
+  mem_b_extra = 300;
+  mem_lat_min = 100;
+  mem_lat_max = 200;
+  dma_rready_pct = 30;
+  dma_bready_pct = 30;
+  dma_back_to_back = 1'b1;
+  for (int r = 0; r < ROUNDS; r++)
+    for (int i = 0; i < IDS; i++) begin
+      int k = r * IDS + i;
+      int id = (i + 5 * r) % 16;
+      // write miss (partial line) then write hit, one ID; reads: miss 4 beats, hit 1 or 2
+      w_ids.push_back(dma_push(1, id, (wmiss[k] << 6) + 8, 1 + k % 3, 3, DMA_INCR, 41 + k));
+      w_ids.push_back(dma_push(1, id, (whit[k] << 6) + 16, 1 + (k + 1) % 3, 3, DMA_INCR, 61 + k));
+      r_ids.push_back(dma_push(0, id, rmiss[k] << 6, 4, 4, DMA_INCR));
+      r_ids.push_back(dma_push(0, id, rhit[k] << 6, 1 + k % 2, 4, DMA_INCR));
+    end
+  foreach (w_ids[i]) dma_wait(w_ids[i], $sformatf("write %0d", i), 60000);
+  foreach (r_ids[i]) dma_wait(r_ids[i], $sformatf("read %0d", i), 60000);
+  foreach (w_ids[i]) dma_expect_resp(w_ids[i], RESP_OKAY, $sformatf("write %0d", i));
+  foreach (r_ids[i]) dma_expect_resp(r_ids[i], RESP_OKAY, $sformatf("read %0d", i));
+  for (int k = 0; k < ROUNDS * IDS; k++) begin
+    if (!mem_last_b.exists(wmiss[k]) || results[w_ids[2*k]].done_cycle < mem_last_b[wmiss[k]])
+      tb_error($sformatf("write miss %0d: B at %0d before the memory B of its line", k, results[w_ids[2*k]].done_cycle));
+    if (results[w_ids[2*k+1]].done_cycle <= results[w_ids[2*k]].done_cycle)
+      tb_error($sformatf("write pair %0d: same-ID writes answered out of order", k));
+    if (results[r_ids[2*k+1]].done_cycle <= results[r_ids[2*k]].done_cycle)
+      tb_error($sformatf("read pair %0d: same-ID reads answered out of order", k));
+  end
+  all_ids = w_ids;
+  dma_w_lead_count(all_ids, w_first, w_with, lead_sum);
+  if (w_first == 0) tb_error($sformatf("W lead mode: no write had W valid before AWVALID (%0d together)", w_with));
+  foreach (r_ids[i]) lines.push_back(dma_cmds[r_ids[i]].addr >> 6);
+  gold_lines(lines, exp);
+  foreach (r_ids[i]) dma_check_read(r_ids[i], exp, $sformatf("read %0d", i));
+  mem_b_extra = 0;
+  mem_lat_min = 10;
+  mem_lat_max = 60;
+  dma_rready_pct = 90;
+  dma_bready_pct = 90;
+  dma_back_to_back = 1'b0;
+  details = {details, $sformatf("writes=%0d w_first=%0d w_with=%0d ", w_ids.size(), w_first, w_with)};
+  end_check();
+endtask
+
 task run_dma_test(input string name, output logic found);
   found = 1'b1;
   case (name)
@@ -1225,6 +1401,8 @@ task run_dma_test(input string name, output logic found);
     "dma_partial_poison": t_dma_partial_poison();
     "dma_hit_stream": t_dma_hit_stream();
     "dma_wlast_error": t_dma_wlast_error();
+    "dma_w_before_aw": t_dma_w_before_aw();
+    "dma_w_id_order": t_dma_w_id_order();
     default: found = 1'b0;
   endcase
 endtask
