@@ -286,7 +286,7 @@ module tb_dma
   endfunction
 
   // result value: [1:0] the last response, [63:32] SLVERR beats of a read or, for a write in W
-  // lead mode, the cycles its first W beat was valid before AWVALID
+  // lead mode, 1 + the cycles its first W beat was valid before AWVALID (0 outside the mode)
   function automatic void finish(input track_t t, input logic [1:0] resp);
     op_result_t r;
     if (t.cmd.opid == 0) return;
@@ -294,7 +294,7 @@ module tb_dma
     r.done = 1'b1;
     r.value = {32'(t.slverr_beats), 30'd0, resp};
     if (t.cmd.write && w_lead_seen.exists(t.cmd.opid)) begin
-      r.value[63:32] = 32'(w_lead_seen[t.cmd.opid]);
+      r.value[63:32] = 32'(w_lead_seen[t.cmd.opid] + 1);
       w_lead_seen.delete(t.cmd.opid);
     end
     r.done_cycle = cycle;

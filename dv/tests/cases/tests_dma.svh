@@ -1218,18 +1218,22 @@ function int dma_w_lead_knob();
   return lead_max;
 endfunction
 
-// Writes whose first W beat went valid before their AW, and with it (the model's W lead)
+// Writes whose first W beat went valid before their AW, and with it (the model's W lead); a
+// write with no lead recorded went outside the mode
 function void dma_w_lead_count(input int ids[$], output int w_first, output int w_with, output longint lead_sum);
+  int unmeasured = 0;
   w_first = 0;
   w_with = 0;
   lead_sum = 0;
   foreach (ids[i])
     if (dma_cmds[ids[i]].write && results[ids[i]].done) begin
-      int lead = int'(results[ids[i]].value[63:32]);
-      if (lead > 0) w_first++;
+      int lead = int'(results[ids[i]].value[63:32]) - 1;
+      if (lead < 0) unmeasured++;
+      else if (lead > 0) w_first++;
       else w_with++;
-      lead_sum += lead;
+      if (lead > 0) lead_sum += lead;
     end
+  if (unmeasured > 0) tb_error($sformatf("%0d writes went outside the DMA model's W lead mode", unmeasured));
 endfunction
 
 task t_dma_w_before_aw();
@@ -1310,10 +1314,10 @@ endtask
 
 // ---------------------------------------------------------------------------------------
 // Same-ID order under R and B backpressure with W before AW: per ID a slow miss then a fast
-// hit, for writes and reads, over several IDs at once. A read pair has different lengths and
-// lines, so an R burst given to the wrong read fails RLAST and data; a write hit answered
-// before the same ID's earlier miss shows as the miss's B ahead of its memory B (the model
-// gives each B to the oldest write of its ID).
+// hit, for writes and reads, over several IDs at once. The model gives each R and B to the
+// oldest burst of its ID, so a reorder shows as a wrong burst: a read pair has different
+// lengths and lines (RLAST and data fail), and a write hit answered first shows as the miss's
+// B ahead of its memory B.
 // ---------------------------------------------------------------------------------------
 task t_dma_w_id_order();
   localparam int ROUNDS = 3, IDS = 4;
@@ -1360,10 +1364,6 @@ task t_dma_w_id_order();
   for (int k = 0; k < ROUNDS * IDS; k++) begin
     if (!mem_last_b.exists(wmiss[k]) || results[w_ids[2*k]].done_cycle < mem_last_b[wmiss[k]])
       tb_error($sformatf("write miss %0d: B at %0d before the memory B of its line", k, results[w_ids[2*k]].done_cycle));
-    if (results[w_ids[2*k+1]].done_cycle <= results[w_ids[2*k]].done_cycle)
-      tb_error($sformatf("write pair %0d: same-ID writes answered out of order", k));
-    if (results[r_ids[2*k+1]].done_cycle <= results[r_ids[2*k]].done_cycle)
-      tb_error($sformatf("read pair %0d: same-ID reads answered out of order", k));
   end
   all_ids = w_ids;
   dma_w_lead_count(all_ids, w_first, w_with, lead_sum);
