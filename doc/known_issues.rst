@@ -455,11 +455,23 @@ Implementation and test weaknesses
   whatever the response.
 - ``dma-read-check``: the DMA model checks every beat of one line operation
   against one version of the line, one that was the latest at some time since
-  the read's AR; which version is not known at the ports, and a run whose
-  window starts before the eight versions kept per line is counted as
-  undecided, not checked (``dma_random`` reports the count: 0 on all seven
-  builds, both seeds, in the ``.ci/run`` of e2ab5c4; an undecided beat does
-  not fail the run).
+  the read's AR; which version is not known at the ports. A beat that fits no
+  kept version while its window starts before the eight versions kept per
+  line is undecided and fails the test (``dma_random`` prints the count: 0 on
+  min, odd and default; a copy keeping two versions fails on min, seed
+  80739).
+- ``dma-w-before-aw``: the DMA model's W lead mode (``+dma_w_lead=N``; run by
+  ``dma_w_before_aw`` and ``dma_w_id_order``, min and default only) offers W
+  up to four bursts ahead of AW and sends each AW 0 to N cycles after its own
+  first W beat is valid, so an AW waits on the W of the bursts before it,
+  never on its own WREADY. The port takes W only after its AW, so W leads by
+  one burst at most. The model's check that no W is taken before or with its
+  AW was shown failing with testbench faults only; no RTL fault taking W early
+  is planted.
+- ``dma-id-order-check``: ``dma_id_order``'s same-ID ``done_cycle`` order
+  checks cannot fail, as the DMA model gives each R and B to the oldest burst
+  of its ID; a reorder is caught by its memory-B check and its data
+  compare.
 - ``dma-guard``: ``dma_hit_stream`` runs one-beat DMA read hits into one bank
   while clients miss into other sets of that bank and checks that every
   client operation finishes within 2,000 cycles; whether the S0 hold of DMA
@@ -536,10 +548,6 @@ Implementation and test weaknesses
   wrong counts are covered by the unit bench only (``wlast_early``,
   ``wlast_late``, ``wlast_missing``, ``wlast_random``). The added logic has
   not been laid out (``pnr``: dma_write).
-- ``dma-w-before-aw``: no top-level test offers a burst's W beats before its
-  AW, which AXI4 allows: the DMA model starts W only after the AW
-  handshake. The I/O adapter bench queues W apart from AW, so W can lead
-  there, but it does not count how often it does.
 - ``starve-probes``: ``cmo_walk_hot_line`` and ``set_full_hot_hits`` pass on
   min (walks 1,379 to 1,399 cycles under the hot line against 1,302 idle,
   ``.ci/run`` of e2ab5c4;
