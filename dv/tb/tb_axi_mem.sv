@@ -1,7 +1,8 @@
 // AXI4 memory slave on one memory port over the shared sparse memory: random latency and
 // backpressure or a fixed 64-cycle round trip, out-of-order IDs, interleaved R beats, RRESP,
-// RUSER and BRESP error injection, a maximal-interleave mode, and checks of the master's
-// rules (spec, memory ports).
+// RUSER and BRESP error injection, a maximal-interleave mode, protocol faults (RLAST early or
+// late, R and B with IDs nothing owns; knobs in tests_memfault.svh, all off by default), and
+// checks of the master's rules (spec, memory ports).
 
 module tb_axi_mem
   import tb_pkg::*;
@@ -58,6 +59,7 @@ module tb_axi_mem
     logic [MEM_ID_BITS-1:0] id;
     u64 line;
     int beat;
+    int last;  // beat sent with RLAST: BEATS-1, or earlier or later under a fault
     longint due;
     longint seq;
   } rd_t;
@@ -88,6 +90,9 @@ module tb_axi_mem
   int wbeat;
   int pick_b_sent;  // index in bq of the response on B
   int r_cur;  // index in rq of the burst whose beat is on R, -1 if none
+  logic r_stray;  // the beat on R has an ID with no burst outstanding
+  logic b_stray;  // likewise the response on B
+  int strays;  // stray beats and responses sent, to vary their IDs and payload
   longint seq;
 
   // previous-cycle state for handshake stability checks
@@ -154,6 +159,47 @@ module tb_axi_mem
     return -1;
   endfunction
 
+  // An ID with no read burst outstanding and none being requested; -1 if every ID is busy
+  function automatic int stray_read_id();
+    for (int i = 0; i < (1 << MEM_ID_BITS); i++) begin
+      automatic int id = ((1 << MEM_ID_BITS) - 1 - strays - i) & ((1 << MEM_ID_BITS) - 1);
+      automatic logic used = arvalid && int'(arid) == id;
+      foreach (rq[j]) if (int'(rq[j].id) == id) used = 1'b1;
+      if (!used) return id;
+    end
+    return -1;
+  endfunction
+
+  // An ID with no write outstanding (AW taken, B not sent) and none being requested
+  function automatic int stray_write_id();
+    for (int i = 0; i < (1 << MEM_ID_BITS); i++) begin
+      automatic int id = ((1 << MEM_ID_BITS) - 1 - strays - i) & ((1 << MEM_ID_BITS) - 1);
+      automatic logic used = awvalid && int'(awid) == id;
+      foreach (awq[j]) if (int'(awq[j].id) == id) used = 1'b1;
+      foreach (bq[j]) if (int'(bq[j].id) == id) used = 1'b1;
+      if (!used) return id;
+    end
+    return -1;
+  endfunction
+
+  // RLAST beat of a new read burst: a fault on the chosen line or at the knobs' rates
+  function automatic int read_last_beat(input u64 line, input logic [MEM_ID_BITS-1:0] id);
+    if (tb_runner::mf_early_at.exists(line) ||
+        (tb_runner::mf_early_pct > 0 && $urandom_range(99) < tb_runner::mf_early_pct)) begin
+      if (!tb_runner::mf_early_at.exists(line)) tb_runner::mf_early_at[line] = $urandom_range(NBEATS - 2);
+      tb_runner::mf_note(tb_runner::MF_EARLY, PORT, line, int'(id), tb_runner::mf_early_at[line]);
+      return tb_runner::mf_early_at[line];
+    end
+    if (tb_runner::mf_late_by.exists(line) ||
+        (tb_runner::mf_late_pct > 0 && $urandom_range(99) < tb_runner::mf_late_pct)) begin
+      automatic int extra = tb_runner::mf_late_by.exists(line) ? tb_runner::mf_late_by[line] : $urandom_range(3, 1);
+      tb_runner::mf_late_by.delete(line);
+      tb_runner::mf_note(tb_runner::MF_LATE, PORT, line, int'(id), NBEATS - 1 + extra);
+      return NBEATS - 1 + extra;
+    end
+    return NBEATS - 1;
+  endfunction
+
   function automatic void write_line(input aw_t aw, input wburst_t w);
     line_data_t d = mem_read(aw.line);
     logic [7:0] pois = mem_poison_of(aw.line);
@@ -171,6 +217,7 @@ module tb_axi_mem
     mem_data[aw.line] = d;
     mem_poison[aw.line] = pois;
     mem_rerr[aw.line] = rerr;
+    if (w.mask == '1) tb_runner::mf_early_at.delete(aw.line);  // an early-RLAST fault lasts until the line is written
     b.id = aw.id;
     b.line = aw.line;
     b.due = cycle + (mem_fixed ? 8 : longint'($urandom_range((mem_b_lat_max > 0) ? mem_b_lat_max : mem_lat_max / 2, 1))) +
@@ -197,6 +244,9 @@ module tb_axi_mem
       wbeat = 0;
       wcur = '0;
       r_cur = -1;
+      r_stray = 1'b0;
+      b_stray = 1'b0;
+      strays = 0;
       seq = 0;
       ar_hold = 1'b0;
       aw_hold = 1'b0;
@@ -229,6 +279,7 @@ module tb_axi_mem
         r.line = u64'(araddr) >> 6;
         r.beat = 0;
         r.due = cycle + longint'(latency()) - 1;
+        r.last = read_last_beat(r.line, arid);
         r.seq = seq++;
         rq.push_back(r);
         touch(r.line);
@@ -260,16 +311,22 @@ module tb_axi_mem
       end
       while (awq.size() != 0 && wq.size() != 0) write_line(awq.pop_front(), wq.pop_front());
 
-      if (rvalid && rready) begin
+      if (rvalid && rready && r_stray) begin
+        if (debug) $display("%0d MEM %0d R stray id %0d", cycle, PORT, rid);
+        tb_runner::mf_note(tb_runner::MF_STRAY_R, PORT, 0, int'(rid), rq.size());
+        tb_runner::mf_stray_r[PORT]--;
+        r_stray = 1'b0;
+      end else if (rvalid && rready) begin
         automatic rd_t r = rq[r_cur];
         if (measure) mem_r_beats[PORT]++;
         touch(r.line);
         if (r.beat == 0) merge_note_r(r.line);
         r.beat++;
-        if (r.beat == NBEATS) begin
+        if (r.beat == r.last + 1) begin
           if (debug) $display("%0d MEM %0d R last id %0d line %h", cycle, PORT, r.id, r.line);
           rq.delete(r_cur);
           line_done(r.line);
+          if (tb_runner::mf_stray_r_pct > 0 && $urandom_range(99) < tb_runner::mf_stray_r_pct) tb_runner::mf_stray_r[PORT]++;
         end else rq[r_cur] = r;
         r_cur = -1;
         begin
@@ -278,32 +335,66 @@ module tb_axi_mem
           if (partial > tb_runner::mem_partial_max[PORT]) tb_runner::mem_partial_max[PORT] = partial;
         end
       end
-      if (bvalid && bready) begin
+      if (bvalid && bready && b_stray) begin
+        if (debug) $display("%0d MEM %0d B stray id %0d", cycle, PORT, bid);
+        tb_runner::mf_note(tb_runner::MF_STRAY_B, PORT, 0, int'(bid), bq.size() + awq.size());
+        tb_runner::mf_stray_b[PORT]--;
+        b_stray = 1'b0;
+      end else if (bvalid && bready) begin
         automatic int k = pick_b_sent;
         if (debug) $display("%0d MEM %0d B id %0d line %h", cycle, PORT, bq[k].id, bq[k].line);
         line_done(bq[k].line);
         touch(bq[k].line);
         mem_event(MEV_B, bq[k].line, bq[k].resp[1]);
         bq.delete(k);
+        if (tb_runner::mf_stray_b_pct > 0 && $urandom_range(99) < tb_runner::mf_stray_b_pct) tb_runner::mf_stray_b[PORT]++;
       end
 
       // next R beat (held while the master stalls)
       if (!(rvalid && !rready)) begin
-        automatic int k = stall() ? -1 : pick_read();
-        if (k >= 0) begin
-          automatic rd_t r = rq[k];
-          r_cur = k;
+        automatic int stray_id = (tb_runner::mf_stray_r[PORT] > 0) ? stray_read_id() : -1;
+        if (stray_id >= 0) begin
+          // a one-beat burst nothing asked for; every other one looks like an errored, poisoned beat
           rvalid <= 1'b1;
-          rid <= r.id;
-          rdata <= mem_read(r.line)[DBITS*r.beat+:DBITS];
-          rresp <= mem_rerr_of(r.line)[r.beat] ? RESP_SLVERR : RESP_OKAY;
-          ruser <= mem_poison_of(r.line)[r.beat];
-          rlast <= r.beat == NBEATS - 1;
-        end else rvalid <= 1'b0;
+          rid <= MEM_ID_BITS'(stray_id);
+          rdata <= {(DBITS / 32) {32'h57A7_0000 | 32'(strays)}};
+          rresp <= strays[0] ? RESP_SLVERR : RESP_OKAY;
+          ruser <= strays[0];
+          rlast <= 1'b1;
+          r_stray = 1'b1;
+          strays++;
+        end else begin
+          automatic int k = stall() ? -1 : pick_read();
+          if (k >= 0) begin
+            automatic rd_t r = rq[k];
+            r_cur = k;
+            rvalid <= 1'b1;
+            rid <= r.id;
+            if (r.beat < NBEATS) begin
+              rdata <= mem_read(r.line)[DBITS*r.beat+:DBITS];
+              rresp <= mem_rerr_of(r.line)[r.beat] ? RESP_SLVERR : RESP_OKAY;
+              ruser <= mem_poison_of(r.line)[r.beat];
+            end else begin
+              // beats past the line under a late RLAST: errored and poisoned, so a taken one shows
+              rdata <= {(DBITS / 32) {32'h1A7E_0000 | 32'(r.beat)}};
+              rresp <= RESP_SLVERR;
+              ruser <= 1'b1;
+            end
+            rlast <= r.beat == r.last;
+          end else rvalid <= 1'b0;
+        end
       end
       if (!(bvalid && !bready)) begin
-        automatic int k = stall() ? -1 : pick_b();
-        if (k >= 0) begin
+        automatic int stray_id = (tb_runner::mf_stray_b[PORT] > 0) ? stray_write_id() : -1;
+        automatic int k = (stray_id >= 0 || stall()) ? -1 : pick_b();
+        if (stray_id >= 0) begin
+          // a response nothing waits for; every other one an error, so a taken one shows
+          bvalid <= 1'b1;
+          bid <= MEM_ID_BITS'(stray_id);
+          bresp <= strays[0] ? RESP_SLVERR : RESP_OKAY;
+          b_stray = 1'b1;
+          strays++;
+        end else if (k >= 0) begin
           pick_b_sent = k;
           bvalid <= 1'b1;
           bid <= bq[k].id;

@@ -283,5 +283,6 @@ task run_test(input string name);
   if (!found) run_review_pf_test(name, found);
   if (!found) run_fault3_test(name, found);
   if (!found) run_starve_test(name, found);
+  if (!found) run_memfault_test(name, found);
   if (!found) tb_error($sformatf("unknown test %s", name));
 endtask

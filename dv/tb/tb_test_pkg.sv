@@ -24,6 +24,7 @@ package tb_test_pkg;
 `include "tests_review_pf.svh"
 `include "tests_faults3.svh"
 `include "tests_starve.svh"
+`include "tests_memfault.svh"
   endclass
 
 endpackage

@@ -3,6 +3,7 @@
 // reuse while outstanding, one burst per line over both ports), the slave rules it
 // relies on (stable R, every R and B has an outstanding ID), and R beats held for
 // their bank until taken. RLAST faults are handled and checked in pyl2_mem_rd_sva.
+// +sva_mem_stray_r / +sva_mem_stray_b turn the outstanding-ID slave rule off for R or B.
 
 module pyl2_mem_sva
   import pyl2_pkg::*;
@@ -58,6 +59,13 @@ module pyl2_mem_sva
   localparam int unsigned W_W = DATA_BITS + STRB_BITS + 2;
   localparam int unsigned R_W = MEM_ID_BITS + DATA_BITS + 2 + 2;
   localparam int unsigned LANE_W = MEM_TAG_W + DATA_BITS + 3;
+
+  // Stray R and B are dropped and logged (interface, memory ports); only the memory-fault
+  // tests that send them turn the slave rule off, every other test keeps it
+  bit stray_r_sent;
+  bit stray_b_sent;
+  initial stray_r_sent = $test$plusargs("sva_mem_stray_r");
+  initial stray_b_sent = $test$plusargs("sva_mem_stray_b");
 
   // Line of every outstanding burst, for the one-burst-per-line rule
   logic [MEM_PORTS-1:0][IDS-1:0] rd_busy;
@@ -203,10 +211,10 @@ module pyl2_mem_sva
     // Slave rules this block relies on
     r_id_outstanding :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     r_fire |-> rd_outstanding_q[mem_rid_i[p]]);
+                     r_fire && !stray_r_sent |-> rd_outstanding_q[mem_rid_i[p]]);
     b_id_outstanding :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     b_fire |-> wr_outstanding_q[mem_bid_i[p]]);
+                     b_fire && !stray_b_sent |-> wr_outstanding_q[mem_bid_i[p]]);
   end
 
   // At most one burst per line is outstanding over both ports (a read of a line
