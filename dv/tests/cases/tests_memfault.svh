@@ -119,17 +119,14 @@ function void mf_expect_grant(input string what, input op_result_t r, input logi
   if (r.corrupt != corrupt) tb_error($sformatf("%s: GrantData corrupt %0d, expected %0d", what, r.corrupt, corrupt));
 endfunction
 
-// Random traffic on a footprint of its own with faults at a rate, then the logs those faults
+// Random traffic on a few sets, more lines than ways, with faults at a rate, then the logs those faults
 // made; 'kind' is the fault the rate knob makes
 task mf_rate_phase(input int kind, input string what);
   int from = mf_made.size();
   int ops = (len > 0) ? len : 300;
   rand_common();
-  footprint_lines(48, 64'h30_0000 + 64'(kind) * 64'h1000);
-  if (kind == MF_STRAY_B) begin
-    footprint_sets(2, NWAYS + 4);  // dirty victims: writebacks for stray B to meet
-    pct_store = 40;
-  end
+  footprint_sets(2, NWAYS + 4);  // more lines than ways: refills, and dirty victims for stray B to meet
+  pct_store = 40;
   if (kind == MF_EARLY) loads_only = 1'b1;  // no C data: each error logged is the fault's own
   run_random(ops, int'(max_cycles));
   loads_only = 1'b0;
