@@ -26,6 +26,7 @@ package tb_test_pkg;
 `include "tests_starve.svh"
 `include "tests_sizes.svh"
 `include "tests_cmo_traffic.svh"
+`include "tests_memfault.svh"
   endclass
 
 endpackage
