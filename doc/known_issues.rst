@@ -520,24 +520,33 @@ Implementation and test weaknesses
   Modified (it is back-invalidated and written back) and inserts the
   prefetched line as most recently used (design review P4; legal,
   ``pf_victim_in_l1`` passes with data checked).
-- ``rlast-top-untested``: RLAST faults at the memory ports are tested in the
-  memory unit bench only (``early_rlast``, ``late_rlast``, four
-  configurations). No top-level test makes the memory model send one, so
-  what the client and software see for an early RLAST (``corrupt`` GrantData
-  beats, MEM_READ and PROTOCOL logs, the PROTOCOL interrupt) is not run end to
-  end; the error-beat path is that of ``fill_rresp_error``. The top level no
-  longer asserts the memory model's RLAST (the unit now answers a wrong one);
-  a broken model shows as logged protocol errors.
+- ``rlast-top-untested``: RLAST faults and stray R and B run end to end on
+  min and default only (``mem_rlast_early``, ``mem_rlast_late``,
+  ``mem_stray_rid``, ``mem_stray_bid``). Both are 256-bit builds, so an early
+  RLAST comes only on beat 0 with one beat missing; two or three missing
+  beats (128-bit builds) are run by the memory unit bench only. Where more
+  than one beat is missing, the tests allow one or more MEM_READ, DATA_UE and
+  POISON_IN logs per message, as the specification does not say whether each
+  beat counts. The CLIENT, BANK, SET and address of an RLAST fault's PROTOCOL
+  log are not checked; on min they read 0.
 - ``rlast-after-early``: after an early RLAST the ID frees once the error
   beats are in. A slave that keeps sending beats of that burst gets them
   reported as stray while the ID is free, and once the ID is reused they are
   taken as the new burst's beats, which by AXI they are.
-- ``mem-stray-untested``: R and B with an ID that has no outstanding burst
-  (interface specification, memory ports: dropped and logged as PROTOCOL
-  errors) are tested in the memory unit bench only (``unknown_ids``, with
-  the slave-rule assertions off); at the top level ``r_id_outstanding`` and
-  ``b_id_outstanding`` (``pyl2_mem_sva``) forbid them and the memory model
-  sends none.
+- ``mem-fault-checks``: ``r_id_outstanding`` and ``b_id_outstanding`` are
+  off in ``mem_stray_rid`` and ``mem_stray_bid`` only (``+sva_mem_stray_r``,
+  ``+sva_mem_stray_b``). The memory model chooses stray IDs among those with
+  no burst outstanding and none on AR or AW in that cycle; an ID the cache has
+  taken from its pool but not yet put on AR is not visible at the ports. In
+  the rate phase of ``mem_rlast_early``, the DATA_UE logs from hits on
+  poisoned lines are bounded from above only; the faults' own MEM_READ and
+  PROTOCOL logs are counted exactly.
+- ``probeack-poison-log``: the interface's error table gives POISON_IN for
+  any C beat marked ``corrupt``; ``mem_rlast_early`` shows a ReleaseData with
+  a corrupt beat logging it, while ``fill_rresp_error`` expects exactly one UE
+  log after a ProbeAckData carrying a corrupt beat and passes, so either
+  ProbeAckData does not log POISON_IN or the test's count is short. Found by
+  reading the test; not run or traced.
 - ``dma-wlast``: a W burst whose beat count is not AWLEN+1 gets B SLVERR
   and a DMA protocol error (interface specification, DMA port). AXI4 W
   carries no ID, so a missing WLAST takes the next bursts' beats as its
