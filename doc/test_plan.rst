@@ -330,14 +330,7 @@ poisoned.
      - pass on all seven builds (solo runs the first three rounds only: one
        client)
 
-Not covered yet by these tests: a maintenance command ended with ERROR by a
-BRESP error at the top level (the tag parity case is ``err_tag_cmo``, and
-the DMA SLVERR of a tag parity error ``err_tag_dma``); an invalidate under
-random traffic, and by address beside any traffic (set/way and whole-cache
-invalidates meet only a hot line, on min: starvation probes; known issue
-``cmo-invalidate-traffic``); clean by set/way and clean or flush by address
-under random traffic; a middle PF_THRESHOLD
-(``pf-throttle-middle``); that lines allocated behind a whole-cache walk are
+Not covered yet by these tests: that lines allocated behind a whole-cache walk are
 left alone; that a prefetch is dropped for a present or locked line and
 that a demand waits behind its line's prefetch (both seen only through
 memory-read counts and golden data). DMA reads are checked per line operation (a read's
@@ -678,3 +671,70 @@ shown that it fails on a D return that blocks a bank.
        store is served after it (ProbeS to the writer)
      - ``merge_join`` (dv/unit/bank)
      - pass on min and default
+
+Maintenance under traffic, memory-port faults, DMA W lead, sizes, register header
+---------------------------------------------------------------------------------
+
+Added after the ``.ci/run`` of e2ab5c4; status from runs of each test on its
+builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - case
+     - test
+     - status
+   * - Invalidate by address, by set/way and whole cache, clean by address
+       and by set/way, flush by address, under random traffic of every client
+       in the commanded set and one-line DMA bursts. Line scopes: 24
+       commands, alternately on a line pinned Dirty in the way every
+       partition mask leaves out (checked exactly) and on a traffic line or
+       way; whole cache: three walks over Modified, L2-Dirty and clean lines
+       in sets the traffic does not use. A command counts as formed when a
+       status poll finds a traffic line of its set Modified or with an
+       acquire in flight; BUSY within 5,000 cycles (line scopes) and 40,000
+       (walk), the tests' bounds
+     - ``cmo_inval_addr_traffic``, ``cmo_inval_setway_traffic``,
+       ``cmo_inval_all_traffic``, ``cmo_clean_addr_traffic``,
+       ``cmo_clean_setway_traffic``, ``cmo_flush_addr_traffic``
+     - pass on min, odd and default; every command formed; worst BUSY 132 to
+       249 cycles, walks 4,020 to 11,211
+   * - Early RLAST on chosen fills and at a rate (missing beats corrupt,
+       poisoned, MEM_READ and PROTOCOL logged, interrupt); late RLAST by 1 to
+       3 beats (extra beats SLVERR and poisoned, dropped, PROTOCOL logged);
+       stray R beats and stray B, idle and between fills or during a flush's
+       late B (dropped, PROTOCOL logged, the fills and the flush unaffected);
+       BRESP SLVERR under clean and flush by address, flush by set/way and a
+       whole-cache clean (ERROR, CMO_ERR, MEM_WRITE logged); then fault-free
+       traffic logs nothing
+     - ``mem_rlast_early``, ``mem_rlast_late``, ``mem_stray_rid``,
+       ``mem_stray_bid``, ``cmo_bresp_error``
+     - pass on min and default
+   * - W before AW (AXI4): W offered before or with its AW, AW 0 to 12 cycles
+       behind, random writes and reads beside clients, R and B backpressure;
+       no W taken before its AW, data by the golden memory and a full
+       read-back; per ID a write miss then hit and a read miss then a shorter
+       read hit under slow memory and R and B ready at 30 %
+     - ``dma_w_before_aw``, ``dma_w_id_order``
+     - pass on min and default; an undecided DMA read beat now fails every
+       DMA test (0 on min, odd and default)
+   * - Lines at address 0 and at the top of a 32- and a 56-bit space, set 0
+       and the last set, tag 0 and the highest tag, in every bank: stores,
+       loads, atomics, maintenance by address and set/way, DMA partial writes
+       and WRAP reads, an RRESP error's log address; every source ID of 1 and
+       6 bits in flight
+     - ``sizes_addr_extremes``, ``sizes_all_sources`` and 20 tests of the
+       list on ``sets16`` and ``sets32k``
+     - sets16: 22 of 22 pass; sets32k: 21 of 22, ``rand_evict`` fails
+       (known issues, failing tests)
+   * - PF_THRESHOLD between its ends: prefetch reads at the ports while
+       memory holds every read, against MSHRS - threshold - busy demand
+       MSHRs, and not throttled when fewer are busy
+     - ``pf_threshold_middle``
+     - pass on min and default
+   * - Register header against the block: every offset, reset value, field
+       mask and W1C, RO and RW rule of ``include/pyl2_regs.h``, through
+       DPI-C on ``pyl2_csr``
+     - ``hdr_*`` (dv/unit/csr)
+     - pass on default, min, max and odd
