@@ -677,6 +677,17 @@ RTL with the rule they check removed, and failed there.
      - unit: ``early_rlast``, ``late_rlast`` (dv/unit/mem; default, max,
        pnr, odd; both failed on the RTL before the fix); checker
        ``pyl2_mem_rd_sva``
+   * - P11
+     - Found by reading for the grant-delivery proof: a miss's fill entry
+       wants a grant-ack entry while clean hits to other lines reach S2 each
+       time one frees (by E), or while lower fill entries refilled by new
+       misses want one. ``pyl2_gack`` serves the pipe first and fill entries
+       by index with no age, so the GrantData can wait without bound.
+     - major
+     - None yet. Candidates: after a number of lost cycles the fill entry
+       wins and the hit retries; or one entry kept for fills.
+     - ``grant.sby`` task ``fill_ind`` assumes the fairness hold; no test
+       shows the starvation (known issue ``gack-fairness``)
 
 Checked without a finding (by reading where no test is named):
 
