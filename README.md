@@ -61,20 +61,18 @@ ordered wakeup, fill queue, grant-ack table, probes with back-invalidation,
 writeback buffer with read-after-evict forwarding, background scrub), far
 atomics through the bank, the two AXI4 memory ports with ID pools (R beats
 counted per ID: a wrong RLAST is answered with error beats or dropped beats
-and reported; tested in the memory unit bench only, known issue
-`rlast-top-untested`), the APB
+and reported; R and B with no outstanding burst are dropped and reported), the APB
 register block (error logs fed by every error source, data and tag-parity
 error injection, interrupt, partition masks, counters), the I/O-coherent DMA
 port (W beats counted against AWLEN: a wrong count gets SLVERR and is
 reported), maintenance commands (clean, invalidate and flush by address, by
-set/way and for the whole cache, walks by row in all banks in parallel;
-under random traffic only whole-cache clean and flush and set/way flush are
-tested, invalidate only idle or beside one hot line on min: known issue
-`cmo-invalidate-traffic`) and a per-bank prefetcher trained on bank-local
+set/way and for the whole cache, walks by row in all banks in parallel, each
+run under random client and DMA traffic; known issue
+`cmo-invalidate-traffic` says what the golden memory can decide there) and a per-bank prefetcher trained on bank-local
 strides (one stream per client, into L2 only, throttled by free MSHRs; with
 more than one bank, the default build included, strides other than one line
 are mostly not prefetched, known issue `prefetch-strides`; the throttle is
-tested at its ends only, `pf-throttle-middle`). Unit names are those of
+tested at its ends and at MSHRS/4 and MSHRS/2, `pf-throttle-middle`). Unit names are those of
 the requirements (`pyl2_fabric`, `pyl2_pipe`, `pyl2_tagdir`, `pyl2_data`,
 `pyl2_mshr`, `pyl2_probe`, `pyl2_evict`, `pyl2_mem`, `pyl2_amo`,
 `pyl2_cmo`, `pyl2_pf`, `pyl2_csr`).
@@ -92,12 +90,13 @@ not been timed. `make pnr`
 passes for cmo, pf, csr, tagdir, evict and the fabric part dma_issue on
 this RTL; the pipe passed global route on 1c06dd7, mem passed on ec168d9,
 and data and the other parts of mshr and fabric are not routed (`pnr`).
-Completion within a bound is checked by BMC to depth 28 only for the
-acquires accepted by cycle 3, on one line (`formal-progress`), and the
+Completion of every acquire is proved only under assumptions that the two
+proofs do not discharge for each other (`formal-progress`), and the
 protocol model's full configuration has not run to the end
-(`protocol-model`). Invalidate is not run under random traffic
-(`cmo-invalidate-traffic`); 16 and 32,768 sets per bank, ADDR_BITS 32 and 56
-and SOURCE_BITS 1 and 6 are linted, not simulated (`sizes-untested`). The
+(`protocol-model`). `rand_evict` fails on the sets32k build: a read of a
+line sent to memory while the line's writeback is outstanding (known issues,
+failing tests); a grant-ack entry order that can starve a fill is found by
+reading (`gack-fairness`). The
 gate-level test (`make pnr-gatesim`) passed on 604ff53 and was not rerun
 (`gatesim`). The known-issues list (doc/) is the list.
 
@@ -120,10 +119,12 @@ SOURCE_BITS (1..6, default 4) can be given on the make line too.
 `make lint` elaborates a value just past each end of each range, and sets per
 bank neither exact nor a power of two, and checks that each stops with its own
 message (`lint-illegal`, dv/illegal/builds.txt; known issue `illegal-builds`).
-It also lints two builds that no test build reaches: `sets16` (CLIENTS 2,
-BANKS 8, WAYS 16, KIB 128, ADDR_BITS 56, SOURCE_BITS 6) and `sets32k` (BANKS 1,
-WAYS 4, KIB 8192, ADDR_BITS 32, SOURCE_BITS 1; other keys as in the default
-build); they are linted, not simulated (known issue `sizes-untested`). A
+Two more builds hold the limits no test build above reaches: `sets16`
+(CLIENTS 2, BANKS 8, WAYS 16, KIB 128, ADDR_BITS 56, SOURCE_BITS 6) and
+`sets32k` (BANKS 1, WAYS 4, KIB 8192, ADDR_BITS 32, SOURCE_BITS 1; other keys
+as in the default build); `make lint` lints them, and `make test` and `make
+coverage` run a short subset on them, the test-list rows that name them
+(known issue `sizes-subset`); with `BUILDS` given, only those builds run. A
 make-line build with the parameters of a named build runs as that build, with
 its tests.
 
@@ -151,8 +152,8 @@ prefetch admission change, so traces differ); nothing has been measured on
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,893 cycles; odd 909 / 4,404; pnr 807 / 8,310; solo 120 / 189; default 798 / 4,431 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 7,845 (before: over the runner's limit) |
-| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` unfinished: stopped itself at its 5,720 MB address-space cap after 5,808 s on 2 threads with 72,350,000 states explored, 402.3 million rules fired, 16.9 million queued, no violation; liveness not reached; bounded at 25 steps from reset (`make -C dv/protocol full FULL_THREADS=1 FULL_RUMUR_OPTS='--set-capacity 68719476736 --bound 25'`): explored to the end, no violation, every cover hit; `make protocol`: races (128,588 states) and io (218,827 states, with liveness) pass, 1 line only; `make -C dv/protocol eviction` (2 lines, outside CI, previous model): 4,273,385 states without a violation, liveness unfinished (Protocol model, Results) |
-| formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; completion within 22 cycles by BMC to depth 28 for the acquires accepted by cycle 3, one line only; three-line BMC to depth 30; every allocated MSHR frees within 265 cycles under assumed completion bounds (`make formal-deep`, `lock.progress`); victim choice without the ways ahead differs at step 22 (`make formal-deep`, `victim-ahead`: known issue `victim-ahead`); `make formal-deep` last ran before the MSHR file changed for the S1 allocation request, the set/way park and the next-allocation split (`formal-deep-stale`); `make formal` in the `.ci/run` of e2ab5c4: pass, 9.2 CPU minutes (7.0 wall) |
+| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (with probes sent in the step that decides them and the victim leaving in the step of its last ack) stopped by hand after 5,019 s on 2 threads at 31,170,000 states explored, 162.2 million rules fired, 7.6 million queued, 3.14 GB peak, no violation; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
+| formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`, `gack-fairness`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 802 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once and the fill bound under a fairness hold; with the lock proof's 265-cycle MSHR bound every acquire within 1,067 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal-deep` last ran whole before the MSHR file changed (`formal-deep-stale`); `make formal` on the grant harness's tree: pass, 16.7 CPU minutes at a load of about 27 |
 | line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 98.7% of lines (689 of 698), 97.7% of branches (1,143 of 1,170), 16 of 16 cover points, 781 test runs (the eight-core `.ci/run` of e2ab5c4) |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, e2ab5c4 (this README's tests, the RTL before 10216b9), clean clone, empty HOME, beside `make synth` and the end of another `.ci/run`: passed in 67.2 minutes wall and 341.4 CPU minutes: lint 5.1, elab 17.7, units 46.2, protocol 3.4, formal 9.2, mutants 31.0, test and coverage 228.8 (775 top-level runs passed, 6 known, 609 unit tests passed), 11.3 GiB peak of one process; ec946d8 beside `make synth`, a layout and five builds: 81.2 minutes and 356.9 CPU minutes; before, 2453dbe beside one layout: 54.6 minutes and 317.8 CPU minutes; pinned to two cores on earlier RTL (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
