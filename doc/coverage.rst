@@ -15,7 +15,7 @@ builds named in ``TOGGLE_BUILDS`` (``min``) also with ``--coverage-toggle
 (the runner's ``N passed, N failed`` line, known failures matched as in
 ``make test``) and the coverage data. The unit benches run as in ``make
 test``; their data is not merged. The report (``dv/coverage/report.py``)
-merges the data of all seven builds with ``verilator_coverage --write`` and
+merges the data of all seven builds and the two size builds with ``verilator_coverage --write`` and
 reports per RTL unit:
 
 - lines: Verilator line points (one per statement block, case item and

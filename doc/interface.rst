@@ -18,7 +18,9 @@ A build is chosen at elaboration by defines ``PYL2_<NAME>``. The make line
 sets them by name (``make test CLIENTS=2 BANKS=1 WAYS=4 KIB=128 MSHRS=4``);
 keys not given take the default build's values; with no key, ``lint``,
 ``elab`` and ``test`` run all seven test builds, each with ``ADDR_BITS=40``
-and ``SOURCE_BITS=4``.
+and ``SOURCE_BITS=4``; ``lint`` and ``test`` also run the two size builds
+(``sets16``, ``sets32k``: sets per bank, ADDR_BITS and SOURCE_BITS at their
+limits), ``test`` with a short subset.
 
 =============  ==============  =======  =====================================
 parameter      legal           default  meaning
