@@ -179,8 +179,26 @@ Missed targets and unfinished checks
   model on min (C++ 287.7 to 157.1 s, ten runs 8.0 to 33.8 s);
   ``--output-split-cfuncs 20000`` (the same C++). The slow files already
   compile without ``-O``, the runtime library comes from ccache and Verilator
-  5.052 precompiles its headers. Not done: the mutants' unit baseline taken
-  from ``make units`` (about 4 to 6 CPU minutes). Of the 2453dbe run's 318
+  5.052 precompiles its headers. Taken since: the mutants' unit baseline
+  runs the binaries of ``make units`` (``.ci/run``: ``make mutants
+  MUTANT_BASELINE=tree`` after ``make units``); measured by hand on its ten
+  benches, ccache warmed by the same builds, 298.5 to 23.3 CPU seconds, about
+  154 s less in the stage as the first mutant of each bench then compiles
+  what the baseline's copy did; the unit benches' ``OPT_SLOW`` left empty
+  (g++'s ``-O0``) so that ccache keeps their fast and slow precompiled
+  headers apart (g++ headers are not reproducible, and one key for both made
+  a second build of a bench miss every compile against the other: csr min 7
+  of 17 compiles; the saving not measured); the testbench model's C++ at
+  ``-Og`` instead of ``-O1``: min (coverage and toggles) hot groups 234.0 to
+  143.2 s user, its 125 runs 113.5 and 114.7 s, the same verdicts and
+  coverage data byte for byte; default, six hot files 47.1 to 30.2 s;
+  default, max and solo whole builds and their runs not measured alone. The
+  two size builds add about 37 CPU minutes at ``-Og`` (measured by hand on a
+  loaded machine), now built at ``-O0``. ``make formal`` builds the bank
+  bench's min build again (``build/formal/bank_tb``, 40 s after ``make
+  units`` with ccache). Not done: hierarchical verilation of the bank (a
+  flat-port bank wrapper; the cover points and three testbench monitors read
+  or write package state across the bank boundary). Of the 2453dbe run's 318
   CPU minutes, the
   max build is 92 (its build 49, its runs 43), solo 38 and default 40.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
