@@ -66,7 +66,10 @@ Missed targets and unfinished checks
   victim choice over an abstract tag array and fill queue (MSHRS 2; MSHRS 4 in
   ``make formal-deep``, about 6 minutes, not in CI, last run before the MSHR
   file's later changes: ``formal-deep-stale``), and single writer in the
-  directory on the pipe's S2 decision. The tag-array and fill-queue models
+  directory on the pipe's S2 decision, and, on the grant path (``grant.sby``
+  task ``lemmas``, the fill queue, grant-ack table, D pool and D lanes as
+  RTL), that every grant names a live grant-ack entry of its client, every E
+  finds its entry and every memory beat is taken. The tag-array and fill-queue models
   stand for the RTL's tag array, row forwarding and ``pyl2_fillq`` by
   argument, not by proof, and the lock harness admits outcome codes up to
   ``OUT_PARK_WAY`` only, so joins and adopts are not in that proof. Inclusion
