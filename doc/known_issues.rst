@@ -32,6 +32,16 @@ Failing tests
   bank, not in the test; not yet fixed, and not known to be limited to this
   build (the other builds' tests have not shown it).
 
+- ``test:cmo_flush_addr_traffic@min``: round 23 (a traffic line, seed
+  89318) finds at DONE (cycle 8408) a memory copy of line 0x2239 that is no
+  version since the command (8255). The flush's writeback (W 8351, B 8396) is
+  there, and a DMA partial write miss of the same line has put its W into
+  the memory model at 8405 with its B still to come (8418); the golden memory
+  takes a DMA write at its B, so the model does not yet know the version the
+  memory holds. A test defect (the check reads memory while a write of the
+  line is between W and B), not a design failure; it passed before the merge
+  with the DMA and memory model changes, which moved the random traffic.
+
 Missed targets and unfinished checks
 ------------------------------------
 
