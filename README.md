@@ -177,7 +177,7 @@ and layout" (syn/) says why unit by unit):
 | evict | ec168d9 | 7,718 with 3 macros | 1,260 | +605.3 / +917.3 | +78.9 / +4.4 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
 | dma_issue | 655aa76 | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
 | data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
-| pipe | 1c06dd7 | 26,994 | 3,992 |  |  |  |  | not finished on 1c06dd7: global route passed (estimated setup WC +0.1 ps, hold WC +5.1 ps; CTS left -1.4 ps at one port, before the port-path fixes -18 to -39 ps at 381); detailed routing stopped after eight minutes (`make pnr-check PNR_UNIT=pipe`) |
+| pipe | 89e664a | 26,877 | 3,996 |  |  |  |  | not finished: on 89e664a's pipe RTL (that of this README), CTS left -1.8 ps at `tagdir_rd_set_o[7]`, global route -0.3 ps at WC after repair (`tagdir_rd_set_o[3]`, 8 ports) with 4,182 hold buffers from CTS; detailed routing was running when this README was written; on 1c06dd7 global route passed (est. +0.1 ps) (`make pnr-check PNR_UNIT=pipe`) |
 | fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
 | fillq (4 of 12 entries) | 604ff53 | 30,129 | 3,504 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
 | dma_read (8 of 16 buffers) | 604ff53 | 29,046 | 4,056 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
