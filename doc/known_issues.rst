@@ -242,18 +242,22 @@ Missed targets and unfinished checks
   timed), and so did 10216b9, the split of the MSHR file's next-allocation
   logic that ``timing-miss-path`` names next (not timed yet).
 - ``timing-miss-path``: the memory R hand-off into the next-allocation
-  registers misses 3.1 ns by 177.3 ps in ``make synth`` after the fill
-  queue's last beat came from a flop per MSHR (no cycle moved; 382.2 ps
-  before). Left on the path: the memory unit's R slice pass-through, owner
-  and ID-state lookup and beat-count select (650 ps), the fill queue's tag
-  decode, per-MSHR flop select and lane OR into ``last_beat_o`` (826 ps),
+  registers missed 3.1 ns by 177.3 ps in ``make synth`` on 1c06dd7, after the
+  fill queue's last beat came from a flop per MSHR (no cycle moved; 382.2 ps
+  before). Left on that path then: the memory unit's R slice pass-through,
+  owner and ID-state lookup and beat-count select (650 ps), the fill queue's
+  tag decode, per-MSHR flop select and lane OR into ``last_beat_o`` (826 ps),
   the MSHR file's hand-off, free vector, priority encoders, popcount and
-  threshold compare into ``can_alloc_pf_o`` (801 ps). Next, with no cycle
-  moved: split the MSHR file's next-allocation logic into a registered part
-  and the late hand-off part (its own encoder; prefetch admission counts a
-  hand-off a cycle later), estimated 350 to 400 ps. Fixes that keep the R
-  slice's pass-through cost a cycle of MSHR hold against the 85 %
-  miss-bandwidth target (85.62 %, ``bench_miss_bw``).
+  threshold compare into ``can_alloc_pf_o`` (801 ps). 10216b9 splits the MSHR
+  file's next-allocation logic: MSHRs free from registered state take the
+  encoders, popcount and threshold compare; MSHRs handed off by this cycle's
+  last R beat take their own encoder and are offered only when no other is
+  free; prefetch admission counts them a cycle later (no cycle moved for
+  demand allocation; ``bench_miss_bw`` 85.62 % and the unit, min and
+  default runs unchanged in verdict; estimated 350 to 400 ps). Its ``make
+  synth`` (the third run) was still in synthesis when this was written, so
+  the figure on it is not known. Fixes that keep the R slice's pass-through
+  cost a cycle of MSHR hold against the 85 % miss-bandwidth target.
 - ``pnr``: the pnr build (367,253 cells on 604ff53; not synthesized
   since) is laid out unit by unit, and
   mshr (123,759 cells) and fabric with the I/O adapter (143,125) in parts
@@ -319,19 +323,23 @@ Missed targets and unfinished checks
   one AcquireS miss with its four GrantData beats checked), but it covers
   reset and that one miss only: no probe, writeback, DMA transfer, APB
   access or error, no SDF timing, and no run of the default build's netlist
-  (Synthesis and layout, Gate-level simulation). It has not been rerun on
-  this RTL (the fill queue, memory read side, pipe, MSHR file, DMA write side
-  and set/way park changed since).
-- ``release``: release 1.0 is not claimed. ``make synth``, last run on
-  1c06dd7, misses setup by 177.3 ps (``synth``; 10216b9 not timed yet);
-  ``make pnr`` passes for cmo, pf, csr, tagdir, evict and dma_issue, the
-  pipe passed global route on 1c06dd7, mem passed on the RTL before, and
-  data and the other parts of mshr and fabric are not routed (``pnr``);
-  completion of every acquire is not proved and the protocol model's full
-  configuration has not run to completion; the gate-level test passed on
-  604ff53 and was not rerun (``gatesim``); invalidate is not run under random
-  traffic (``cmo-invalidate-traffic``) and the sizes of ``sizes-untested``
-  are not simulated.
+  (Synthesis and layout, Gate-level simulation). Its run on this RTL was
+  still in the pnr build's synthesis when this was written (the fill queue,
+  memory read side, pipe, MSHR file, DMA write side and set/way park changed
+  since 604ff53).
+- ``release``: release 1.0 is not claimed. ``make synth``, last finished on
+  1c06dd7, misses setup by 177.3 ps (``synth``; its run on 10216b9 not
+  finished); ``make pnr`` passes for cmo, pf, csr, tagdir, evict and
+  dma_issue, the pipe reached global route on this RTL at -0.3 ps, mem
+  passed on the RTL before, and data and the other parts of mshr and fabric
+  are not routed (``pnr``); completion of every acquire is proved only under
+  assumptions (``formal-progress``) and the protocol model's full
+  configuration has not run to completion (``protocol-model``); the
+  gate-level test passed on 604ff53 and its run on this RTL did not finish
+  (``gatesim``); ``rand_evict`` fails on sets32k (a read sent to memory while
+  the line's writeback is outstanding: a corruption-class defect, failing
+  tests), and ``gack-fairness`` is a possible unbounded wait found by
+  reading.
 
 Implementation and test weaknesses
 ----------------------------------
