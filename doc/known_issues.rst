@@ -20,17 +20,18 @@ Failing tests
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
 
-- ``test:rand_evict@sets32k``: its second seed (93706) reads line 0x8_8000
-  (byte 0x0220_0000) from memory port 0 at cycle 16801 while the line's
-  writeback is outstanding (last W beat 16800, B 16847), after a client's
-  AcquireM waited on the line through its eviction; the interface allows one
-  burst per line and serves that read from the writeback buffer (Memory
-  ports, per line). ``one_read_burst_per_line`` and the memory model report
-  it; the data was right only because the memory model applied the write
-  first. Seed 1 fails the same way (line 0x9_8025: W 14591, read 14649, B
-  14661); 2 of 17 seeds fail, both runner seeds pass on sets16. A race in the
-  bank, not in the test; not yet fixed, and not known to be limited to this
-  build (the other builds' tests have not shown it).
+- ``test:rand_evict@sets32k``: a read of a line goes to memory while the
+  line's writeback is outstanding (on the tests' tree before the other
+  merges, seed 93706: line 0x8_8000 read at cycle 16801, its last W beat
+  16800, B 16847; seed 1 likewise; 2 of 17 seeds; in the ``.ci/run`` of
+  this tree seed 85787 fails and 93706 passes, the traffic having moved).
+  ``one_read_burst_per_line`` and the memory model report it. Cause: in
+  ``pyl2_evict`` the superseded mark is written as a whole vector after a
+  reservation's clear, so an entry reserved in the cycle another VICTIM pass
+  reports dirty data keeps its previous line's mark and is never matched
+  (design review R19). A fix (per-entry set and clear, the reservation
+  winning) with a checker and an MSHR bench test exists but is not in this
+  tree: it was found too late to run in full.
 
 - ``test:cmo_flush_addr_traffic@min``: round 23 (a traffic line, seed
   89318) finds at DONE (cycle 8408) a memory copy of line 0x2239 that is no
@@ -122,9 +123,16 @@ Missed targets and unfinished checks
   superset of the RTL's window (which closes at the first R beat); the model
   merges some bank passes into single steps (Protocol model, Reductions).
 - ``ci-time``: CI aims at half an hour (requirements, verification and
-  sign-off); it takes about an hour on eight cores. Measured on clean clones
+  sign-off); it takes one to one and a half hours on eight cores. Measured on clean clones
   with an empty HOME (stage CPU minutes, user + sys; wall in brackets):
 
+  - eight cores, 6ce61ce (the size builds, this round's tests and CI
+    levers; ``cmo_flush_addr_traffic@min`` not yet listed), beside ``make
+    synth``, the gate-level run's synthesis, a layout and other test builds
+    (load 15 to 27): 98.7 minutes and 397.9 CPU minutes: lint 5.1 (3.5),
+    elab 18.7 (23.7), units 51.9 (27.5), protocol 3.3 (4.2), formal 20.1
+    (16.5), mutants 25.9 (19.4), test and coverage 272.9 (71.5); 851
+    top-level runs passed, 1 failed (listed since), 7 known;
   - eight cores, e2ab5c4 (these tests, the RTL before 10216b9), beside
     ``make synth`` and the
     end of the run below: passed in 67.2 minutes and 341.4 CPU minutes: lint

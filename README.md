@@ -154,9 +154,9 @@ prefetch admission change, so traces differ); nothing has been measured on
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,893 cycles; odd 909 / 4,404; pnr 807 / 8,310; solo 120 / 189; default 798 / 4,431 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 7,845 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (with probes sent in the step that decides them and the victim leaving in the step of its last ack) stopped by hand after 5,019 s on 2 threads at 31,170,000 states explored, 162.2 million rules fired, 7.6 million queued, 3.14 GB peak, no violation; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
 | formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`, `gack-fairness`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 802 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once and the fill bound under a fairness hold; with the lock proof's 265-cycle MSHR bound every acquire within 1,067 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal-deep` last ran whole before the MSHR file changed (`formal-deep-stale`); `make formal` on the grant harness's tree: pass, 16.7 CPU minutes at a load of about 27 |
-| line and branch coverage (`make coverage`, all seven builds merged, in CI) | >= 90%, every cover point | 98.7% of lines (689 of 698), 97.7% of branches (1,143 of 1,170), 16 of 16 cover points, 781 test runs (the eight-core `.ci/run` of e2ab5c4) |
+| line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.9% of lines (691 of 699), 98.5% of branches (1,158 of 1,176), 16 of 16 cover points (the eight-core `.ci/run` of 6ce61ce, this tree but for docs and the `cmo_flush_addr_traffic@min` known-issue entry) |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
-| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, e2ab5c4 (this README's tests, the RTL before 10216b9), clean clone, empty HOME, beside `make synth` and the end of another `.ci/run`: passed in 67.2 minutes wall and 341.4 CPU minutes: lint 5.1, elab 17.7, units 46.2, protocol 3.4, formal 9.2, mutants 31.0, test and coverage 228.8 (775 top-level runs passed, 6 known, 609 unit tests passed), 11.3 GiB peak of one process; ec946d8 beside `make synth`, a layout and five builds: 81.2 minutes and 356.9 CPU minutes; before, 2453dbe beside one layout: 54.6 minutes and 317.8 CPU minutes; pinned to two cores on earlier RTL (`taskset -c 0,1 bash .ci/run`, beside other work) 191.8 minutes and 356.1 CPU minutes |
+| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 6ce61ce (this tree but for docs and one known-issue entry), clean clone, empty HOME, beside `make synth`, the gate-level run's synthesis, a layout and other test builds (load 15 to 27): 98.7 minutes wall and 397.9 CPU minutes: lint 5.1, elab 18.7, units 51.9, protocol 3.3, formal 20.1, mutants 25.9, test and coverage 272.9 (851 top-level runs passed, 1 failed: `cmo_flush_addr_traffic@min`, listed after this run; 7 known); 11.4 GiB peak of one process; e2ab5c4 (the tests before the size builds and this round's tests): 67.2 minutes and 341.4 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`), second run: worst setup slack WC -177.3 ps (was -382.2 before the fill queue's last-beat flop), BC +1022.9 ps; register to register WC +604.3 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; the worst paths still run from `mem_rid_i` through the memory unit (650 ps), the fill queue (826 ps) and the MSHR file (801 ps) into the next-allocation registers, in each bank; 1,877,509 cells with 440 macros, 1,143,442 um^2; on 1c06dd7 (the set/way park change and the MSHR file's next-allocation split, 10216b9, came after), a clean clone beside `.ci/run`, 2 hours 20 minutes, 11.0 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); mem passed on the RTL before its R beat count, not rerun; pipe passed global route on 1c06dd7, before the set/way park change of `pyl2_pipe_decide` (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on 604ff53, not rerun (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only) |
