@@ -223,13 +223,11 @@ Missed targets and unfinished checks
   CPU minutes, the
   max build is 92 (its build 49, its runs 43), solo 38 and default 40.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
-  e2ab5c4 (all seven builds merged, 781 test runs): 98.7 % of lines (689 of
-  698) and 97.7 % of branches (1,143 of 1,170), all 16 cover points hit
-  (``cover_flush_under_traffic_mask_change`` 133 times,
-  ``cover_inject_two_array_writes`` 634); before the memory RLAST count and
-  the DMA W beat count 99.0 % and 98.3 %: the memory unit's error-beat
-  insertion is reached by its unit bench only (``rlast-top-untested``), and
-  unit benches are not merged. Control-state toggles of the min build only;
+  6ce61ce (the seven builds and the two size builds merged): 98.9 % of lines
+  (691 of 699) and 98.5 % of branches (1,158 of 1,176), all 16 cover points
+  hit (``cover_flush_under_traffic_mask_change`` 127 times,
+  ``cover_inject_two_array_writes`` 616); in that of e2ab5c4 98.7 % and
+  97.7 %. unit benches are not merged. Control-state toggles of the min build only;
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
   modules) runs end to end and misses setup at WC, two runs: on the RTL
