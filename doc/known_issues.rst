@@ -227,7 +227,7 @@ Missed targets and unfinished checks
   (691 of 699) and 98.5 % of branches (1,158 of 1,176), all 16 cover points
   hit (``cover_flush_under_traffic_mask_change`` 127 times,
   ``cover_inject_two_array_writes`` 616); in that of e2ab5c4 98.7 % and
-  97.7 %. unit benches are not merged. Control-state toggles of the min build only;
+  97.7 %. Unit benches are not merged. Control-state toggles of the min build only;
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
   modules) runs end to end and misses setup at WC, two runs: on the RTL
