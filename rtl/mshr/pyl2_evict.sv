@@ -117,6 +117,7 @@ module pyl2_evict
   logic   [WB_ENTRIES-1:0]                 b_onehot;
   logic   [WB_ENTRIES-1:0]                 free_onehot;
   logic   [WB_ENTRIES-1:0]                 live_d;
+  logic   [WB_ENTRIES-1:0]                 supersede_set;
   wb_id_t                                  pick_next;
 
   always_comb begin
@@ -129,6 +130,8 @@ module pyl2_evict
   assign await_b_o = live_q & ~b_seen_q;
   assign b_done_o = b_onehot | unused_onehot;
   assign live_o = live_q;
+  // a used write marks its line's older writes; a reservation in the same cycle wins
+  assign supersede_set = (done_valid_i && done_used_i) ? dep_q[done_id_i] : '0;
 
   always_comb begin
     rsv_onehot = '0;
@@ -391,6 +394,7 @@ module pyl2_evict
         if (cam_hit[e]) pin_q[e] <= PIN_W'(2);
         else if (pin_q[e] != '0) pin_q[e] <= pin_q[e] - 1'b1;
         if (b_onehot[e]) b_seen_q[e] <= 1'b1;
+        if (supersede_set[e]) superseded_q[e] <= 1'b1;
         if (rsv_onehot[e]) begin
           used_q[e] <= 1'b0;
           aw_done_q[e] <= 1'b0;
@@ -410,7 +414,6 @@ module pyl2_evict
       end
       if (done_valid_i && done_used_i) begin
         used_q[done_id_i] <= 1'b1;
-        superseded_q <= superseded_q | dep_q[done_id_i];
       end
       if (wr_valid_i) beats_q[wr_id_i] <= beats_q[wr_id_i] + 1'b1;
       if (aw_load) aw_done_q[aw_pick] <= 1'b1;
