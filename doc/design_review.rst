@@ -255,8 +255,17 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
      - None needed in the RTL: an older entry of the same line is marked
        superseded when the younger entry's VICTIM pass has its data, and only
        an entry not superseded matches; writes still go in order (an entry's
-       AW waits for older entries of its line).
-     - top: ``wb_two_entries_same_line``
+       AW waits for older entries of its line). The mark is set and cleared
+       per entry: a reservation in the cycle another entry's VICTIM pass
+       marks the line's older writes clears its own entry's mark (the whole
+       vector written after the clear once kept a mark from the entry's
+       previous line, and that line's read went to memory with the write
+       outstanding; found by ``rand_evict`` on sets32k).
+     - top: ``wb_two_entries_same_line``, ``rand_evict`` (sets32k); unit:
+       ``reserve_at_supersede`` (dv/unit/mshr: two marked entries freed,
+       reservations swept against a VICTIM pass's done; fails on the RTL
+       before); checker ``pyl2_evict_sva`` (``reserved_entry_not_superseded``,
+       ``one_matchable_entry_per_dirty_line``)
    * - R20
      - A miss grants L into way w while its victim there is still evicting
        (or already cleared); a set/way or whole-cache flush reads w, finds

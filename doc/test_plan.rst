@@ -197,6 +197,15 @@ poisoned.
        opens the write goes within 20 cycles, after its line's B
      - ``dma_wait_reuse`` (dv/unit/mshr)
      - failed on the RTL before the fix; passes on min, odd and default
+   * - MSHR bench: two writeback entries marked superseded by younger writes
+       of their lines free; two dirty victims are reserved with their gap
+       swept over 0 to 7 cycles, so that a reservation of a marked entry meets
+       another entry's VICTIM done; both victims' lines must match the cam
+       while their B is held
+     - ``reserve_at_supersede`` (dv/unit/mshr)
+     - failed on the RTL before the fix (gap 2, second victim not found;
+       ``reserved_entry_not_superseded`` fires first with the checker bound);
+       passes on min, odd and default
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with

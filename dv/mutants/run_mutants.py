@@ -196,6 +196,8 @@ def main():
     ap.add_argument("--update", action="store_true", help="write the results into mutants.tsv")
     ap.add_argument("--parallel", type=int, default=1, help="runs at once")
     ap.add_argument("--time-limit", type=int, default=1200, help="wall-clock seconds per run")
+    # an eqy proof takes about two CPU minutes but waits on a loaded machine: wall time is no measure
+    ap.add_argument("--proof-time-limit", type=int, default=3600, help="wall-clock seconds per eqy proof")
     args = ap.parse_args()
     header, rows, comments = read_table(TABLE)
     units = args.units.split() if args.units else sorted({r["unit"] for r in rows})
@@ -239,7 +241,7 @@ def main():
         if problem:
             verdict, detail = "error", problem
         elif row["test"].startswith("eqy:"):
-            verdict, detail = run_proof(dest, row["test"][4:], args.time_limit)
+            verdict, detail = run_proof(dest, row["test"][4:], args.proof_time_limit)
         else:
             kind, folder, name, config = split_test(row["test"])
             verdict, detail = run_tests(dest, kind, folder, config, [name], args.time_limit)[name]

@@ -211,7 +211,7 @@ module tb_mshr;
       check(aw_queue.size() > 0, "W beat without an accepted AW");
       if (aw_queue.size() > 0) begin
         w_current = aw_queue[0];
-        w_current.data[w_beat]   = mem.w_data;
+        w_current.data[w_beat] = mem.w_data;
         w_current.poison[w_beat] = mem.w_poison;
         aw_queue[0] = w_current;
         check(mem.w_last == (w_beat == BEATS - 1), "w_last on the line's last beat");
@@ -555,9 +555,17 @@ module tb_mshr;
     check(w.line == line && w.way == way, {what, ": FILL line and way"});
     check(w.fill_dir == dir, {what, ": FILL directory entry"});
     if (w.fill_dir != dir)
-      $display("  FILL dir state %0d owned %0d sharers %b prefetched %0d, want %0d %0d %b %0d",
-               w.fill_dir.state, w.fill_dir.owned, w.fill_dir.sharers, w.fill_dir.prefetched,
-               dir.state, dir.owned, dir.sharers, dir.prefetched);
+      $display(
+          "  FILL dir state %0d owned %0d sharers %b prefetched %0d, want %0d %0d %b %0d",
+          w.fill_dir.state,
+          w.fill_dir.owned,
+          w.fill_dir.sharers,
+          w.fill_dir.prefetched,
+          dir.state,
+          dir.owned,
+          dir.sharers,
+          dir.prefetched
+      );
     check(data_ok, {what, ": FILL beats"});
     if (!data_ok)
       for (int b = 0; b < BEATS; b++) $display("  beat %0d %h", b, fill_seen[w.fill_id][b]);
@@ -1100,7 +1108,8 @@ module tb_mshr;
     // past the first beat the lead takes no more joins
     tick(MEM_LAT + 4);
     cam(line, 1'b0, '0, cr);
-    check(cr.line_locked && !cr.lead_match && !pipe.merge_join_ok, "join: closed at the first beat");
+    check(cr.line_locked && !cr.lead_match && !pipe.merge_join_ok,
+          "join: closed at the first beat");
     hold_d = 1'b0;
     wait_grants(secondaries + 1, 400, ok);
     check(ok, "join: a grant for the primary and each secondary");
@@ -1111,8 +1120,8 @@ module tb_mshr;
       sinks.push_back(gack_id_t'(g.hdr.sink));
       for (int n = 0; n < secondaries; n++) begin
         g = grants.pop_front();
-        check_grant(g, line, client_t'(n + 1), source_t'(n + 2), MESI_S,
-                    $sformatf("join: secondary %0d in arrival order", n));
+        check_grant(g, line, client_t'(n + 1), source_t'(n + 2), MESI_S, $sformatf(
+                    "join: secondary %0d in arrival order", n));
         // the previous grant's E is still due: its entry is live, so the sinks differ
         check(sinks[$] != gack_id_t'(g.hdr.sink), "join: a sink per grant");
         sinks.push_back(gack_id_t'(g.hdr.sink));
@@ -1324,7 +1333,8 @@ module tb_mshr;
       if (writes[n].line == victim && writes_of(victim) == 2) begin
         bit data_ok;
         data_ok = 1'b1;
-        for (int b = 0; b < BEATS; b++) if (writes[n].data[b] != victim_beat(victim, b)) data_ok = 1'b0;
+        for (int b = 0; b < BEATS; b++)
+        if (writes[n].data[b] != victim_beat(victim, b)) data_ok = 1'b0;
         check(data_ok, "release: write beats of the victim");
       end
     end
@@ -1511,8 +1521,8 @@ module tb_mshr;
     int unsigned cycle;
   } mem_event_t;
   mem_event_t aw_log[$];
-  mem_event_t b_log[$];
-  dma_done_t dones[$];
+  mem_event_t b_log [$];
+  dma_done_t  dones [$];
 
   always @(negedge clk) begin
     #2;
@@ -1589,10 +1599,10 @@ module tb_mshr;
     alloc(r, other_id);
     cam(other, 1'b0, other_id, cr);
     check(!cr.line_locked && !cr.wb_match, "dma wait: the other write miss meets no entry");
-    o.mshr = other_id;
-    o.line = other;
+    o.mshr   = other_id;
+    o.line   = other;
     o.wb_hit = 1'b0;
-    o.wb_id = '0;
+    o.wb_id  = '0;
     outcome(o, 1'b0, '0, gack);
     // a miss whose dirty victim waits for a free entry
     alloc(make_req(REQ_ACQUIRE_S, 0, 9, line_in_set(42, 95)), miss_id);
@@ -1638,8 +1648,10 @@ module tb_mshr;
       end
     end
     check(aw_seen && aw_cycle <= open_cycle + DMA_AW_BOUND, $sformatf(
-          "dma wait: the write miss goes within %0d cycles of the port opening (%0d)", DMA_AW_BOUND,
-          aw_seen ? int'(aw_cycle - open_cycle) : -1));
+          "dma wait: the write miss goes within %0d cycles of the port opening (%0d)",
+          DMA_AW_BOUND,
+          aw_seen ? int'(aw_cycle - open_cycle) : -1
+          ));
     check(!aw_seen || aw_cycle > b_cycle, "dma wait: its AW after the B of its line's writeback");
     hold_b = 1'b0;
     for (int n = 0; n < 200 && dones.size() < 2; n++) tick();
@@ -1657,11 +1669,106 @@ module tb_mshr;
     check(writes_of(line) == 2 && writes_of(other) == 1 && writes_of(late_victim) == 1,
           "dma wait: every write once");
     wait_idle("dma wait");
-    dma_wr_strb = '0;
+    dma_wr_strb   = '0;
     dma_done_take = 1'b0;
     writes.delete();
     grants.delete();
     works.delete();
+  endtask
+
+  // A reservation clears its entry's superseded mark even when another entry's victim data
+  // is done in the same cycle: freed entries carry marks from their previous lines, and the
+  // gap between two reservations is swept so one meets the other's done.
+  int unsigned rsv_at_done_marked = 0;  // case formed: a marked entry reserved at a used done
+  always @(posedge clk) begin
+    if (rst_n && dut.u_wbuf.rsv_valid_i && dut.u_wbuf.done_valid_i && dut.u_wbuf.done_used_i &&
+        dut.u_wbuf.superseded_q[dut.u_wbuf.free_id_q])
+      rsv_at_done_marked++;
+  end
+
+  task automatic release_b_of(input line_t line);
+    logic [MEM_TAG_W-1:0] held[$];
+    logic [MEM_TAG_W-1:0] mine[$];
+    foreach (writes[n]) if (writes[n].line == line) mine.push_back(writes[n].tag);
+    foreach (b_queue[n]) begin
+      bit is_mine;
+      is_mine = 1'b0;
+      foreach (mine[m]) if (b_queue[n] == mine[m]) is_mine = 1'b1;
+      if (!is_mine) held.push_back(b_queue[n]);
+    end
+    check(held.size() == b_queue.size() - 1, "reserve at supersede: the older write's B queued");
+    b_queue.delete();
+    foreach (mine[m]) b_queue.push_back(mine[m]);
+    hold_b = 1'b0;
+    for (int n = 0; n < 10 && b_queue.size() != 0; n++) tick();
+    hold_b = 1'b1;
+    foreach (held[n]) b_queue.push_back(held[n]);
+  endtask
+
+  task automatic test_reserve_at_supersede();
+    for (int gap = 0; gap < 8; gap++) begin
+      line_t older;
+      line_t other;
+      line_t victim_a;
+      line_t victim_b;
+      mshr_id_t id_a;
+      mshr_id_t id_b;
+      cam_result_t cr;
+      gack_id_t gack;
+      outcome_t o;
+      work_t w;
+      bit ok;
+      int base;
+      base = 100 + 10 * gap;
+      older = line_in_set(50 + gap, base);
+      other = line_in_set(58 + gap, base + 1);
+      victim_a = line_in_set(66 + gap, base + 2);
+      victim_b = line_in_set(74 + gap, base + 3);
+      writes.delete();
+      works.delete();
+      hold_b = 1'b1;
+      // two lines written twice: the younger write marks the older entry superseded
+      miss_with_victim(line_in_set(50 + gap, base + 4), older, 1, "reserve at supersede: older 1");
+      miss_with_victim(line_in_set(50 + gap, base + 5), older, 2, "reserve at supersede: older 2");
+      miss_with_victim(line_in_set(58 + gap, base + 6), other, 3, "reserve at supersede: other 1");
+      miss_with_victim(line_in_set(58 + gap, base + 7), other, 4, "reserve at supersede: other 2");
+      tick(10);
+      // the older entries free with their marks; the younger writes go, their B held
+      release_b_of(older);
+      release_b_of(other);
+      tick(10);
+      // two dirty victims reserved back to back, the second `gap' cycles after the first
+      alloc(make_req(REQ_ACQUIRE_S, 0, 5, line_in_set(66 + gap, base + 8)), id_a);
+      alloc(make_req(REQ_ACQUIRE_S, 0, 6, line_in_set(74 + gap, base + 9)), id_b);
+      cam(line_in_set(66 + gap, base + 8), 1'b0, id_a, cr);
+      o = miss_out(id_a, line_in_set(66 + gap, base + 8), 1, MESI_E);
+      o.victim_valid = 1'b1;
+      o.victim_line = victim_a;
+      outcome(o, 1'b0, '0, gack);
+      tick(gap);
+      cam(line_in_set(74 + gap, base + 9), 1'b0, id_b, cr);
+      o = miss_out(id_b, line_in_set(74 + gap, base + 9), 2, MESI_E);
+      o.victim_valid = 1'b1;
+      o.victim_line = victim_b;
+      outcome(o, 1'b0, '0, gack);
+      for (int n = 0; n < 2; n++) begin
+        wait_for_work(WORK_FILL, 200, w, ok);
+        check(ok, "reserve at supersede: FILL issued");
+      end
+      tick(BEATS + 6);
+      // both victims' data wait in the buffer for B: a read of either line must find it
+      cam(victim_a, 1'b0, '0, cr);
+      check(cr.wb_match, $sformatf("reserve at supersede: gap %0d, first victim found", gap));
+      cam(victim_b, 1'b0, '0, cr);
+      check(cr.wb_match, $sformatf("reserve at supersede: gap %0d, second victim found", gap));
+      hold_b = 1'b0;
+      tick(40);
+      wait_idle("reserve at supersede");
+      writes.delete();
+      grants.delete();
+      works.delete();
+    end
+    check(rsv_at_done_marked > 0, "reserve at supersede: a marked entry reserved at a done");
   endtask
 
   initial begin
@@ -1726,6 +1833,9 @@ module tb_mshr;
     end_test();
     start_test("dma_wait_reuse");
     test_dma_wait_reuse();
+    end_test();
+    start_test("reserve_at_supersede");
+    test_reserve_at_supersede();
     end_test();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
