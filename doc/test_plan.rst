@@ -699,7 +699,11 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        ``cmo_inval_all_traffic``, ``cmo_clean_addr_traffic``,
        ``cmo_clean_setway_traffic``, ``cmo_flush_addr_traffic``
      - pass on min, odd and default; every command formed; worst BUSY 132 to
-       249 cycles, walks 4,020 to 11,211
+       249 cycles, walks 4,020 to 11,211. A traffic line's memory copy at
+       DONE may also be a version since the start with a DMA write miss of
+       the line merged whose B has not come (the golden memory places a DMA
+       write at its B); ``cmo_flush_addr_traffic`` so passes on min (its
+       seed and 10 more) and odd
    * - Early RLAST on chosen fills and at a rate (missing beats corrupt,
        poisoned, MEM_READ and PROTOCOL logged, interrupt); late RLAST by 1 to
        3 beats (extra beats SLVERR and poisoned, dropped, PROTOCOL logged);
@@ -710,7 +714,9 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        traffic logs nothing
      - ``mem_rlast_early``, ``mem_rlast_late``, ``mem_stray_rid``,
        ``mem_stray_bid``, ``cmo_bresp_error``
-     - pass on min and default
+     - pass on min and default; ``mem_rlast_early`` and ``mem_rlast_late``
+       also on odd and pnr (128 bits: one to three beats missing, each
+       poisoned beat's DATA_UE may count, MORE then set)
    * - W before AW (AXI4): W offered before or with its AW, AW 0 to 12 cycles
        behind, random writes and reads beside clients, R and B backpressure;
        no W taken before its AW, data by the golden memory and a full
@@ -738,3 +744,15 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        DPI-C on ``pyl2_csr``
      - ``hdr_*`` (dv/unit/csr)
      - pass on default, min, max and odd
+   * - C data beats marked corrupt by an L1 (client rule C7): a ProbeAckData
+       answering a DMA write's ProbeI and a ReleaseData, each with one corrupt
+       beat, log one POISON_IN with the sender, bank, set and address (a
+       DMA write's merge may add a DATA_UE); the line reads back with that
+       beat corrupt and the rest golden, one DATA_UE per read of it, DMA
+       SLVERR on its bytes only. A ProbeAckData answering another client's
+       AcquireS logs POISON_IN first (CLIENT the sender or the requester),
+       then at most the grant's DATA_UE. ``fill_rresp_error`` and
+       ``fill_poison`` also count 2 or 3 UE errors (fill, ProbeAckData,
+       the grant's read)
+     - ``c_corrupt_beat_logs``
+     - pass on min, odd and pnr

@@ -215,7 +215,9 @@ package tb_l1_pkg;
     m.param = ST_M;
     m.line = line;
     m.data = data_of(line);
-    m.corrupt = corrupt_beats_of(e.poison);
+    // a test may mark beats of the next data message corrupt (an L1 copy gone bad, C7)
+    m.corrupt = corrupt_beats_of(e.poison) | tb_runner::c_corrupt_next[ID];
+    tb_runner::c_corrupt_next[ID] = '0;
     m.beats = NBEATS;
     m.probe_ack = probe_ack;
     m.opid = opid;

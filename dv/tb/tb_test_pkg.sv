@@ -27,6 +27,7 @@ package tb_test_pkg;
 `include "tests_sizes.svh"
 `include "tests_cmo_traffic.svh"
 `include "tests_memfault.svh"
+`include "tests_c_corrupt.svh"
   endclass
 
 endpackage

@@ -11,6 +11,7 @@ int ct_dma_open[$];  // DMA bursts not yet answered
 int ct_dma_bursts;
 longint ct_worst_busy;
 int ct_undecided;  // memory checks whose window fell outside the kept versions
+int ct_dma_open_fits;  // memory checks met by a version with an unanswered DMA write merged over it
 
 // Traffic holds the line: Modified in an L1, or an acquire accepted and not yet granted
 function logic ct_line_busy(input u64 line);
@@ -85,11 +86,27 @@ task ct_wait(input int bank, input int set, input u64 target, input int bound, i
     tb_error($sformatf("%s: CMO_STATUS %h IRQ_STATUS %h, expected DONE and CMO_DONE only", what, status, irq_status));
 endtask
 
-// Memory at DONE holds a version of the line that was the latest at some time since the start
+// Memory at DONE holds a version of the line that was the latest at some time since the
+// start. A DMA write miss of the line may have put its W into memory with its B still to come,
+// and the golden memory places a DMA write at its B (or when a read shows it): so memory may
+// also hold such a version with a DMA write of the line not yet answered merged over it.
 function void ct_expect_mem_recent(input u64 line, input longint since, input string what);
-  int fit;
+  int fit, n;
+  line_data_t mem = mem_read(line);
+  logic [7:0] mem_poison_beats = mem_poison_of(line);
   void'(gold_get(line));
-  fit = hist_window_match(line, since, mem_read(line), mem_poison_of(line), '1);
+  fit = hist_window_match(line, since, mem, mem_poison_beats, '1);
+  if (fit != 1 && rops.exists(line)) begin
+    n = hist[line].size();
+    foreach (rops[line][k]) begin
+      if (!rops[line][k].is_dma) continue;
+      for (int h = 0; h < n; h++) begin
+        if (h + 1 < n && hist_since[line][h+1] <= since) continue;  // replaced before the window opened
+        if (compare_line(rop_apply(hist[line][h], rops[line][k]), mem, mem_poison_beats, '1) == "") fit = 1;
+      end
+    end
+    if (fit == 1) ct_dma_open_fits++;
+  end
   if (fit < 0) ct_undecided++;
   else if (fit == 0) tb_error($sformatf("%s: memory copy of line %h is no version since cycle %0d", what, line, since));
 endfunction
@@ -120,6 +137,7 @@ task t_cmo_line_traffic(input int op, input int scope);
   name = {name, (scope == SCOPE_ADDR) ? " by address" : " by set/way"};
   ct_worst_busy = 0;
   ct_undecided = 0;
+  ct_dma_open_fits = 0;
   ct_dma_bursts = 0;
   inval_placed = 0;
   rand_common();
@@ -188,7 +206,7 @@ task t_cmo_line_traffic(input int op, input int scope);
     tb_error($sformatf("case not formed: %0d of %0d commands ran while traffic held a line of the set", formed, rounds));
   details = {details, $sformatf("commands=%0d formed=%0d traffic_target_held=%0d worst_busy=%0d bound=%0d dma_bursts=%0d ",
                                 rounds, formed, target_held, ct_worst_busy, CT_LINE_BOUND, ct_dma_bursts),
-             $sformatf("inval_placed=%0d undecided=%0d ", inval_placed, ct_undecided)};
+             $sformatf("inval_placed=%0d undecided=%0d dma_open_fits=%0d ", inval_placed, ct_undecided, ct_dma_open_fits)};
   end_check();
 endtask
 

@@ -580,6 +580,17 @@ task t_fill_error(input logic poison);
   if (v != 64'h600D) tb_error($sformatf("good word of an errored fill read as %h", v));
   load(1, line, 56, v, r);  // poisoned word: checked for the corrupt mark only
   expect_ue_log(poison ? 7 : 4, 1);
+  // then client 0's ProbeAckData carries the beat corrupt (POISON_IN), and client 1's grant
+  // may read it from the array (DATA_UE): interface specification, errors
+  begin
+    logic [31:0] count, info;
+    logic err;
+    csr_read(12'h0B0, count, err);
+    csr_read(12'h0A0, info, err);
+    if (count < 2 || count > 3 || !info[30])
+      tb_error($sformatf("ERR_UE_COUNT %0d INFO %h: expected 2 or 3 errors (fill, ProbeAckData poison in, the grant's read) and MORE",
+                         count, info));
+  end
   end_check();
 endtask
 

@@ -204,8 +204,9 @@ task t_mem_rlast_early();
       if (r.corrupt != MF_EXPECT) tb_error($sformatf("%s: later read corrupt %0d, expected %0d", what, r.corrupt, MF_EXPECT));
       if (mem_count(MEV_AR, line, t0) != 0) tb_error($sformatf("%s: later read went to memory", what));
       if (MF_EXPECT) begin
+        // one or more DATA_UE: each poisoned beat may count, and then MORE is set
         elog_add(err_at_line(ERRK_DATA_UE, reader, line));
-        for (int b = beat + 2; b < NBEATS; b++) elog_add_maybe(ERRK_DATA_UE);
+        for (int b = beat + 2; b < NBEATS; b++) elog_add_maybe_more(ERRK_DATA_UE);
       end
       mf_check_and_clear({what, ", later read"});
     end
@@ -214,7 +215,7 @@ task t_mem_rlast_early();
       do_op(client, OP_RELEASE, line, r);
       if (MF_EXPECT) begin
         elog_add(err_at_line(ERRK_POISON_IN, client, line));
-        for (int b = beat + 2; b < NBEATS; b++) elog_add_maybe(ERRK_POISON_IN);
+        for (int b = beat + 2; b < NBEATS; b++) elog_add_maybe_more(ERRK_POISON_IN);
       end
       mf_check_and_clear({what, ", ReleaseData"});
     end
