@@ -698,12 +698,13 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
      - ``cmo_inval_addr_traffic``, ``cmo_inval_setway_traffic``,
        ``cmo_inval_all_traffic``, ``cmo_clean_addr_traffic``,
        ``cmo_clean_setway_traffic``, ``cmo_flush_addr_traffic``
-     - pass on min, odd and default; every command formed; worst BUSY 132 to
-       249 cycles, walks 4,020 to 11,211. A traffic line's memory copy at
-       DONE may also be a version since the start with a DMA write miss of
-       the line merged whose B has not come (the golden memory places a DMA
-       write at its B); ``cmo_flush_addr_traffic`` so passes on min (its
-       seed and 10 more) and odd
+     - pass on min, odd and default (``cmo_flush_addr_traffic`` on min also
+       on 10 more seeds); every command formed; worst BUSY 132 to 252 cycles
+       (285 on the extra seeds), walks 4,860 to 10,209. A traffic line's
+       memory copy at DONE may also be a version since the start with a DMA
+       write miss of the line merged whose B has not come (the golden memory
+       places a DMA write at its B); a copy left undecided by dropped
+       versions fails
    * - Early RLAST on chosen fills and at a rate (missing beats corrupt,
        poisoned, MEM_READ and PROTOCOL logged, interrupt); late RLAST by 1 to
        3 beats (extra beats SLVERR and poisoned, dropped, PROTOCOL logged);
@@ -755,4 +756,4 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        ``fill_poison`` also count 2 or 3 UE errors (fill, ProbeAckData,
        the grant's read)
      - ``c_corrupt_beat_logs``
-     - pass on min, odd and pnr
+     - pass on min, odd, pnr and default

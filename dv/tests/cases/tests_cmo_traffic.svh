@@ -10,7 +10,7 @@ u64 ct_traffic[$];  // lines of the random traffic, client and DMA
 int ct_dma_open[$];  // DMA bursts not yet answered
 int ct_dma_bursts;
 longint ct_worst_busy;
-int ct_undecided;  // memory checks whose window fell outside the kept versions
+int ct_undecided;  // memory checks whose window fell outside the kept versions (each fails)
 int ct_dma_open_fits;  // memory checks met by a version with an unanswered DMA write merged over it
 
 // Traffic holds the line: Modified in an L1, or an acquire accepted and not yet granted
@@ -107,8 +107,11 @@ function void ct_expect_mem_recent(input u64 line, input longint since, input st
     end
     if (fit == 1) ct_dma_open_fits++;
   end
-  if (fit < 0) ct_undecided++;
-  else if (fit == 0) tb_error($sformatf("%s: memory copy of line %h is no version since cycle %0d", what, line, since));
+  if (fit < 0) begin
+    ct_undecided++;  // undecided is no pass
+    tb_error($sformatf("%s: memory copy of line %h undecided: the versions since cycle %0d were dropped", what, line,
+                       since));
+  end else if (fit == 0) tb_error($sformatf("%s: memory copy of line %h is no version since cycle %0d", what, line, since));
 endfunction
 
 // A line no traffic touches, placed dirty in the pinned way with traffic stopped: Modified in
