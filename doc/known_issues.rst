@@ -20,29 +20,6 @@ Failing tests
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
 
-- ``test:rand_evict@sets32k``: a read of a line goes to memory while the
-  line's writeback is outstanding (on the tests' tree before the other
-  merges, seed 93706: line 0x8_8000 read at cycle 16801, its last W beat
-  16800, B 16847; seed 1 likewise; 2 of 17 seeds; in the ``.ci/run`` of
-  this tree seed 85787 fails and 93706 passes, the traffic having moved).
-  ``one_read_burst_per_line`` and the memory model report it. Cause: in
-  ``pyl2_evict`` the superseded mark is written as a whole vector after a
-  reservation's clear, so an entry reserved in the cycle another VICTIM pass
-  reports dirty data keeps its previous line's mark and is never matched
-  (design review R19). A fix (per-entry set and clear, the reservation
-  winning) with a checker and an MSHR bench test exists but is not in this
-  tree: it was found too late to run in full.
-
-- ``test:cmo_flush_addr_traffic@min``: round 23 (a traffic line, seed
-  89318) finds at DONE (cycle 8408) a memory copy of line 0x2239 that is no
-  version since the command (8255). The flush's writeback (W 8351, B 8396) is
-  there, and a DMA partial write miss of the same line has put its W into
-  the memory model at 8405 with its B still to come (8418); the golden memory
-  takes a DMA write at its B, so the model does not yet know the version the
-  memory holds. A test defect (the check reads memory while a write of the
-  line is between W and B), not a design failure; it passed before the merge
-  with the DMA and memory model changes, which moved the random traffic.
-
 Missed targets and unfinished checks
 ------------------------------------
 
@@ -565,15 +542,13 @@ Implementation and test weaknesses
   Modified (it is back-invalidated and written back) and inserts the
   prefetched line as most recently used (design review P4; legal,
   ``pf_victim_in_l1`` passes with data checked).
-- ``rlast-top-untested``: RLAST faults and stray R and B run end to end on
-  min and default only (``mem_rlast_early``, ``mem_rlast_late``,
-  ``mem_stray_rid``, ``mem_stray_bid``). Both are 256-bit builds, so an early
-  RLAST comes only on beat 0 with one beat missing; two or three missing
-  beats (128-bit builds) are run by the memory unit bench only. Where more
-  than one beat is missing, the tests allow one or more MEM_READ, DATA_UE and
-  POISON_IN logs per message, as the specification does not say whether each
-  beat counts. The CLIENT, BANK, SET and address of an RLAST fault's PROTOCOL
-  log are not checked; on min they read 0.
+- ``rlast-top-untested``: RLAST faults run end to end on min, default, odd
+  and pnr (``mem_rlast_early``, ``mem_rlast_late``); stray R and B on min and
+  default only (``mem_stray_rid``, ``mem_stray_bid``). On 128-bit builds one
+  to three beats are missing; the tests allow one or more MEM_READ, DATA_UE
+  and POISON_IN logs per message, with MORE either way, as the specification
+  does not say whether each beat counts. The CLIENT, BANK, SET and address of
+  an RLAST fault's PROTOCOL log are not checked; on min they read 0.
 - ``rlast-after-early``: after an early RLAST the ID frees once the error
   beats are in. A slave that keeps sending beats of that burst gets them
   reported as stray while the ID is free, and once the ID is reused they are
@@ -586,12 +561,18 @@ Implementation and test weaknesses
   the rate phase of ``mem_rlast_early``, the DATA_UE logs from hits on
   poisoned lines are bounded from above only; the faults' own MEM_READ and
   PROTOCOL logs are counted exactly.
-- ``probeack-poison-log``: the interface's error table gives POISON_IN for
-  any C beat marked ``corrupt``; ``mem_rlast_early`` shows a ReleaseData with
-  a corrupt beat logging it, while ``fill_rresp_error`` expects exactly one UE
-  log after a ProbeAckData carrying a corrupt beat and passes, so either
-  ProbeAckData does not log POISON_IN or the test's count is short. Found by
-  reading the test; not run or traced.
+- ``poison-log-reads``: the interface's error table gives POISON_IN for a C
+  beat marked ``corrupt`` and DATA_UE for a read of a poisoned beat, but does
+  not say whether a line operation that reads a poisoned beat without
+  returning it logs DATA_UE (a DMA write merging into the line, a DMA read of
+  other bytes, the grant served right after the ProbeAckData that brought the
+  poison), nor whether CLIENT of a ProbeAckData's POISON_IN is the sender or
+  the client whose request made the probe. The RTL logs one DATA_UE in each
+  case and names the sender (``c_corrupt_beat_logs``); the tests accept at
+  most one such DATA_UE and either client. A ReleaseData with two or three
+  corrupt beats logs one POISON_IN, a read of two or three poisoned beats one
+  DATA_UE per beat (``mem_rlast_early`` on odd and pnr); the specification
+  allows both.
 - ``dma-wlast``: a W burst whose beat count is not AWLEN+1 gets B SLVERR
   and a DMA protocol error (interface specification, DMA port). AXI4 W
   carries no ID, so a missing WLAST takes the next bursts' beats as its
