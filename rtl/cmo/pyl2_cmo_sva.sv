@@ -8,20 +8,20 @@ module pyl2_cmo_sva
     parameter int unsigned LIMIT   = 1,
     parameter int unsigned COUNT_W = 1
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          start_i,
-    input cmo_cmd_t                      cmd_i,
-    input logic                          finish_o,
-    input logic [      1:0]              phase_q,
-    input logic [BANKS-1:0]              req_valid,
-    input req_t [BANKS-1:0]              req_q,
-    input logic [BANKS-1:0]              take,
-    input logic [BANKS-1:0][        1:0] done_q,
-    input logic [BANKS-1:0]              row_valid_q,
-    input cmo_row_t [BANKS-1:0]          row_q,
-    input logic [BANKS-1:0]              push_ready,
-    input logic [BANKS-1:0][COUNT_W-1:0] inflight_q
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              start_i,
+    input cmo_cmd_t                          cmd_i,
+    input logic                              finish_o,
+    input logic     [      1:0]              phase_q,
+    input logic     [BANKS-1:0]              req_valid,
+    input req_t     [BANKS-1:0]              req_q,
+    input logic     [BANKS-1:0]              take,
+    input logic     [BANKS-1:0][        1:0] done_q,
+    input logic     [BANKS-1:0]              row_valid_q,
+    input cmo_row_t [BANKS-1:0]              row_q,
+    input logic     [BANKS-1:0]              push_ready,
+    input logic     [BANKS-1:0][COUNT_W-1:0] inflight_q
 );
   localparam logic [1:0] PH_IDLE = 2'd0;
   localparam logic [1:0] PH_DRAIN = 2'd2;
@@ -124,11 +124,11 @@ module pyl2_cmo_sva
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      busy_age_q <= '0;
+      busy_age_q   <= '0;
       busy_bound_q <= '0;
       drain_wait_q <= '0;
     end else begin
-      busy_age_q <= (phase_q == PH_IDLE) ? '0 : busy_age_q + 1;
+      busy_age_q   <= (phase_q == PH_IDLE) ? '0 : busy_age_q + 1;
       drain_wait_q <= (phase_q == PH_DRAIN) ? drain_wait_q + AGE_W'(1) : '0;
       if (start_i && (phase_q == PH_IDLE)) begin
         busy_bound_q <= ((cmd_i.scope == CMO_SCOPE_ALL) ? WALK_OPS : 1) *
