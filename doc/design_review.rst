@@ -454,11 +454,14 @@ not timed.
        counts operations but does not bound them; a stuck operation shows
        only as a test's BUSY time-out.
      - minor
-     - Proposed, not taken: a completion bound per MSHR holding a
-       maintenance operation (as for acquires) and on BUSY while nothing
-       issues (known issue ``checkers``).
-     - no test or checker: a stuck operation fails only the test that waits
-       for its DONE (BUSY time-out)
+     - Fixed in the checker: ``pyl2_cmo_sva`` bounds each operation's end
+       (matched to takes in order), each offer's take and the drain (20,000
+       cycles each, plusargs) and BUSY by the bound they give (known issue
+       ``checkers``).
+     - cmo unit bench and the top-level cmo tests with the checker bound;
+       deliberate test bugs ``cmo_run_never_over`` (``busy_in_bound``, cmo
+       unit bench) and ``cmo_wb_end_lost`` (``op_ends_in_bound``, top
+       ``cmo_all``, min)
    * - M6
      - ``merge_adopt_prefetch`` passes whether its demand adopts the fill or
        waits behind it and hits the prefetched line after the FILL pass (E or

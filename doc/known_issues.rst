@@ -52,8 +52,7 @@ Missed targets and unfinished checks
   unbounded, one MSHR per line for request and victim lines on the MSHR file,
   work issue and line-lock cam, with the pipe reduced to its lock rule and its
   victim choice over an abstract tag array and fill queue (MSHRS 2; MSHRS 4 in
-  ``make formal-deep``, about 6 minutes, not in CI, last run before the MSHR
-  file's later changes: ``formal-deep-stale``), and single writer in the
+  ``make formal-deep``, about 9 minutes, not in CI), and single writer in the
   directory on the pipe's S2 decision, and, on the grant path (``grant.sby``
   task ``lemmas``, the fill queue, grant-ack table, D pool and D lanes as
   RTL), that every grant names a live grant-ack entry of its client, every E
@@ -72,14 +71,6 @@ Missed targets and unfinished checks
   unbounded wait, found by reading for the grant proof; ``grant.sby
   fill_ind`` assumes a fairness hold instead). No bank trace that starves a
   fill was built, and no test shows it.
-- ``formal-deep-stale``: the ``make formal-deep`` figures (Formal checks,
-  Results: ``lock4``, ``lock.cover``, ``lock.progress``, ``victim-ahead``,
-  ``walk``) were taken before later changes to ``pyl2_mshr_file``, which the
-  lock harness holds and the bank harness holds with the rest of the bank:
-  an atomic's hit count (design review P8), the S1 allocation request
-  (a6d8e0f), the set/way park (89e664a) and the next-allocation split
-  (10216b9). Not rerun since. ``make formal`` passed whole in the
-  ``.ci/run`` of e2ab5c4, before 10216b9 only.
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines, 2
   data values, with secondary-miss merging and the prefetcher; AMO and DMA
   off) runs as ``make protocol-full`` (2 threads, address space capped at
@@ -632,9 +623,11 @@ Implementation and test weaknesses
   full D pool, so that wait has no bound assertion (``c-waits-on-dpool``).
   ``line_waiters_in_arrival_order`` checks the wake logic's line wakes only: a
   park decided in the pipe after its holder freed replays at once, and set and
-  retry waiters have no order check. No checker bounds the completion of a
-  maintenance operation or command (design review M5): a stuck one shows as a
-  test's BUSY time-out only.
+  retry waiters have no order check. Maintenance completion has hang bounds
+  only (``pyl2_cmo_sva``: an operation's end, matched to takes in order, an
+  offer's take and the drain within 20,000 cycles each, BUSY within the bound
+  they give); a stuck walk operation overtaken by younger ends shows only
+  through BUSY, whose walk bound no test reaches.
 - ``review-r2-bound``: no assertion bounds a grant-ack entry's life (design
   review R2): ``gack_freed_only_by_e`` and ``gack_freed_by_its_e`` are safety
   rules; a lost entry shows only as a hang of the next acquire of its line,
@@ -689,7 +682,7 @@ Implementation and test weaknesses
   dv/faults victim_ignores_ahead``). The lock cam's bypass of the S2 outcome
   still leaves out a CMO writeback (``OUT_CMO_WB``), so the ahead term alone
   keeps that way from a miss one stage behind (``make formal-deep``,
-  ``victim-ahead``; ``formal-deep-stale``). The S0 distance between the
+  ``victim-ahead``). The S0 distance between the
   flush and the acquire is not
   visible at the ports: the test sweeps the acquire from -4 to 20 cycles
   around the CMO_CMD write and counts the first offset whose acquire waits
