@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_fillq.sv
 # run: top min d_lane_hold
 # expect: slot_held_until_done
-359s/(written_q\[f\] && (!grant_q\[f\] || d_done_q\[f\]))/written_q[f]/
+365s/(written_q\[f\] && (!grant_q\[f\] || d_done_q\[f\]))/written_q[f]/

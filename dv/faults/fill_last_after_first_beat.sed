@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_fillq.sv
 # run: top odd load_miss_hit
 # expect: u_fillq_sva.*lane_last_by_count
-464s/next_last_q\[lane_tag\[l\]\] <= got\[l\] ? (BEATS == 2) : lane_prelast\[l\];/next_last_q[lane_tag[l]] <= got[l] ? 1'b1 : lane_prelast[l];/
+470s/next_last_q\[lane_tag\[l\]\] <= got\[l\] ? (BEATS == 2) : lane_prelast\[l\];/next_last_q[lane_tag[l]] <= got[l] ? 1'b1 : lane_prelast[l];/

@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_fillq.sv
 # run: top min merge_two
 # expect: fill_sharers_cover_requesters
-559s/sharers: sharers_q\[f\],/sharers: client_mask_t'(1) << client_q[f],/
+565s/sharers: sharers_q\[f\],/sharers: client_mask_t'(1) << client_q[f],/

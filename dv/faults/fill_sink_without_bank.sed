@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_fillq.sv
 # run: top odd rand_mix
 # expect: grant_sink_names_bank
-541s/sink: sink_t'({bank_id_i, gack_id_q\[f\]}),/sink: sink_t'(gack_id_q[f]),/
+547s/sink: sink_t'({bank_id_i, gack_id_q\[f\]}),/sink: sink_t'(gack_id_q[f]),/

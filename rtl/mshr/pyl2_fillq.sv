@@ -257,16 +257,22 @@ module pyl2_fillq
     for (int f = 0; f < ENTRIES; f++) rel_hit[f] = rel_valid_i && (rel_id_i == fill_id_t'(f));
   end
 
-  // grant-ack request: lowest entry whose next grant has none yet
+  // grant-ack request: round-robin over entries whose next grant has none yet, so a
+  // waiting entry sees at most ENTRIES-1 fill grants before its own (a want holds until granted)
   logic [ENTRIES-1:0] gack_want;
+  logic [ENTRIES-1:0] gack_pick_onehot;
   fill_id_t gack_pick;
-  always_comb begin
-    gack_want = live_q & grant_q & ~gack_held_q & ~gdone_q & ~d_done_q;
-    gack_pick = '0;
-    for (int f = ENTRIES - 1; f >= 0; f--) begin
-      if (gack_want[f]) gack_pick = fill_id_t'(f);
-    end
-  end
+  assign gack_want = live_q & grant_q & ~gack_held_q & ~gdone_q & ~d_done_q;
+  pyl2_rr_arb #(
+      .N(ENTRIES)
+  ) u_gack_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(gack_want),
+      .advance_i(gack_grant_i),
+      .grant_o(gack_pick_onehot),
+      .grant_index_o(gack_pick)
+  );
   assign gack_take_o = |gack_want;
   assign gack_entry_o = '{
           line: line_q[gack_pick],
@@ -436,7 +442,7 @@ module pyl2_fillq
             refill_q[f] <= 1'b1;
           end
         end
-        if (gack_grant_i && (gack_pick == fill_id_t'(f))) gack_held_q[f] <= 1'b1;
+        if (gack_grant_i && gack_pick_onehot[f]) gack_held_q[f] <= 1'b1;
         // grants in order: primary, then each joined MSHR; the last one ends the slot
         if (d_done_i[f]) begin
           if (members_q[f] != '0) gdone_q[f] <= 1'b1;

@@ -1,7 +1,7 @@
 // Grant-ack table of one bank: an entry {line, way, client} per grant not yet
-// acknowledged. Taken by the pipe (clean hits, S2) and by fill entries (the pipe
-// wins); freed only by E, which is always taken. A live entry locks its line. A fill
-// entry may take several (one per merged grant); each remembers its taker.
+// acknowledged. Taken by the pipe (clean hits, S2) and by fill entries, the two sides
+// in turn when both wait; freed only by E, which is always taken. A live entry locks
+// its line. A fill entry may take several (one per merged grant); each remembers its taker.
 
 module pyl2_gack
   import pyl2_pkg::*;
@@ -15,7 +15,7 @@ module pyl2_gack
     input  logic        pipe_take_i,
     input  gack_entry_t pipe_entry_i,
 
-    // fill entries: take free_id_o when the pipe does not
+    // fill entries (round-robin in the fill queue): take free_id_o when the pipe does not
     input  logic        fill_take_i,
     input  gack_entry_t fill_entry_i,
     input  fill_id_t    fill_id_i,
@@ -52,6 +52,11 @@ module pyl2_gack
   gack_entry_t [GACK_ENTRIES-1:0] entry_q;
   logic avail_q;
   gack_id_t free_id_q;
+  // set when the pipe took an entry while a fill entry waited: the next free entry is
+  // the fill side's, so fills wait at most one pipe take per fill grant
+  logic fill_turn_q;
+  logic fill_turn_d;
+  logic pipe_avail_q;  // avail_q && !fill_turn_q, registered: gack_avail is early in S2
 
   logic take;
   gack_entry_t take_entry;
@@ -64,6 +69,8 @@ module pyl2_gack
 
   assign fill_grant_o = fill_take_i && avail_q && !pipe_take_i;
   assign take = (pipe_take_i && avail_q) || fill_grant_o;
+  // a waiting fill entry keeps asking until granted, so a turn it holds is never idle
+  assign fill_turn_d = fill_grant_o ? 1'b0 : ((take && fill_take_i) || fill_turn_q);
   assign take_entry = pipe_take_i ? pipe_entry_i : fill_entry_i;
 
   always_comb begin
@@ -118,12 +125,16 @@ module pyl2_gack
       chained_q <= '0;
       avail_q <= 1'b0;
       free_id_q <= '0;
+      fill_turn_q <= 1'b0;
+      pipe_avail_q <= 1'b0;
     end else begin
       live_q <= live_d;
       chained_q <= chained_q & ~unchain;
       if (take) chained_q[free_id_q] <= fill_grant_o;
-      avail_q   <= any_free_next;
+      avail_q <= any_free_next;
       free_id_q <= pick_next;
+      fill_turn_q <= fill_turn_d;
+      pipe_avail_q <= any_free_next && !fill_turn_d;
     end
   end
 
@@ -133,7 +144,7 @@ module pyl2_gack
     if (take) taker_q[free_id_q] <= fill_id_i;
   end
 
-  assign avail_o = avail_q;
+  assign avail_o = pipe_avail_q;
   assign free_id_o = free_id_q;
   assign live_o = live_q;
   assign entry_o = entry_q;

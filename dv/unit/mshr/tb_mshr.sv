@@ -1664,6 +1664,224 @@ module tb_mshr;
     works.delete();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // grant-ack allocation (architecture, grant-ack table): with both waiting, the pipe and
+  // the fill side take free entries in turn, and fill entries are served round-robin. A
+  // waiting fill entry is watched by its grant's client and source.
+  // ---------------------------------------------------------------------------
+  bit watch_valid = 1'b0;
+  client_t watch_client;
+  source_t watch_source;
+  bit watch_seen;  // the watched grant's D slot is offered: it holds its grant-ack entry
+  int fill_slot_of[source_t];  // fill entry that offered each source's grant (client 1)
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int f = 0; f < FILLQ; f++) begin
+        if (fill_d.valid[f] && fill_d.hdr[f].client == 1) fill_slot_of[fill_d.hdr[f].source] = f;
+        if (watch_valid && fill_d.valid[f] && fill_d.hdr[f].client == watch_client &&
+            fill_d.hdr[f].source == watch_source)
+          watch_seen = 1'b1;
+      end
+    end
+  end
+
+  typedef struct {
+    client_t  client;
+    gack_id_t entry;
+  } held_t;
+  held_t held[$];  // live grant-ack entries whose E the test holds back
+
+  // a hit held at S2 (MSHR reserved, cam done) until the pipe grants it
+  task automatic hit_ready(input line_t line, input source_t source, output mshr_id_t id);
+    cam_result_t cr;
+    alloc(make_req(REQ_ACQUIRE_S, 0, source, line), id);
+    cam(line, 1'b0, id, cr);
+  endtask
+
+  task automatic hit_grant(input mshr_id_t id, input line_t line);
+    outcome_t o;
+    gack_id_t gack;
+    held_t h;
+    o = '0;
+    o.mshr = id;
+    o.kind = OUT_DONE;
+    o.line = line;
+    o.way = 1;
+    outcome(o, 1'b1, 0, gack);
+    h.client = 0;
+    h.entry  = gack;
+    held.push_back(h);
+  endtask
+
+  task automatic plain_miss(input line_t line, input source_t source, input way_t way);
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    alloc(make_req(REQ_ACQUIRE_S, 1, source, line), id);
+    cam(line, 1'b0, id, cr);
+    outcome(miss_out(id, line, way, MESI_E), 1'b0, '0, gack);
+  endtask
+
+  // fill grants' E are held too: moved from the client model's queue to held
+  task automatic hold_fill_es();
+    for (int n = e_queue.size() - 1; n >= 0; n--) begin
+      held_t h;
+      h.client = e_queue[n].client;
+      h.entry  = e_queue[n].entry;
+      held.push_back(h);
+      e_queue.delete(n);
+    end
+  endtask
+
+  task automatic free_one();
+    held_t h;
+    hold_fill_es();
+    h = held.pop_front();
+    send_e(h.client, h.entry);
+  endtask
+
+  task automatic fill_table_with_hits(input int set);
+    mshr_id_t id;
+    held.delete();
+    for (int g = 0; g < GACK_ENTRIES; g++) begin
+      line_t line;
+      line = line_in_set(set, 200 + g);
+      hit_ready(line, source_t'(g), id);
+      hit_grant(id, line);
+    end
+    check(!pipe.gack_avail, "grant-ack table full of hits");
+  endtask
+
+  task automatic release_all(input string what);
+    e_delay = 3;
+    hold_fill_es();
+    while (held.size() > 0) free_one();
+    for (int n = 0; n < 200; n++) begin
+      hold_fill_es();
+      while (held.size() > 0) free_one();
+      tick();
+    end
+    watch_valid = 1'b0;
+    grants.delete();
+    works.delete();
+    wait_idle(what, 2000);
+  endtask
+
+  // Clean hits at S2 take each entry as it frees while a miss's GrantData waits: the fill
+  // side's turn comes after one pipe take, so the fill gets the second freed entry
+  task automatic test_gack_hits_vs_fill();
+    localparam int unsigned ROUNDS = 2 * FILLQ + 2;
+    mshr_id_t pid;
+    line_t fill_line;
+    line_t hit_line;
+    int frees = 0;
+    int pipe_takes = 0;
+    int frees_at_grant = -1;
+    e_delay = 1000000;  // every E is sent by the test
+    grants.delete();
+    works.delete();
+    fill_table_with_hits(30);
+    fill_line = line_in_set(31, 300);
+    watch_client = 1;
+    watch_source = 9;
+    watch_seen = 1'b0;
+    watch_valid = 1'b1;
+    plain_miss(fill_line, 9, 1);
+    tick(MEM_LAT + BEATS + 10);  // the fill's beats are in: it asks for an entry
+    check(!watch_seen, "hits vs fill: the fill waits while the table is full");
+    hit_line = line_in_set(32, 400);
+    hit_ready(hit_line, 10, pid);
+    for (int r = 0; r < ROUNDS && !watch_seen; r++) begin
+      free_one();
+      frees++;
+      for (int n = 0; n < 6; n++) begin
+        if (watch_seen) break;
+        if (pipe.gack_avail) begin
+          hit_grant(pid, hit_line);
+          pipe_takes++;
+          hit_line = line_in_set(32, 401 + r);
+          hit_ready(hit_line, 10, pid);
+          break;
+        end
+        tick();
+      end
+      tick(2);
+      if (watch_seen && frees_at_grant < 0) frees_at_grant = frees;
+    end
+    check(pipe_takes >= 1, "hits vs fill: a hit took a freed entry while the fill waited");
+    check(watch_seen && frees_at_grant <= 2,
+          "hits vs fill: the fill's grant-ack entry within 2 freed entries");
+    $display("  hits vs fill: %0d entries freed, %0d pipe takes, fill served %0d", frees,
+             pipe_takes, watch_seen);
+    // the held hit op gets its entry once one frees
+    for (int n = 0; n < 400 && !pipe.gack_avail; n++) begin
+      if (held.size() > 0) free_one();
+      else begin
+        hold_fill_es();
+        tick();
+      end
+    end
+    check(pipe.gack_avail, "hits vs fill: an entry for the held hit");
+    if (pipe.gack_avail) hit_grant(pid, hit_line);
+    release_all("hits vs fill");
+  endtask
+
+  // A higher fill entry waits while the lowest one is refilled by a new miss before each
+  // entry frees: round-robin serves the higher entry at the second freed entry
+  task automatic test_gack_fill_order();
+    localparam int unsigned ROUNDS = 2 * FILLQ + 2;
+    int frees = 0;
+    int frees_at_grant = -1;
+    bit refill_lower = 1'b0;
+    int refills = 0;
+    e_delay = 1000000;
+    grants.delete();
+    works.delete();
+    fill_slot_of.delete();
+    fill_table_with_hits(40);
+    plain_miss(line_in_set(41, 500), 0, 1);  // A: the lowest entry
+    tick(4);
+    watch_client = 1;
+    watch_source = 1;
+    watch_seen   = 1'b0;
+    watch_valid  = 1'b1;
+    plain_miss(line_in_set(42, 501), 1, 1);  // B: the next entry, watched
+    tick(MEM_LAT + BEATS + 10);
+    check(!watch_seen, "fill order: B waits while the table is full");
+    for (int r = 0; r < ROUNDS && !watch_seen; r++) begin
+      int grants_before;
+      bit ok;
+      grants_before = grants.size();
+      free_one();
+      frees++;
+      // one fill entry takes it; if not B, that entry's line is written and a new miss
+      // lands in the entry it leaves before the next entry frees
+      wait_grants(grants_before + 1, 100, ok);
+      tick(2);
+      if (watch_seen) break;
+      tick(3 * BEATS + 10);  // D done, FILL written, the entry freed
+      plain_miss(line_in_set(43 + r % 4, 510 + r), source_t'(2 + r % 8), 1);
+      refills++;
+      tick(MEM_LAT + BEATS + 10);
+    end
+    if (watch_seen) frees_at_grant = frees;
+    check(watch_seen && frees_at_grant <= 2, "fill order: B's grant-ack entry within 2 freed entries");
+    $display("  fill order: %0d entries freed, %0d refills, B served %0d", frees, refills, watch_seen);
+    release_all("fill order");
+    // the refills went to an entry below B's, so lowest-first would have served them first
+    refill_lower = fill_slot_of.exists(1);
+    foreach (fill_slot_of[s]) begin
+      if (s >= 2 && fill_slot_of[s] > fill_slot_of[1]) refill_lower = 1'b0;
+    end
+    if (!refill_lower && refills > 0)
+      foreach (fill_slot_of[s]) $display("  source %0d: fill entry %0d", s, fill_slot_of[s]);
+    // A waited beside B in a lower entry, and each refill (the round-robin pointer may serve B
+    // before any is needed) went below B: lowest-first would serve them all before B
+    check(fill_slot_of.exists(0) && fill_slot_of.exists(1) && fill_slot_of[0] < fill_slot_of[1],
+          "fill order: A's entry below B's");
+    check(refills == 0 || refill_lower, "fill order: each refill took an entry below B's");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1726,6 +1944,12 @@ module tb_mshr;
     end_test();
     start_test("dma_wait_reuse");
     test_dma_wait_reuse();
+    end_test();
+    start_test("gack_hits_vs_fill");
+    test_gack_hits_vs_fill();
+    end_test();
+    start_test("gack_fill_order");
+    test_gack_fill_order();
     end_test();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -1,0 +1,78 @@
+// Bound checker for the grant-ack table's allocation: the pipe's view of a free entry, the fill
+// side's turn, and a bound on a fill entry's wait counted in cycles with a free entry.
+
+module pyl2_gack_sva
+  import pyl2_pkg::*;
+#(
+    parameter int unsigned FILL_ENTRIES = FILLQ
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic     [FILL_ENTRIES-1:0] fill_want,   // fill queue: entries asking for an entry
+    input fill_id_t                    fill_pick,   // the one offered to the table
+    input logic                        fill_take,
+    input logic                        fill_grant,
+    input logic                        avail,       // the table has a free entry this cycle
+    input logic                        pipe_avail,  // the pipe may take it
+    input logic                        fill_turn
+);
+  // A waiting fill entry keeps asking until granted; each cycle with a free entry takes one
+  // (the pipe or a fill entry). Round-robin puts at most FILL_ENTRIES-1 fill grants before
+  // it, and the turn bit at most one pipe take before each fill grant and its own: so at most
+  // 2*FILL_ENTRIES-1 cycles with a free entry pass it by, and it is granted in the next.
+  localparam int unsigned WAIT_BOUND = 2 * FILL_ENTRIES - 1;
+  localparam int unsigned COUNT_W = $clog2(WAIT_BOUND + 2);
+
+  logic [FILL_ENTRIES-1:0][COUNT_W-1:0] passed_q;  // free-entry cycles that passed it by
+  logic [FILL_ENTRIES-1:0] granted;
+
+  always_comb begin
+    for (int f = 0; f < FILL_ENTRIES; f++) granted[f] = fill_grant && (fill_pick == fill_id_t'(f));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int f = 0; f < FILL_ENTRIES; f++) begin
+        if (!fill_want[f] || granted[f]) passed_q[f] <= '0;
+        else if (avail && (passed_q[f] != '1)) passed_q[f] <= passed_q[f] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar f = 0; f < FILL_ENTRIES; f++) begin : g_wait
+    fill_gack_wait_in_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     fill_want[f] |-> (32'(passed_q[f]) <= WAIT_BOUND));
+  end
+
+  pipe_sees_free_entry_off_fill_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_avail == (avail && !fill_turn));
+
+  // the turn is only held while a fill entry asks, so it never leaves a free entry idle
+  fill_turn_only_while_fill_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_turn |-> fill_take);
+
+  fill_take_names_a_waiting_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_take |-> (32'(fill_pick) < FILL_ENTRIES) && fill_want[fill_pick]);
+
+  // with a free entry and a fill entry asking, someone takes it
+  free_entry_taken_while_fill_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   avail && fill_take && !fill_grant |=> fill_turn);
+
+endmodule
+
+bind pyl2_mshr pyl2_gack_sva u_gack_sva (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .fill_want(u_fillq.gack_want),
+    .fill_pick(u_fillq.gack_pick),
+    .fill_take(u_gack.fill_take_i),
+    .fill_grant(u_gack.fill_grant_o),
+    .avail(u_gack.avail_q),
+    .pipe_avail(u_gack.avail_o),
+    .fill_turn(u_gack.fill_turn_q)
+);
