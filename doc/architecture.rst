@@ -497,6 +497,18 @@ fill is written. A clean hit with no free entry continues in its MSHR
 (outcome RETRY, carrying its hit way, which the MSHR keeps from same-set
 victim choice while it waits) and replays when one frees.
 
+Allocation, one entry a cycle from the next-free register: fill entries ask
+through a round robin in the fill queue (the pointer passes each entry served),
+and the pipe and the fill side take turns when both wait. A pipe take while a
+fill entry asks gives the next free entry to the fill side: ``gack_avail``
+(a flop) is low to the pipe until a fill entry takes one, and the hit retries as
+above. A fill entry asks until served, so the turn never leaves an entry idle,
+and with no fill entry asking the pipe takes every free entry (hit bandwidth
+unchanged). A waiting fill entry sees at most FILLQ-1 fill grants and FILLQ pipe
+takes before its own: it is served within 2·FILLQ cycles that have a free entry
+(``fill_gack_wait_in_bound``, ``pyl2_gack_sva``). How soon entries free depends
+on the clients' E.
+
 Races the lock resolves:
 
 - Release(Data) meeting a locked line (request or victim): absorbed: data

@@ -684,10 +684,17 @@ RTL with the rule they check removed, and failed there.
        misses want one. ``pyl2_gack`` serves the pipe first and fill entries
        by index with no age, so the GrantData can wait without bound.
      - major
-     - None yet. Candidates: after a number of lost cycles the fill entry
-       wins and the hit retries; or one entry kept for fills.
-     - ``grant.sby`` task ``fill_ind`` assumes the fairness hold; no test
-       shows the starvation (known issue ``gack-fairness``)
+     - Fixed: fill entries ask through a round robin in the fill queue, and
+       a pipe take while a fill entry asks gives the next free entry to the
+       fill side (``gack_avail`` low to the pipe until a fill entry takes
+       one; the hit retries). A waiting fill entry is served within 2·FILLQ
+       cycles with a free entry; no fill asking, the pipe takes every entry.
+     - mshr unit: ``gack_hits_vs_fill`` (a hit at S2 each time an entry
+       frees) and ``gack_fill_order`` (the lower entry refilled by a new
+       miss before each free), min and default; both failed on the RTL
+       before the fix (18 entries freed, the fill never served). Checker
+       ``pyl2_gack_sva`` (``fill_gack_wait_in_bound``). ``grant.sby
+       fill_ind`` without the fairness hold (bound 664)
 
 Checked without a finding (by reading where no test is named):
 

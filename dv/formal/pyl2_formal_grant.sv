@@ -14,8 +14,8 @@ module pyl2_formal_grant
     parameter int unsigned ASK_WAIT = 2,  // a client's D return asks at least this often
     parameter int unsigned E_WAIT = 2,  // E after the grant's last beat
     parameter int unsigned DMA_WAIT = 2,  // DMA adapter takes an offered beat
-    // fairness: once a fill entry has waited this long for a grant-ack entry, no new memory
-    // read or forward starts and the pipe takes no grant-ack entry until it has one
+    // cover: a fill entry waits this long for a grant-ack entry (nothing is held for it: the
+    // grant-ack table's turns and the fill queue's round robin bound the wait)
     parameter int unsigned STARVE_WAIT = 3,
     parameter int unsigned REL_MAX = 2,  // Releases merged into one entry
     parameter int unsigned CAM_MAX = 2,  // cam hits on one entry
@@ -31,8 +31,8 @@ module pyl2_formal_grant
     // the invariants that make pool_done_in_bound inductive with every wait 1 (task pool_ind)
     parameter bit POOL_INVARIANTS = 1'b0,
     parameter bit ASSUME_POOL_INVARIANTS = 1'b0,  // the same, proved there, as assumptions
-    // the invariants that make fill_grants_in_bound inductive with every wait 1 and
-    // STARVE_WAIT 0 (task fill_ind; ages then need 10 bits)
+    // the invariants that make fill_grants_in_bound inductive with every wait 1 (task
+    // fill_ind; ages then need 10 bits)
     parameter bit FILL_INVARIANTS = 1'b0,
     parameter int unsigned AGE_W = 7
 ) (
@@ -374,7 +374,7 @@ module pyl2_formal_grant
   logic     [MSHRS-1:0]             joined_q;  // joined to a lead's fill, not yet loaded
   logic     [MSHRS-1:0]             joined_next;
 
-  logic fairness_hold;  // a fill entry has waited STARVE_WAIT cycles for a grant-ack entry
+  logic fill_waited;  // a fill entry has waited STARVE_WAIT cycles for a grant-ack entry
   logic rd_start;
   logic fwd_start;
   logic [MSHRS-1:0] can_start;
@@ -387,8 +387,8 @@ module pyl2_formal_grant
       can_start[m] = !busy_q[m] && !joined_next[m];  // joined now: it never reads
       rd_late[m] = rd_q[m] && (32'(rd_wait_q[m]) + 1 >= BEAT_WAIT);
     end
-    fwd_start = rst_ni && fwd_go && !fairness_hold && fwd_credit && can_start[fwd_mshr];
-    rd_start = rst_ni && rd_go && !fairness_hold && rd_credit && can_start[rd_mshr] &&
+    fwd_start = rst_ni && fwd_go && fwd_credit && can_start[fwd_mshr];
+    rd_start = rst_ni && rd_go && rd_credit && can_start[rd_mshr] &&
         !(fwd_start && (fwd_mshr == rd_mshr));
   end
   assign fwd_credit_take = fwd_start;
@@ -622,7 +622,7 @@ module pyl2_formal_grant
 
   assign pool_book = rst_ni && book_go && pool_avail;
   assign open_grant = is_grant(open_opcode);
-  assign pool_open = book_valid_q[1] && open_use && (!open_grant || (gack_avail && !fairness_hold));
+  assign pool_open = book_valid_q[1] && open_use && (!open_grant || gack_avail);
   assign pool_release = book_valid_q[1] && !pool_open;
   assign pool_open_id = book_id_q[1];
   assign pool_open_dataless = (open_opcode == D_GRANT) || (open_opcode == D_RELEASE_ACK);
@@ -772,14 +772,13 @@ module pyl2_formal_grant
   end
 
   // ---------------------------------------------------------------------------
-  // Fairness hold (an assumption on the pipe and memory, not a rule of the RTL): grant-ack
-  // entries go to the pipe before any fill entry and to fill entries lowest first
+  // A fill entry's wait for a grant-ack entry (cover, and an invariant of fill_ind)
   // ---------------------------------------------------------------------------
   cnt_t [FILLQ-1:0] gack_wait_q;
   always_comb begin
-    fairness_hold = 1'b0;
+    fill_waited = 1'b0;
     for (int f = 0; f < FILLQ; f++) begin
-      if (u_fillq.gack_want[f] && 32'(gack_wait_q[f]) >= STARVE_WAIT) fairness_hold = 1'b1;
+      if (u_fillq.gack_want[f] && 32'(gack_wait_q[f]) >= STARVE_WAIT) fill_waited = 1'b1;
     end
   end
   always_ff @(posedge clk_i) begin
@@ -960,8 +959,15 @@ module pyl2_formal_grant
       end
       gack_matches[g] = (holders == (u_gack.live_q[g] ? 1 : 0)) && client_ok;
     end
-    // the table's next free entry is free
+    // the table's next free entry is free; the pipe sees it off the fill side's turn, which
+    // is held only while a fill entry asks; the round robin's mask is ones above its last winner
     if (u_gack.avail_q && u_gack.live_q[u_gack.free_id_q]) gack_matches = '0;
+    if (u_gack.avail_o != (u_gack.avail_q && !u_gack.fill_turn_q)) gack_matches = '0;
+    if (u_gack.fill_turn_q && !fill_gack_take) gack_matches = '0;
+    // (the mask plus its lowest set bit carries out of the top: all ones above that bit)
+    if ((u_fillq.u_gack_arb.priority_mask + (u_fillq.u_gack_arb.priority_mask &
+         ~(u_fillq.u_gack_arb.priority_mask - 1'b1))) != '0)
+      gack_matches = '0;
     if (!u_gack.avail_q && u_gack.live_q != '1 && settled_q) gack_matches = '0;
 
     for (int s = 0; s < DPOOL; s++) begin
@@ -1160,16 +1166,18 @@ module pyl2_formal_grant
     end
   end
   // ---------------------------------------------------------------------------
-  // Fill bound, with every wait 1 and the fairness hold at once (STARVE_WAIT 0): while a fill
-  // entry waits for a grant-ack entry no new read starts and the pipe takes none, so each cycle
-  // either both grant-ack entries are held (their remaining lives shrink) or a lower entry takes
-  // one (a take it was owed); the entry's age plus its remaining budget never grows
+  // Fill bound, with every wait 1: while a fill entry waits for a grant-ack entry, each cycle
+  // either both grant-ack entries are held (their remaining lives shrink) or one is taken: by
+  // an entry ahead of it in the fill queue's round robin (each slot ahead once: the pointer
+  // passes it), or by the pipe, at most once before each fill grant (the table's turn). The
+  // entry's age plus its remaining budget never grows
   // ---------------------------------------------------------------------------
   localparam int unsigned LIFE_MAX = POOL_BOUND + 2;  // a grant-ack entry's life: slot, then E
   localparam int unsigned TAKE_COST = LIFE_MAX + 1;
   localparam int unsigned SEND_BUDGET = FILL_SEND_MAX + 2;
-  // takes that can come before an entry's: two for each lower entry, two for each read
-  localparam int unsigned TAKES_MAX = 2 * (FILLQ - 1) + 2 * MSHRS;
+  // takes that can come before an entry's: one for each other slot and a pipe take before
+  // each fill grant, its own too
+  localparam int unsigned TAKES_MAX = 2 * (FILLQ - 1) + 1;
   localparam int unsigned WAIT_MAX = TAKE_COST * TAKES_MAX + GACK_ENTRIES * LIFE_MAX;
   localparam int unsigned GAP = 40;  // above the lower entries' loads between grants
   localparam int unsigned GRANT_BUDGET = GAP + WAIT_MAX + SEND_BUDGET + 1;  // one more grant
@@ -1189,6 +1197,12 @@ module pyl2_formal_grant
     automatic int unsigned count = 0;
     for (int m = 0; m < MSHRS; m++) count = count + 32'(mask[m]);
     return count;
+  endfunction
+
+  // the fill queue's grant-ack round robin serves masked requests first, lowest first
+  function automatic logic rr_ahead(input int unsigned e, input int unsigned f);
+    automatic logic [FILLQ-1:0] mask = u_fillq.u_gack_arb.priority_mask;
+    return (mask[e] && !mask[f]) || ((mask[e] == mask[f]) && (e < f));
   endfunction
 
   int unsigned gack_left[GACK_ENTRIES];  // cycles left of a live grant-ack entry's life
@@ -1244,15 +1258,15 @@ module pyl2_formal_grant
         end else if (u_fillq.gack_held_q[f]) begin
           budget = FILL_SEND_MAX + 1 - 32'(fill_send_age_q[f]) + members * GRANT_BUDGET;
         end else begin
-          // waiting for a grant-ack entry: the lives of the held ones and the takes owed to
-          // lower entries and to reads that will make entries
+          // waiting for a grant-ack entry: the lives of the held ones and the takes that can
+          // come first: each slot ahead of it in the round robin, live or not, and a pipe
+          // take before each fill grant unless the fill side holds the turn
+          automatic int unsigned ahead = 0;
           automatic int unsigned owed_takes = 0;
-          for (int e = 0; e < f; e++) begin
-            if (fill_live[e] && u_fillq.grant_q[e] && !u_fillq.d_done_q[e])
-              owed_takes = owed_takes + ones(u_fillq.members_q[e]) +
-                  ((!u_fillq.gack_held_q[e] && !u_fillq.gdone_q[e]) ? 1 : 0);
+          for (int e = 0; e < FILLQ; e++) begin
+            if (e != f && rr_ahead(e, f)) ahead++;
           end
-          for (int m = 0; m < MSHRS; m++) owed_takes = owed_takes + ((rd_q[m] && rd_beats_q[m] == '0) ? 2 : 0);
+          owed_takes = 2 * ahead + (u_gack.fill_turn_q ? 0 : 1);
           budget = lives + TAKE_COST * owed_takes + SEND_BUDGET + members * GRANT_BUDGET;
           if (32'(want_age_q[f]) + lives + TAKE_COST * owed_takes > WAIT_MAX) fill_budget_ok = 1'b0;
         end
@@ -1287,7 +1301,7 @@ module pyl2_formal_grant
       if (CHECK_SAFETY) grant_names_its_entry : assert (grant_sink_bad == '0);
       if (CHECK_SAFETY) e_finds_its_entry : assert (!gack_err_valid);
       cover_joined_grant : cover (join_start != '0);
-      cover_fill_waits_for_gack : cover (fairness_hold);
+      cover_fill_waits_for_gack : cover (fill_waited);
       cover_fill_freed : cover (fill_freed && u_fillq.grant_q[fill_freed_id]);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
     end
