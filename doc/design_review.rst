@@ -691,8 +691,8 @@ RTL with the rule they check removed, and failed there.
        cycles with a free entry; no fill asking, the pipe takes every entry.
      - mshr unit: ``gack_hits_vs_fill`` (a hit at S2 each time an entry
        frees) and ``gack_fill_order`` (the lower entry refilled by a new
-       miss before each free), min and default; both failed on the RTL
-       before the fix (18 entries freed, the fill never served). Checker
+       miss before each free), min, default and odd; both failed on the RTL
+       before the fix (min: 18 entries freed, the fill never served). Checker
        ``pyl2_gack_sva`` (``fill_gack_wait_in_bound``). ``grant.sby
        fill_ind`` without the fairness hold (bound 664)
 
