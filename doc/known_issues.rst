@@ -31,13 +31,16 @@ Missed targets and unfinished checks
   S2 outcomes. The grant proof (``grant.sby``: ``pool_ind`` in ``make
   formal``, ``fill_ind`` in ``make formal-deep``) delivers a pool slot's
   message within 20 cycles of its open and every grant of a fill entry within
-  802 cycles of the entry's first beat; it assumes memory, the pipe's beats,
-  FILL passes and clients answering at once, the fairness hold of
-  ``gack-fairness``, and at most 2 Releases and 2 cam hits per entry.
-  Together: 1,067 cycles from acceptance. Not discharged between the two
-  proofs: the lock proof's wakeup (4) and fill-written (4) bounds (a fill
-  entry's free, ``fill_freed_in_bound``, is unproved: pdr undecided; ``lock.sby
-  progress_fill`` with 126 stopped undecided), and the grant proof's
+  664 cycles of the entry's first beat; it assumes memory, the pipe's beats,
+  FILL passes and clients answering at once, and at most 2 Releases and 2 cam
+  hits per entry. Together: 929 cycles from acceptance. Not discharged
+  between the two proofs: the lock proof's wakeup (4) and fill-written (4)
+  bounds (a fill entry's free, ``fill_freed_in_bound``, is unproved: an entry
+  frees only after its last grant, so the figure to prove is above the grant
+  bound, not 126; pdr undecided; k-induction fails its induction at depth 3,
+  and with a tail invariant (827, on the harness before the grant-ack turns)
+  at depth 26; that form needs a depth above 30; ``lock.sby progress_fill``
+  with 126 stopped undecided), and the grant proof's
   hand-off (1, against 25) and FILL-load bounds. Unconditionally, the
   ``progress`` task of the bank harness (one line, no atomics, MSHRS 2,
   memory and clients answering at once, bound 22 cycles) passes BMC to depth
@@ -64,13 +67,6 @@ Missed targets and unfinished checks
   (depths 21, 18 and 28, no eviction reached) and in simulation
   (``directory_includes_holders`` in every test), not unboundedly. The data
   arrays are a stand-in with zero data.
-- ``gack-fairness``: ``pyl2_gack`` gives a free grant-ack entry to the pipe
-  before any fill entry, and among fill entries to the lowest, with no age. A
-  miss's GrantData can wait behind clean hits whose takes meet each freed
-  entry, or behind lower fill entries refilled by new misses (a possible
-  unbounded wait, found by reading for the grant proof; ``grant.sby
-  fill_ind`` assumes a fairness hold instead). No bank trace that starves a
-  fill was built, and no test shows it.
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines, 2
   data values, with secondary-miss merging and the prefetcher; AMO and DMA
   off) runs as ``make protocol-full`` (2 threads, address space capped at

@@ -206,6 +206,14 @@ poisoned.
      - failed on the RTL before the fix (gap 2, second victim not found;
        ``reserved_entry_not_superseded`` fires first with the checker bound);
        passes on min, odd and default
+   * - MSHR bench, grant-ack table: clean hits take each freed entry while a
+       fill entry waits; and a fill entry waits while lower entries are
+       refilled by new misses; each counted in freed entries
+       (``fill_gack_wait_in_bound``: at most 2 x FILLQ - 1 cycles with a free
+       entry pass a waiting fill entry)
+     - ``gack_hits_vs_fill``, ``gack_fill_order`` (dv/unit/mshr)
+     - failed on the RTL before the fix (18 entries freed, the fill never
+       served); pass on min, odd and default
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with
