@@ -288,15 +288,15 @@ Missed targets and unfinished checks
   outcome, ``gack_take`` and ``fill_wr_*``; fill and DMA write data into
   ``data_req_wdata_o`` through a 3:1 select. Whether the pipe's unit layout
   now closes is in ``pnr``.
-- ``gatesim``: ``make pnr-gatesim`` passed on 604ff53 (pnr build, 367,253
-  cells; no unknown control output in the 2,000 cycles after reset from X,
-  one AcquireS miss with its four GrantData beats checked), but it covers
-  reset and that one miss only: no probe, writeback, DMA transfer, APB
-  access or error, no SDF timing, and no run of the default build's netlist
-  (Synthesis and layout, Gate-level simulation). Its run on this RTL was
-  still in the pnr build's synthesis when this was written (the fill queue,
-  memory read side, pipe, MSHR file, DMA write side and set/way park changed
-  since 604ff53).
+- ``gatesim``: ``make pnr-gatesim`` passed on c2321a4 (pnr build, 379,776
+  cells with 55 macros; 74 minutes wall with its synthesis beside other runs;
+  no unknown control output in the 2,000 cycles after reset from X, one
+  AcquireS miss with its four GrantData beats checked), but it covers reset
+  and that one miss only: no probe, writeback, DMA transfer, APB access or
+  error, no SDF timing, and no run of the default build's netlist (Synthesis
+  and layout, Gate-level simulation). The grant-ack table's turns and the fill
+  queue's round robin (``pyl2_gack``, ``pyl2_fillq``) came after that run and
+  have not been simulated at gate level.
 - ``release``: release 1.0 is not claimed. ``make synth``, last finished on
   1c06dd7, misses setup by 177.3 ps (``synth``; its run on 10216b9 not
   finished); ``make pnr`` passes for cmo, pf, csr, tagdir, evict and

@@ -159,7 +159,7 @@ prefetch admission change, so traces differ); nothing has been measured on
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 6ce61ce (this tree but for docs and one known-issue entry), clean clone, empty HOME, beside `make synth`, the gate-level run's synthesis, a layout and other test builds (load 15 to 27): 98.7 minutes wall and 397.9 CPU minutes: lint 5.1, elab 18.7, units 51.9, protocol 3.3, formal 20.1, mutants 25.9, test and coverage 272.9 (851 top-level runs passed, 1 failed: `cmo_flush_addr_traffic@min`, listed after this run; 7 known); 11.4 GiB peak of one process; e2ab5c4 (the tests before the size builds and this round's tests): 67.2 minutes and 341.4 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | not met (known issues `synth`, `timing-miss-path`), second run: worst setup slack WC -177.3 ps (was -382.2 before the fill queue's last-beat flop), BC +1022.9 ps; register to register WC +604.3 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps; the worst paths still run from `mem_rid_i` through the memory unit (650 ps), the fill queue (826 ps) and the MSHR file (801 ps) into the next-allocation registers, in each bank; 1,877,509 cells with 440 macros, 1,143,442 um^2; on 1c06dd7 (the set/way park change and the MSHR file's next-allocation split, 10216b9, came after), a clean clone beside `.ci/run`, 2 hours 20 minutes, 11.0 GB peak in timing; cells and area per unit in "Synthesis and layout", section Results (syn/) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); mem passed on the RTL before its R beat count, not rerun; pipe passed global route on 1c06dd7, before the set/way park change of `pyl2_pipe_decide` (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
-| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on 604ff53, not rerun (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 367,253 cells, 55 macros; 49.5 minutes wall with its synthesis; reset and one miss only) |
+| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on c2321a4 (known issue `gatesim`: the grant-ack turns and the fill queue's round robin came after): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 379,776 cells, 55 macros; 74 minutes wall with its synthesis beside other runs; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
@@ -174,7 +174,7 @@ and layout" (syn/) says why unit by unit):
 | csr | 604ff53 | 8,585 | 1,256 | +618.4 / +937.3 | +60.6 / +4.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
 | mem | ec168d9 | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passed on the RTL before its R beat count per ID; not rerun (`make pnr-check PNR_UNIT=mem`) |
 | tagdir | ec168d9 | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (macro pairs, core sized to them) (`make pnr-check PNR_UNIT=tagdir`) |
-| evict | ec168d9 | 7,718 with 3 macros | 1,260 | +605.3 / +917.3 | +78.9 / +4.4 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
+| evict | c2321a4 | 7,826 with 3 macros | 1,269 | +608.2 / +923.4 | +79.5 / +4.2 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
 | dma_issue | 655aa76 | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
 | data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
 | pipe | 89e664a | 26,877 | 3,996 |  |  |  |  | not finished: on 89e664a's pipe RTL (that of this README), CTS left -1.8 ps at `tagdir_rd_set_o[7]`, global route -0.3 ps at WC after repair (`tagdir_rd_set_o[3]`, 8 ports) with 4,182 hold buffers from CTS; detailed routing was running when this README was written; on 1c06dd7 global route passed (est. +0.1 ps) (`make pnr-check PNR_UNIT=pipe`) |
