@@ -22,6 +22,9 @@ TB_FILES = ["tb_pkg.sv", "tb_test_pkg.sv", "tb_l1.sv", "tb_axi_mem.sv", "tb_dma.
 KEYS = ["CLIENTS", "BANKS", "WAYS", "KIB", "MSHRS", "DATA_BITS", "ADDR_BITS", "SOURCE_BITS"]
 TEST_CPU_LIMIT = 900  # seconds of CPU time per test run (prlimit), the same on an idle or a loaded machine
 TEST_TIMEOUT = 10 * TEST_CPU_LIMIT  # seconds of wall time, for a run that hangs without using CPU
+# Verilator unrolls loops of up to this many iterations; rolled, the default build's C++ is a third
+# (171 to 56 MB) and its runs are faster, with the same verdicts and coverage (known issues, ci-time)
+UNROLL_COUNT = 4
 
 
 def run_timed(cmd, log_path, cwd, timeout=None, cpu_limit=None):
@@ -141,12 +144,13 @@ def applies(test, build_name, cfg, sizes):
     return build_name in test["builds"]
 
 
-def verilate(build_root, folder, cfg, jobs, coverage=False, opt="-Og", toggle=False):
+def verilate(build_root, folder, cfg, jobs, coverage=False, opt="-Og", toggle=False, unroll=UNROLL_COUNT):
     out = os.path.join(build_root, folder, "tb")
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-j", str(min(jobs, 4)),
            "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb_top", "-Mdir", os.path.join(out, "obj"),
            "-o", "tb_top", "-MAKEFLAGS", f"OPT_FAST={opt}", "-Wno-lint", "-Wno-style",
+           "--unroll-count", str(unroll),
            "-F", os.path.join(ROOT, "rtl", "pyl2.f"), "-F", os.path.join(ROOT, "rtl", "pyl2_sva.f"),
            "+incdir+" + TB, "+incdir+" + CASES]
     cmd += [f"+define+PYL2_{k}={cfg[k]}" for k in KEYS]
@@ -234,6 +238,7 @@ def main():
     # -Og: the model's hot files compile in about 0.6 of -O1's CPU time, min's runs as fast and their
     # coverage data the same (Coverage and mutants, CI time)
     ap.add_argument("--opt", default="-Og", help="C++ optimisation of the testbench build (mutant runs use -O0)")
+    ap.add_argument("--unroll-count", type=int, default=UNROLL_COUNT, help="Verilator's --unroll-count")
     ap.add_argument("--list", action="store_true", help="print each build's name and test runs, build nothing")
     args = ap.parse_args()
     args.build_root = os.path.abspath(args.build_root)
@@ -296,7 +301,8 @@ def main():
         toggles = args.toggle_builds.split(",")
         # the size builds run a short subset, so their C++ goes at -O0 (compiling is most of their CPU)
         futs = {build_pool.submit(verilate, args.build_root, folder, cfg, jobs, args.coverage,
-                                  "-O0" if name in sizes else args.opt, name in toggles): (name, cfg, folder)
+                                  "-O0" if name in sizes else args.opt, name in toggles, args.unroll_count):
+                (name, cfg, folder)
                 for name, cfg, folder in order}
         for fut in cf.as_completed(futs):
             name, cfg, folder = futs[fut]
