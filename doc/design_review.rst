@@ -379,11 +379,10 @@ fault in a copy: without the waiter check of a join
 still held at DONE), and so does ``cmo_flush_granted_fill_pending``;
 ``review_cmo_walk_gack_held`` still passes there, as its by-address pass parks
 on the grant-ack entry's line lock. Not done: the planted faults on
-default, the unit benches, and timing: the S2 merge check (known issues,
-``timing-miss-path``) and the walk's take path (S0's ``cmo_take_o``,
+default and the unit benches. Timing: the S2 merge check and the walk's take path (S0's ``cmo_take_o``,
 ``pyl2_pipe_s0_arb.sv`` line 394, sets the engine's offer register, row-queue
-pop and next request in the same cycle, ``pyl2_cmo.sv`` lines 139 to 143) are
-not timed.
+pop and next request in the same cycle, ``pyl2_cmo.sv`` lines 139 to 143) have
+at least +149.5 ps at WC in ``make synth`` on c2321a4 (netlist timing).
 
 .. list-table::
    :header-rows: 1
@@ -536,10 +535,9 @@ RTL with the rule they check removed, and failed there.
        from S0, so beat 0 at S1 and beat k at S1 + k) into a register in
        ``pyl2_bank_dma``; the MSHR side reads one beat ahead into its W
        FIFO likewise.
-     - no run: a timing path; it needs the bank and the I/O adapter
-       synthesized and timed together, and ``make synth`` has no netlist of
-       this RTL (known issues ``timing-dma-lookup``, ``dma-buffers``,
-       ``synth``)
+     - ``make synth`` on c2321a4: the bank and the I/O adapter timed
+       together, every path at least +149.5 ps at WC (netlist timing, no
+       wires; known issues ``timing-dma-lookup``, ``synth``)
    * - P2
      - The architecture page (section 7, DMA line operations, booking) says
        a stream of DMA hits delays fill-entry read beats, write-miss W
@@ -746,5 +744,5 @@ Checked without a finding (by reading where no test is named):
   once and wakes the line's oldest waiter without a holder freeing; the
   waiter finds the lock and parks again in its place.
 
-The merge check at S2 from the memory R lane, which an adopt depends on, is
-already in the known issue ``timing-miss-path``.
+The merge check at S2 from the memory R lane, which an adopt depends on, has at
+least +149.5 ps at WC in ``make synth`` on c2321a4 (netlist timing).

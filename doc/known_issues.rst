@@ -194,40 +194,18 @@ Missed targets and unfinished checks
   97.7 %. Unit benches are not merged. Control-state toggles of the min build only;
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
-  modules) runs end to end and misses setup at WC, two runs: on the RTL
-  before the last-beat flop (604ff53) -382.2 ps; on 1c06dd7 (the last-beat
-  flop, the pipe's port-path cuts, the memory R count, the owner looked up
-  before the R slice) -177.3 ps, the best figure. That run: worst setup slack
-  WC -177.3 ps, BC +1022.9 ps; register to register WC +604.3 ps (was
-  +404.4); the worst paths again run from ``mem_rid_i`` (930 ps input delay)
-  to the MSHR file's ``can_alloc_pf_o`` in each bank: ``pyl2_mem`` 650 ps,
-  ``pyl2_fillq`` 826 ps (17 levels, was 1,127 ps and 22), ``pyl2_mshr`` with
-  the MSHR file 801 ps (``timing-miss-path``). Netlist timing has pin loads
-  only, no wires and an ideal clock, so a layout adds to it. Worst hold slack
-  BC -35.6 ps is the netlist before any clock tree or hold repair (flop to a
-  fakeregfile's write data against its 50 ps hold time), as in every earlier
-  netlist run; the unit layouts repair hold. The set/way park change came
-  after this run (8 lines of ``pyl2_pipe_decide`` and 23 of
-  ``pyl2_mshr_file``; by reading, neither is in the R hand-off's cone; not
-  timed), and so did 10216b9, the split of the MSHR file's next-allocation
-  logic that ``timing-miss-path`` names next (not timed yet).
-- ``timing-miss-path``: the memory R hand-off into the next-allocation
-  registers missed 3.1 ns by 177.3 ps in ``make synth`` on 1c06dd7, after the
-  fill queue's last beat came from a flop per MSHR (no cycle moved; 382.2 ps
-  before). Left on that path then: the memory unit's R slice pass-through,
-  owner and ID-state lookup and beat-count select (650 ps), the fill queue's
-  tag decode, per-MSHR flop select and lane OR into ``last_beat_o`` (826 ps),
-  the MSHR file's hand-off, free vector, priority encoders, popcount and
-  threshold compare into ``can_alloc_pf_o`` (801 ps). 10216b9 splits the MSHR
-  file's next-allocation logic: MSHRs free from registered state take the
-  encoders, popcount and threshold compare; MSHRs handed off by this cycle's
-  last R beat take their own encoder and are offered only when no other is
-  free; prefetch admission counts them a cycle later (no cycle moved for
-  demand allocation; ``bench_miss_bw`` 85.62 % and the unit, min and
-  default runs unchanged in verdict; estimated 350 to 400 ps). Its ``make
-  synth`` (the third run) was still in synthesis when this was written, so
-  the figure on it is not known. Fixes that keep the R slice's pass-through
-  cost a cycle of MSHR hold against the 85 % miss-bandwidth target.
+  modules) meets setup on c2321a4: worst setup slack WC +149.5 ps, BC
+  +1183.0 ps (syn/, Results). The worst paths are still the memory R hand-off,
+  ``mem_rid_i`` to the MSHR file's ``alloc_id_o`` and ``state_q`` (45 to 47
+  levels); three runs: -382.2 ps on 604ff53, -177.3 ps on 1c06dd7 after the
+  fill queue's last-beat flop, +149.5 ps after the split of the MSHR file's
+  next-allocation logic. Netlist timing has pin loads only, no wires and an
+  ideal clock, so a layout adds to it. Worst hold slack BC -35.6 ps is the
+  netlist before any clock tree or hold repair (flop to a fakeregfile's write
+  data against its 50 ps hold time), as in every netlist run; the unit
+  layouts repair hold. The grant-ack table's turns and the fill queue's round
+  robin (``pyl2_gack``, ``pyl2_fillq``) came after this run and are not timed
+  in the full design.
 - ``pnr``: the pnr build (367,253 cells on 604ff53; not synthesized
   since) is laid out unit by unit, and
   mshr (123,759 cells) and fabric with the I/O adapter (143,125) in parts
@@ -520,11 +498,11 @@ Implementation and test weaknesses
 - ``timing-dma-lookup``: a DMA write hit's bytes go from the pipe's request
   through the I/O adapter's 16-to-1 line-buffer mux and back into the data
   arrays' request registers in one cycle, and a write miss's W beats make the
-  same round trip (design review P1). Not timed on its own: ``make synth``
-  reports only its ten worst endpoints, all on the memory R hand-off
-  (``timing-miss-path``), and no unit layout holds both sides; a fix would
-  read the bytes a cycle ahead (the tag is known at S0) into a register in
-  ``pyl2_bank_dma``.
+  same round trip (design review P1). ``make synth`` on c2321a4 times it with
+  the rest of the design (every path at least +149.5 ps at WC, netlist
+  timing, ``synth``), but no unit layout holds both sides, so it has no
+  timing with wires; a fix would read the bytes a cycle ahead (the tag is
+  known at S0) into a register in ``pyl2_bank_dma``.
 - ``pf-victims``: a prefetch may choose as victim a line that an L1 holds
   Modified (it is back-invalidated and written back) and inserts the
   prefetched line as most recently used (design review P4; legal,
