@@ -275,19 +275,15 @@ Missed targets and unfinished checks
   and layout, Gate-level simulation). The grant-ack table's turns and the fill
   queue's round robin (``pyl2_gack``, ``pyl2_fillq``) came after that run and
   have not been simulated at gate level.
-- ``release``: release 1.0 is not claimed. ``make synth``, last finished on
-  1c06dd7, misses setup by 177.3 ps (``synth``; its run on 10216b9 not
-  finished); ``make pnr`` passes for cmo, pf, csr, tagdir, evict and
-  dma_issue, the pipe reached global route on this RTL at -0.3 ps, mem
-  passed on the RTL before, and data and the other parts of mshr and fabric
-  are not routed (``pnr``); completion of every acquire is proved only under
+- ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
+  c2321a4, before the grant-ack turns and the fill queue's round robin
+  (``synth``); ``make pnr`` passes for cmo, pf, csr, tagdir, evict and
+  dma_issue, mem passed on the RTL before its R beat count, the pipe reached
+  global route on an earlier RTL, and data and the other parts of mshr and
+  fabric are not routed (``pnr``); the gate-level test passed on c2321a4
+  (``gatesim``); completion of every acquire is proved only under
   assumptions (``formal-progress``) and the protocol model's full
-  configuration has not run to completion (``protocol-model``); the
-  gate-level test passed on 604ff53 and its run on this RTL did not finish
-  (``gatesim``); ``rand_evict`` fails on sets32k (a read sent to memory while
-  the line's writeback is outstanding: a corruption-class defect, failing
-  tests), and ``gack-fairness`` is a possible unbounded wait found by
-  reading.
+  configuration has not run to completion (``protocol-model``).
 
 Implementation and test weaknesses
 ----------------------------------

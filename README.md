@@ -82,23 +82,17 @@ protocol model, `make formal`, `make mutants`, and `make coverage
 UNIT_FOLDERS=none` in place of `make test` (the same top-level tests, verdicts
 and known-failure matching, on builds that also count coverage); coverage
 starts once elab is done, the rest side by side; it prints each stage's wall
-and CPU time. Release 1.0 is not claimed. `make synth`, last run on 1c06dd7,
-misses setup at the slow corner by 177.3 ps on the memory R hand-off (known
-issues `synth`, `timing-miss-path`); the split of the MSHR file's
-next-allocation logic in 10216b9, the next fix `timing-miss-path` names, has
-not been timed. `make pnr`
-passes for cmo, pf, csr, tagdir, evict and the fabric part dma_issue on
-this RTL; the pipe passed global route on 1c06dd7, mem passed on ec168d9,
-and data and the other parts of mshr and fabric are not routed (`pnr`).
-Completion of every acquire is proved only under assumptions that the two
-proofs do not discharge for each other (`formal-progress`), and the
-protocol model's full configuration has not run to the end
-(`protocol-model`). `rand_evict` fails on the sets32k build: a read of a
-line sent to memory while the line's writeback is outstanding (known issues,
-failing tests); a grant-ack entry order that can starve a fill is found by
-reading (`gack-fairness`). The
-gate-level test (`make pnr-gatesim`) passed on 604ff53 and was not rerun
-(`gatesim`). The known-issues list (doc/) is the list.
+and CPU time. Release 1.0 is not claimed (known issue `release`). `make
+synth` meets setup on c2321a4 (WC +149.5 ps; `synth`); the grant-ack turns
+and the fill queue's round robin came after it. `make pnr` passes for cmo,
+pf, csr, tagdir, evict and the fabric part dma_issue on this RTL; mem passed
+on ec168d9, the pipe reached global route on 1c06dd7, and data and the other
+parts of mshr and fabric are not routed (`pnr`). The gate-level test (`make
+pnr-gatesim`) passed on c2321a4 (`gatesim`). Completion of every acquire is
+proved only under assumptions that the two proofs do not discharge for each
+other (`formal-progress`), and the protocol model's full configuration has
+not run to the end (`protocol-model`). The known-issues list (doc/) is the
+list.
 
 ## Configurations
 
