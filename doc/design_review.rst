@@ -746,3 +746,92 @@ Checked without a finding (by reading where no test is named):
 
 The merge check at S2 from the memory R lane, which an adopt depends on, has at
 least +149.5 ps at WC in ``make synth`` on c2321a4 (netlist timing).
+
+D lanes, miss path and walks by row, as built
+---------------------------------------------
+
+A review of the RTL of e097ddd, read in full against the interface
+specification (3.4, 3.7, 5, 6 and 8) and the architecture page (3, 6 to 8):
+the D lanes (``pyl2_d_lanes``, ``pyl2_d_order``, ``pyl2_d_return``, the pipe's
+D pool ``pyl2_pipe_dpool`` and the fill queue's D slots); the miss path
+(``pyl2_mshr_file``, ``pyl2_mshr_work``, ``pyl2_mshr_wake``, ``pyl2_mem``,
+``pyl2_mem_rd``, ``pyl2_id_pool``, ``pyl2_mem_slice``, ``pyl2_fillq``,
+``pyl2_gack``, ``pyl2_evict``, ``pyl2_rr_arb``, ``pyl2_fifo``, and the acquire,
+prefetch and maintenance cases of ``pyl2_pipe_decide`` with the S0 needs of
+``pyl2_pipe_s0_arb``), including the grant-ack turns, the fill queue's round
+robin and the writeback buffer's superseded mark; and the maintenance engine
+``pyl2_cmo``. Cases worked cycle by cycle: ops meeting on one slot, entry or
+MSHR in one cycle (done and reuse, free and allocation, hand-off at the last
+beat, reservation and supersede, E and take); full D pool, fill queue, ID
+pool, grant-ack table and row queue; back-pressure at D, AR, R, the forward
+lane and the work port; early and late RLAST, stray R, RRESP and BRESP errors,
+tag parity errors and reset in mid-walk; the count, credit and pointer widths
+at their wrap; CLIENTS 1 and 16, BANKS 1 and 8, MSHRS 4 and 32 (walk limit 2
+and 16), DATA_BITS 128 and 256. One finding; line numbers are of e097ddd.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - A clean hit that finds no grant-ack entry retries (OUT_RETRY,
+       ``pyl2_pipe_decide.sv`` 405-410) and loses every entry freed while a
+       fill entry asks. E frees an entry in cycle t; ``avail_q`` is set at
+       t+1 and the waiting fill entry takes it then (``pyl2_gack.sv`` 117:
+       no pipe take at t+1). The retry waiter is woken from the registered
+       free (``pyl2_mshr_wake.sv`` 38, 76) at t+1, is M_READY at t+2
+       (``pyl2_mshr_file.sv`` 472-474) and reaches S2 at t+5 at the
+       earliest, with the table full again: it retries. A pipe take makes the
+       next entry the fill side's (``fill_turn_q``), but nothing gives one to
+       a retry waiter. Min: the table full of hits whose E is held, two
+       fills waiting, client 0's hit retries; each round one E and one new
+       miss of another client: 18 of 18 freed entries went to fills, the hit
+       retried at each (max: 74 of 74). With no new misses it is served
+       once the two waiting fills are. Its wait has no bound while other
+       clients' misses keep a fill entry waiting (interface specification
+       3.4, H3; the architecture gives a bound for the fill side only).
+     - major
+     - Open. Proposed: a retry waiter gets a turn as a fill entry does, e.g.
+       an E that frees an entry while an MSHR is in M_RETRY reserves it for
+       the pipe until the woken replay's S2 (bounded by the replay latency),
+       or the woken MSHR takes the entry at its wake and carries the index
+       in its replay, as a fill entry does.
+     - a probe only: one test added to a copy of the MSHR unit bench
+       (``dv/unit/mshr/tb_mshr.sv``), min and max, seed 1; not in the suite
+
+Checked without a finding (by reading):
+
+- D lanes: one beat per client and cycle over all banks; a slot's beats in
+  order and whole before the client's next message; done with the last beat
+  and a slot's next message counted young in the age matrix (pool: free at
+  done+1; fill slot: low from done+1 until the next merged grant has its
+  entry); an ask that is not served repeats and no lane is taken; the D
+  return's two entries never overflow (room counts the beat in flight); the
+  rotations with one client or one bank; slot and beat widths at FILLQ 36
+  and BEATS 4.
+- Miss path: one read request register and a round robin over queued reads,
+  each with a fill credit taken with it; credits, live entries and reads in
+  flight within FILLQ, so every R beat and forward beat is taken and the
+  last-beat pulse needs no accept; the late hand-off offered to S0 the cycle
+  after the MSHR frees; the merge window shut by a beat on any lane in the
+  S2 cycle; the AR and R slices (AXI valid held, RREADY from flops); ID pool
+  offer and free in one cycle; early RLAST padded while RREADY is low and
+  the ID freed once; the writeback buffer's dependency capture one cycle
+  after reservation, ahead of any VICTIM done (three or more cycles later),
+  and a reservation that clears an old superseded mark; the grant-ack
+  turn never idle (a fill entry asks until it is served).
+- Walks by row: row credits bound the queue (push needs no ready); a row
+  answer leaves the in-flight count as it enters the queue, so no cycle is
+  idle between them; the popped row's set is read for its last way before it
+  changes; the walk ends after set SETS-1; up to three ends a cycle; DONE's
+  snapshot taken two cycles after the last end, when a CMO writeback's entry
+  is live from its reservation; a parity or BRESP error registered before
+  DONE is reported; BANK masked for one bank.
+
+Not done: no top-level test and no planted fault for these units; the probe
+above is not in the suite.

@@ -486,15 +486,24 @@ Implementation and test weaknesses
   narrows the victim choice of a same-set op in S1 in that cycle (it takes
   another way, or parks on the set and replays). Found by reading; no test
   shows it.
-- ``review``: the prefetcher (with its tag-row bit and S0 rules), the DMA
-  line operations, the maintenance engine and secondary-miss merging have
-  been reviewed as built, by reading the RTL against the specification
-  (design review, the last two sections: P1 to P8, M1 to M6; M7 was found
-  later by a test). M1 (a flush by address of a line in flight reporting
-  another way's tag parity error) and M7 are fixed; P2, M2, M4 and P6 were
-  fixed in the documents; the others are listed here. The D lanes, the miss
-  path and the walks by row were reviewed as
-  planned, not as built.
+- ``review``: reviewed as built, by reading the RTL against the
+  specification (design review, the last three sections): the prefetcher
+  (with its tag-row bit and S0 rules), the DMA line operations, the
+  maintenance engine and secondary-miss merging (P1 to P8, M1 to M6; M7 was
+  found later by a test), and, read in full on e097ddd, the D lanes
+  (``pyl2_d_lanes``, ``pyl2_d_order``, ``pyl2_d_return``, the D pool and the
+  fill queue's D slots), the miss path from the S2 outcome to the MSHR's free
+  (``pyl2_mshr_file``, ``pyl2_mshr_work``, ``pyl2_mshr_wake``, ``pyl2_mem``,
+  ``pyl2_mem_rd``, ``pyl2_id_pool``, ``pyl2_fillq``, ``pyl2_gack``,
+  ``pyl2_evict``) and the walks by row (``pyl2_cmo``): L1. M1 and M7 are
+  fixed; P2, M2, M4 and P6 were fixed in the documents; the others are listed
+  here. L1 is open: a clean hit that found no grant-ack entry loses every
+  entry freed while a fill entry asks (the fill takes it the cycle after the
+  E, the hit's replay reaches S2 four or more cycles later), so its wait has
+  no bound while other clients' misses keep a fill entry waiting; shown by a
+  probe in a copy of the MSHR unit bench (min and max), no test in the suite.
+  Not read as built: the rest of the pipe, the arrays, the fabric's A, B, C
+  and E paths and ``pyl2_mem_wr``.
 - ``timing-dma-lookup``: a DMA write hit's bytes go from the pipe's request
   through the I/O adapter's 16-to-1 line-buffer mux and back into the data
   arrays' request registers in one cycle, and a write miss's W beats make the
