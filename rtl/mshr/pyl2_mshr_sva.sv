@@ -39,9 +39,13 @@ module pyl2_mshr_sva
     input err_rpt_t                       e_err,          // the E error report, a cycle after the E
 
     // waiter wakeup
-    input logic [MSHRS-1:0]            wake,
-    input logic [MSHRS-1:0]            park_line,
-    input logic [MSHRS-1:0][MSHRS-1:0] mshr_older, // [i][j]: i allocated before j
+    input logic     [MSHRS-1:0]            wake,
+    input logic     [MSHRS-1:0]            park_line,
+    input logic     [MSHRS-1:0][MSHRS-1:0] mshr_older,      // [i][j]: i allocated before j
+    input logic     [MSHRS-1:0]            set_hit,         // a holder of the MSHR's set freed
+    input logic                            alloc_s1_valid,  // an allocation in its S1 cycle
+    input mshr_id_t                        alloc_s1_id,
+    input line_t                           alloc_s1_line,   // its request, written at S1's end
 
     // fill-queue D slots
     input logic   [FILLQ-1:0] fill_d_valid,
@@ -193,6 +197,23 @@ module pyl2_mshr_sva
 
   line_waiters_in_arrival_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wake_overtakes);
+
+  // A free flagged for an allocation in its S1 cycle, from the incoming request's line (the
+  // wake unit's line bypass); the second where the entry's old line is of another set
+  logic alloc_s1_flagged;
+  logic alloc_s1_set_moved;
+  set_t alloc_s1_old_set;
+  set_t alloc_s1_new_set;
+  assign alloc_s1_flagged   = alloc_s1_valid && set_hit[alloc_s1_id];
+  assign alloc_s1_old_set   = set_of(mshr_line[alloc_s1_id]);
+  assign alloc_s1_new_set   = set_of(alloc_s1_line);
+  assign alloc_s1_set_moved = (alloc_s1_old_set != alloc_s1_new_set);
+
+  alloc_s1_set_free :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_s1_flagged);
+
+  alloc_s1_set_free_bypassed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_s1_flagged && alloc_s1_set_moved);
 
   // a fill's grant is offered only with its grant-ack entry live for that client
   // and line (E can come only after the last beat, which ends the slot)
@@ -384,6 +405,10 @@ bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .wake(wake),
     .park_line(park_line),
     .mshr_older(mshr_older),
+    .set_hit(set_hit),
+    .alloc_s1_valid(alloc_s1_valid),
+    .alloc_s1_id(alloc_s1_id),
+    .alloc_s1_line(pipe.alloc_req.line),
     .fill_d_valid(fill_d.valid),
     .fill_d_hdr(fill_d.hdr),
     .fill_line(fill_line),

@@ -1991,6 +1991,268 @@ module tb_mshr;
     check(refills == 0 || refill_lower, "fill order: each refill took an entry below B's");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Frees around an allocation's S1 (architecture, pipe <-> MSHR unit: the cam shows the
+  // holders as of the previous cycle's end). A clean hit's grant-ack entry holds way 1 of a
+  // set; its E is swept from 4 cycles after a new op's S1 to 4 before. An E in the op's S0 is
+  // flagged in its S1 from the incoming request's line (the wake unit's line bypass). Offsets
+  // are taken from the ports.
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    mshr_id_t mshr;
+    int unsigned at;
+  } replay_seen_t;
+  replay_seen_t replays_seen[$];
+  int unsigned alloc_seen_at = 0;
+  bit e_watch = 1'b0;
+  gack_id_t e_watch_entry;
+  bit e_watch_seen;
+  int unsigned e_watch_at;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pipe.alloc_valid) alloc_seen_at = cycle;
+      if (e_watch && e_in.valid && e_in.entry == e_watch_entry && !e_watch_seen) begin
+        e_watch_seen = 1'b1;
+        e_watch_at   = cycle;
+      end
+      if (pipe.work_valid && pipe.work_ready && pipe.work.kind == WORK_REPLAY)
+        replays_seen.push_back('{mshr: pipe.work.mshr, at: cycle});
+    end
+  end
+
+  function automatic string at_s1(input int offset);
+    return (offset == 0) ? "S1" :
+        $sformatf("S1%s%0d", (offset > 0) ? "+" : "-", (offset > 0) ? offset : -offset);
+  endfunction
+
+  function automatic int replays_of(input mshr_id_t id);
+    int n;
+    n = 0;
+    foreach (replays_seen[r]) if (replays_seen[r].mshr == id) n++;
+    return n;
+  endfunction
+
+  // a clean hit of way 1 whose E the test sends `e_after' cycles from the next one; returns
+  // `delay' cycles later
+  task automatic hit_with_timed_e(input line_t line, input source_t source, input int e_after,
+                                  input int delay);
+    mshr_id_t id;
+    cam_result_t cr;
+    outcome_t o;
+    gack_id_t entry;
+    e_msg_t e;
+    alloc(make_req(REQ_ACQUIRE_S, 0, source, line), id);
+    cam(line, 1'b0, id, cr);
+    o = '0;
+    o.mshr = id;
+    o.kind = OUT_DONE;
+    o.line = line;
+    o.way = 1;
+    outcome(o, 1'b1, 0, entry);
+    tick(2);
+    e.client = 0;
+    e.entry = entry;
+    e.due = cycle + e_after;
+    e_watch_entry = entry;
+    e_watch_seen = 1'b0;
+    e_watch = 1'b1;
+    e_queue.push_back(e);
+    tick(delay);
+  endtask
+
+  task automatic wait_watched_e(input string what);
+    for (int n = 0; n < 50 && !e_watch_seen; n++) tick();
+    check(e_watch_seen, {what, ": the holder's E taken"});
+  endtask
+
+  task automatic wait_replay(input mshr_id_t id, input int limit, output bit ok);
+    ok = 1'b0;
+    for (int n = 0; n < limit && !ok; n++) begin
+      foreach (works[i]) begin
+        if (works[i].kind == WORK_REPLAY && works[i].mshr == id) begin
+          works.delete(i);
+          ok = 1'b1;
+          break;
+        end
+      end
+      if (!ok) tick();
+    end
+  endtask
+
+  // A miss whose only candidate way (way 1, as under a one-way partition mask) the entry holds
+  // parks on the set if and only if the cam showed the entry; parked, it replays once after
+  // the E, finds the way free and misses; not parked, it never replays
+  task automatic free_near_s1_set(input int delay, output int offset);
+    line_t holder_line;
+    line_t miss_line;
+    mshr_id_t id;
+    cam_result_t cr;
+    outcome_t o;
+    gack_id_t unused_entry;
+    bit locked_expected;
+    bit parked;
+    bit ok;
+    int unsigned s1;
+    int replays;
+    string what;
+    holder_line = line_in_set(90 + delay, 600 + delay);
+    miss_line   = line_in_set(90 + delay, 620 + delay);
+    replays_seen.delete();
+    works.delete();
+    hit_with_timed_e(holder_line, 20, 5, delay);
+    alloc(make_req(REQ_ACQUIRE_S, 1, 21, miss_line), id);
+    s1 = alloc_seen_at + 1;
+    cam(miss_line, 1'b0, id, cr);
+    parked = cr.set_locked_ways[1];
+    // S2 the next cycle: park on the set, or miss into the way
+    o = parked ? '0 : miss_out(id, miss_line, 1, MESI_E);
+    if (parked) begin
+      o.mshr = id;
+      o.kind = OUT_PARK_SET;
+      o.line = miss_line;
+    end
+    outcome(o, 1'b0, '0, unused_entry);
+    wait_watched_e("set free near S1");
+    offset = int'(e_watch_at) - int'(s1);
+    what = {"set free near S1, E at ", at_s1(offset)};
+    locked_expected = (e_watch_at >= s1);
+    check(parked == locked_expected, {what, ": cam shows the entry unless its E came before S1"});
+    if (parked) begin
+      wait_replay(id, 40, ok);
+      check(ok, {what, ": the set waiter replays after the free (not lost)"});
+      if (ok) begin
+        check(replays_seen.size() > 0 && replays_seen[0].at > e_watch_at, {
+              what, ": the replay follows the E"});
+        cam(miss_line, 1'b1, id, cr);
+        check(!cr.set_locked_ways[1] && !cr.line_locked, {what, ": the replay finds the way free"});
+        outcome(miss_out(id, miss_line, 1, MESI_E), 1'b0, '0, unused_entry);
+      end
+    end
+    wait_idle(what);
+    e_watch = 1'b0;
+    replays = replays_of(id);
+    check(replays == (parked ? 1 : 0), $sformatf("%s: %0d replays, one per park", what, replays));
+    $display("  %s: parked %0d, replays %0d", what, parked, replays);
+    grants.delete();
+    works.delete();
+  endtask
+
+  // The entry's line has an older waiter W parked behind it, and a new acquire X of the line
+  // parks behind W. W replays once and is granted first; X is granted after W's entry frees,
+  // and replays at least once and at most once per free of the line from its S0 on
+  task automatic free_near_s1_line(input int delay, output int offset);
+    line_t line;
+    mshr_id_t w_id;
+    mshr_id_t x_id;
+    cam_result_t cr;
+    outcome_t o;
+    gack_id_t entry;
+    mshr_id_t granted[$];
+    int unsigned w_e_due;
+    int unsigned x_granted_at;
+    int unsigned s0;
+    int unsigned s1;
+    int frees_for_x;
+    int w_replays;
+    int x_replays;
+    bit x_locked;
+    string what;
+    line = line_in_set(100 + delay, 640 + delay);
+    replays_seen.delete();
+    works.delete();
+    hit_with_timed_e(line, 24, 8, 0);  // E at X's S1 + 4 - delay
+    alloc(make_req(REQ_ACQUIRE_S, 1, 25, line), w_id);
+    cam(line, 1'b0, w_id, cr);
+    check(cr.line_locked, "line free near S1: W finds the line locked");
+    o = '0;
+    o.mshr = w_id;
+    o.kind = OUT_PARK;
+    o.line = line;
+    outcome(o, 1'b0, '0, entry);
+    tick(delay);
+    alloc(make_req(REQ_ACQUIRE_S, 0, 26, line), x_id);
+    s0 = alloc_seen_at;
+    s1 = s0 + 1;
+    cam(line, 1'b0, x_id, cr);
+    x_locked = cr.line_locked;
+    o.mshr   = x_id;
+    outcome(o, 1'b0, '0, entry);  // S2 the next cycle: parks behind W
+    wait_watched_e("line free near S1");
+    offset = int'(e_watch_at) - int'(s1);
+    what   = {"line free near S1, E at ", at_s1(offset)};
+    check(x_locked, {what, ": X finds the line locked (W waits on it)"});
+    // the bench's pipe serves replays in S0 order: locked parks again, free is a clean hit
+    w_e_due = 0;
+    x_granted_at = 0;
+    for (int n = 0; n < 400 && granted.size() < 2; n++) begin
+      bit found;
+      work_t w;
+      found = 1'b0;
+      foreach (works[i]) begin
+        if (works[i].kind == WORK_REPLAY && (works[i].mshr == w_id || works[i].mshr == x_id)) begin
+          w = works[i];
+          works.delete(i);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        tick();
+        continue;
+      end
+      cam(line, 1'b1, w.mshr, cr);
+      o = '0;
+      o.mshr = w.mshr;
+      o.line = line;
+      if (cr.line_locked) begin
+        o.kind = OUT_PARK;
+        outcome(o, 1'b0, '0, entry);
+      end else begin
+        e_msg_t e;
+        o.kind = OUT_DONE;
+        o.way  = 1;
+        outcome(o, 1'b1, w.req.client, entry);
+        granted.push_back(w.mshr);
+        e.client = w.req.client;
+        e.entry = entry;
+        e.due = cycle + 10;
+        if (w.mshr == w_id) w_e_due = e.due;
+        else x_granted_at = cycle - 1;  // its S2 cycle
+        e_queue.push_back(e);
+      end
+    end
+    wait_idle(what);
+    e_watch = 1'b0;
+    check(granted.size() == 2 && granted[0] == w_id && granted[1] == x_id, {
+          what, ": W granted, then X (order kept, none lost)"});
+    check(x_granted_at > w_e_due, {what, ": X granted after W's E"});
+    w_replays   = replays_of(w_id);
+    x_replays   = replays_of(x_id);
+    frees_for_x = (e_watch_at >= s0) ? 2 : 1;
+    check(w_replays == 1, $sformatf("%s: W replays %0d times, once", what, w_replays));
+    check(x_replays >= 1 && x_replays <= frees_for_x, $sformatf(
+          "%s: X replays %0d times, 1 to %0d", what, x_replays, frees_for_x));
+    $display("  %s: W replays %0d, X replays %0d", what, w_replays, x_replays);
+    grants.delete();
+    works.delete();
+  endtask
+
+  task automatic test_free_near_alloc_s1();
+    bit set_offsets [int];
+    bit line_offsets[int];
+    for (int delay = 0; delay <= 8; delay++) begin
+      int offset;
+      free_near_s1_set(delay, offset);
+      set_offsets[offset] = 1'b1;
+      free_near_s1_line(delay, offset);
+      line_offsets[offset] = 1'b1;
+    end
+    for (int offset = -2; offset <= 2; offset++) begin
+      check(set_offsets.exists(offset) && line_offsets.exists(offset), {
+            "free near S1: the sweep met E at ", at_s1(offset)});
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2062,6 +2324,9 @@ module tb_mshr;
     end_test();
     start_test("gack_fill_order");
     test_gack_fill_order();
+    end_test();
+    start_test("free_near_alloc_s1");
+    test_free_near_alloc_s1();
     end_test();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
