@@ -557,10 +557,25 @@ Implementation and test weaknesses
   the walk met the hot line while it was held rests on the walk reading set 0
   first, which the ports do not show. The three starvation tests run on min
   only.
-- ``alloc-s1-bypass``: no directed test frees a holder of a set in the S1
-  cycle of an allocation in that set, the one case where the wake unit's
-  line bypass (the allocation request taken at S1) matters. Unit, bank and
-  top-level tests pass; whether they reach the case is not measured.
+- ``alloc-s1-bypass``: the wake unit's line bypass (an allocation's request
+  taken at S1) decides only whether a free reported in the allocation's S0
+  cycle is flagged for it in S1, and the S1 lock cam no longer shows that
+  holder (holders as of the previous cycle's end; the pipe's ahead locks
+  are live holders too), so no waiter depends on the flag. This rests on
+  reading; no equivalence check was run. The MSHR bench's
+  ``free_near_alloc_s1`` sweeps a grant-ack entry's E from S1-4 to S1+4 of
+  a new op in its set and on its line, and passes on min, default and odd
+  (seed 1). With the bypass replaced by the MSHR's old line (deliberate bug
+  ``alloc_s1_old_line``, min) it still passes: the line waiter at S1-1
+  replays once instead of twice (the bypass's flag is a needless replay
+  there). So no test fails without the bypass; the test's checks fail on
+  ``pipe_set_free_dropped`` (min). Cover points ``alloc_s1_set_free`` and
+  ``alloc_s1_set_free_bypassed`` (``pyl2_mshr_sva``, the entry's old line of
+  another set; not among the test plan's cover points, so the coverage
+  report does not count them) are reached in the MSHR bench on min only by
+  the new test (2 and 1 times), and on min by ``rand_hot`` (two seeds: 3
+  and 2, 6 and 4) and ``miss_same_set_b2b`` (13 and 4), counted by a
+  coverage build of those three runs; other builds and tests not measured.
 - ``pipe-bench-alloc``: the pipe unit bench records each allocation's
   request but does not check it; the stored request is checked through the
   MSHR file's ``alloc_request_into_pipe_entry`` and the bank and top-level

@@ -214,6 +214,18 @@ poisoned.
      - ``gack_hits_vs_fill``, ``gack_fill_order`` (dv/unit/mshr)
      - failed on the RTL before the fix (18 entries freed, the fill never
        served); pass on min, odd and default
+   * - MSHR bench, wakeup around an allocation's S1: a clean hit's
+       grant-ack entry holds way 1 of a set; its E is swept from 4 cycles
+       after a new op's S1 to 4 before (offsets read at the ports, S1-2 to
+       S1+2 required). A miss whose only candidate way is way 1 parks on the
+       set exactly when its E came at S1 or later, then replays once, after
+       the E; a new acquire of the entry's line parks behind an older waiter,
+       which is granted first, and replays at least once and at most once
+       per free of the line since its S0
+     - ``free_near_alloc_s1`` (dv/unit/mshr)
+     - passes on min, odd and default (seed 1); fails with deliberate bug
+       ``pipe_set_free_dropped`` (min: set waiter lost at E in S1); passes
+       with ``alloc_s1_old_line`` (known issues, ``alloc-s1-bypass``)
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with
