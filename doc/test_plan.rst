@@ -223,7 +223,8 @@ poisoned.
        which is granted first, and replays at least once and at most once
        per free of the line since its S0
      - ``free_near_alloc_s1`` (dv/unit/mshr)
-     - passes on min, odd and default (seed 1); fails with deliberate bug
+     - passes on min, odd and default (``make -C dv/unit/mshr``, seed 1,
+       commit 6c350d7; not in the run above); fails with deliberate bug
        ``pipe_set_free_dropped`` (min: set waiter lost at E in S1); passes
        with ``alloc_s1_old_line`` (known issues, ``alloc-s1-bypass``)
    * - Response rules: legal bursts of every kind, exclusive ones and other
