@@ -1,10 +1,12 @@
-// Bound checker for the grant-ack table's allocation: the pipe's view of a free entry, the fill
-// side's turn, and a bound on a fill entry's wait counted in cycles with a free entry.
+// Bound checker for the grant-ack table: the pipe's view of a free entry, the fill side's turn,
+// a bound on a fill entry's wait counted in cycles with a free entry, and a hang bound on the
+// life of an entry.
 
 module pyl2_gack_sva
   import pyl2_pkg::*;
 #(
-    parameter int unsigned FILL_ENTRIES = FILLQ
+    parameter int unsigned FILL_ENTRIES = FILLQ,
+    parameter int unsigned LIFE_BOUND   = 20000
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -14,7 +16,8 @@ module pyl2_gack_sva
     input logic                        fill_grant,
     input logic                        avail,       // the table has a free entry this cycle
     input logic                        pipe_avail,  // the pipe may take it
-    input logic                        fill_turn
+    input logic                        fill_turn,
+    input logic     [GACK_ENTRIES-1:0] live
 );
   // A waiting fill entry keeps asking until granted; each cycle with a free entry takes one
   // (the pipe or a fill entry). Round-robin puts at most FILL_ENTRIES-1 fill grants before
@@ -63,6 +66,32 @@ module pyl2_gack_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    avail && fill_take && !fill_grant |=> fill_turn);
 
+  // Entry life, a hang bound as acquire_done_in_bound's: an entry frees only on its client's E,
+  // which the protocol does not bound (the grant's beats wait on the client's d_ready, then the
+  // E is sent). Tests hold D up to 10,000 cycles (d_lane_hold) and E up to 2,000
+  // (err_bad_inputs). +sva_gack_life_bound=N sets another.
+  int unsigned life_bound;
+  initial if (!$value$plusargs("sva_gack_life_bound=%d", life_bound)) life_bound = LIFE_BOUND;
+
+  logic [GACK_ENTRIES-1:0][31:0] life_q;  // cycles live before this one
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      life_q <= '0;
+    end else begin
+      for (int g = 0; g < GACK_ENTRIES; g++) begin
+        if (!live[g]) life_q[g] <= '0;
+        else if (life_q[g] != '1) life_q[g] <= life_q[g] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < GACK_ENTRIES; g++) begin : g_life
+    gack_entry_freed_in_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live[g] |-> (life_q[g] < life_bound))
+    else $error("grant-ack entry %0d live %0d cycles without its E", g, life_q[g]);
+  end
+
 endmodule
 
 bind pyl2_mshr pyl2_gack_sva u_gack_sva (
@@ -74,5 +103,6 @@ bind pyl2_mshr pyl2_gack_sva u_gack_sva (
     .fill_grant(u_gack.fill_grant_o),
     .avail(u_gack.avail_q),
     .pipe_avail(u_gack.avail_o),
-    .fill_turn(u_gack.fill_turn_q)
+    .fill_turn(u_gack.fill_turn_q),
+    .live(u_gack.live_q)
 );
