@@ -602,11 +602,22 @@ Implementation and test weaknesses
   offer's take and the drain within 20,000 cycles each, BUSY within the bound
   they give); a stuck walk operation overtaken by younger ends shows only
   through BUSY, whose walk bound no test reaches.
-- ``review-r2-bound``: no assertion bounds a grant-ack entry's life (design
-  review R2): ``gack_freed_only_by_e`` and ``gack_freed_by_its_e`` are safety
-  rules; a lost entry shows only as a hang of the next acquire of its line,
-  which each test's end check makes by rereading every line it touched (up
-  to 4,096).
+- ``review-r2-bound``: a grant-ack entry's life (design review R2) has only a
+  hang bound in simulation, ``gack_entry_freed_in_bound`` (``pyl2_gack_sva``,
+  20,000 cycles as the other hang bounds, ``+sva_gack_life_bound=N``): an
+  entry frees only on its client's E, which the protocol does not bound, and
+  no proof covers it. The deliberate bug ``e_route_drops_contended`` (an E
+  lost in the fabric, unseen by ``gack_freed_only_by_e``,
+  ``gack_freed_by_its_e`` and ``e_always_sunk``) fires it first in
+  ``rand_evict``, min (2/2); in ``rand_mix`` and ``rand_hot``, min, the port's
+  ``a_answered_in_time`` (also 20,000) fired first in one run each
+  (Deliberate test bugs for the bound checkers). No false fire in the MSHR
+  unit bench (min, default, odd: 72 passed), the bank unit bench (min, 37
+  passed) or in ``merge_gack_short``,
+  ``err_bad_inputs``, ``d_lane_hold`` and ``review_cmo_walk_gack_held`` on
+  min and default; on min ``d_lane_hold`` keeps an entry live 9,000 to 12,000
+  cycles (its run fails with ``+sva_gack_life_bound=9000``, passes with
+  12000).
 - ``checkers-unproven``: bound assertions not yet shown firing by a deliberate
   test bug (``dv/faults`` has those that are): ``one_mshr_per_line``
   (``victim_ignores_locks`` now trips ``directory_includes_holders`` first), the bank D-slot rules other than
@@ -630,16 +641,23 @@ Implementation and test weaknesses
   ``beat_has_room`` and ``lane_beats_of_one_message``, the C, client A FIFO,
   DMA R FIFO and bank DMA request handshakes (new test
   ``c_backed_up_clients`` for C), and the one-read and one-write burst rules.
+  Later, three more on the fabric unit bench, min, each first in its run:
+  the FIFO's ``count_moves_by_handshakes`` (``fifo_pop_lost_on_push``) and
+  ``full_means_not_ready`` (``fifo_ready_when_full``), and the D lanes'
+  ``lanes_distinct_clients`` (``lane_mask_ignores_taken``; ``slot_one_lane``
+  fails in the same cycle and fired in a scratch copy without
+  ``lanes_distinct_clients``).
   Still not shown: the bank D slot's ``beats_valid_in_order``,
   ``done_only_when_valid`` (the lane checker fires first at the top level)
   and ``one_release_ack_per_client_at_a_time``; the D return's
   ``d_beats_contiguous`` (its fault is equivalent: the ask rule keeps a beat
   from meeting a full second entry), ``ask_one_bank``,
   ``beat_from_asked_bank`` and the client D handshake; the D lanes'
-  ``lane_one_slot``, ``lane_reads_its_slot``, ``lanes_distinct_clients`` and
-  ``slot_one_lane``; the A candidate, E route and DMA AXI output handshakes;
-  the memory R lane and held-R rules (fill credits never let R be held back
-  at the ports) and the FIFO count rules. No random test holds C back while
+  ``lane_one_slot``, ``lane_reads_its_slot`` and ``slot_one_lane`` (only in
+  the scratch copy above); the A candidate, E route and DMA AXI output
+  handshakes; the memory R lane and held-R rules (fill credits never let R be
+  held back at the ports) and the FIFO's ``count_in_range`` and
+  ``empty_means_not_valid``. No random test holds C back while
   two clients offer C, so ``rand_hot`` passes with a C arbiter fault in. The walk
   bug (a row op leaving out held ways) is caught by the pipe bench's
   ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
