@@ -54,10 +54,10 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        ``release_before_fill_slow_victim`` (E and the Release come while the
        fill waits 300 cycles on its victim; fails as "case not formed"
        otherwise); mshr checker: ``gack_freed_only_by_e``,
-       ``gack_freed_by_its_e``, ``e_always_sunk``. No assertion bounds an
-       entry's life: a lost one shows only as a hang of the next acquire of
-       its line (each test's end check rereads every line it touched; known
-       issue ``review-r2-bound``)
+       ``gack_freed_by_its_e``, ``e_always_sunk``, and the hang bound
+       ``gack_entry_freed_in_bound`` (20,000 cycles in simulation; deliberate
+       bug ``e_route_drops_contended``; no proof, known issue
+       ``review-r2-bound``)
    * - R3
      - AMOSWAP to a line Modified in an L1: the recalled data lands in the
        MSHR but the read-modify-write reads the stale array beat; a DMA read
