@@ -28,6 +28,7 @@ package tb_test_pkg;
 `include "tests_cmo_traffic.svh"
 `include "tests_memfault.svh"
 `include "tests_c_corrupt.svh"
+`include "tests_c_stream.svh"
   endclass
 
 endpackage
