@@ -557,6 +557,15 @@ Implementation and test weaknesses
   the walk met the hot line while it was held rests on the walk reading set 0
   first, which the ports do not show. The three starvation tests run on min
   only.
+- ``c-stream-wait``: ``c_stream_wait`` holds each C message to a stated
+  bound of 2,000 cycles from its first offer, as the specification gives
+  none (H1 says only that C is always sunk). It checks no order among
+  clients: an arbiter that is unfair but serves every client within the
+  bound passes, as does one that starves a client only while another offers
+  C longer than this test's streamer (3,000 cycles or more without a gap).
+  All its lines are in one bank. Shown failing only on testbench emulations
+  of a fixed-priority C arbiter and of a client whose C is never taken (a
+  copy of ``tb_top``, min); no RTL fault script has been run against it.
 - ``alloc-s1-bypass``: no directed test frees a holder of a set in the S1
   cycle of an allocation in that set, the one case where the wake unit's
   line bypass (the allocation request taken at S1) matters. Unit, bank and

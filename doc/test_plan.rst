@@ -774,3 +774,22 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        the grant's read)
      - ``c_corrupt_beat_logs``
      - pass on min, odd, pnr and default
+   * - C of every client offered at one bank beside one client's stream
+       (home rule H1: C is always sunk): per round the streamer (client 0,
+       then the last client) releases enough Modified lines at once that
+       its C is offered without a gap for 3,000 cycles or more, and
+       re-acquires each line as its ReleaseAck comes; every other client
+       releases lines of the bank (Release, ReleaseData) and answers DMA
+       reads' and writes' probes (ProbeAck, ProbeAckData) at random times
+       beside it, for 6,000 cycles. Every C message taken within 2,000
+       cycles of its first offer (the test's bound, as the specification
+       gives none; port monitor), every operation done, C messages per
+       client equal to its releases and probes, memory golden after a
+       whole-cache flush, every line read back
+     - ``c_stream_wait``
+     - pass on min, default and crowd, seeds 42918, 7 and 1234: worst wait
+       9, 9 and 10 cycles (min), 28, 31 and 28 (default), 188, 167 and 168
+       (crowd). Fails on testbench emulations (copy of ``tb_top``, min) of
+       a fixed-priority C arbiter, lowest or highest client first (a
+       release waited 4,529 cycles), and of a client whose C is never
+       taken; no RTL fault run (known issue ``c-stream-wait``)
