@@ -5,10 +5,10 @@
 THREADS ?= 1
 JOBS ?= 3
 FULL_THREADS ?= 2
-# address-space cap of the long run (5.0 GB, beside synthesis and layouts on a shared machine):
+# address-space cap of the long run (6.0 GB, beside synthesis and layouts on a shared machine):
 # rumur has no memory option, and under the cap its allocator stops the run with "out of memory"
 # instead of the kernel killing it
-FULL_MEMORY_MB ?= 4768
+FULL_MEMORY_MB ?= 5720
 # the seen set's 2^27 slots (1 GiB) up front, never migrated: rumur takes this figure over 8 bytes
 # a slot and 64 a state; 75 % full at 100 million states, more than the cap holds anyway
 FULL_RUMUR_OPTS ?= --set-capacity 68719476736
