@@ -70,22 +70,23 @@ Missed targets and unfinished checks
 - ``protocol-model``: the requirements' configuration (3 clients, 2 lines, 2
   data values, with secondary-miss merging and the prefetcher; AMO and DMA
   off) runs as ``make protocol-full`` (2 threads, address space capped at
-  4,768 MB) and has not been run to the end. With probes sent in the step
-  that decides them and the victim leaving in the step of its last ack
-  (Protocol model, Reductions), it was stopped by hand after 5,019 s (3,488
-  CPU-seconds at a load average of 20 to 25): 31,170,000 states explored,
-  162.2 million rules fired, 7.6 million queued and growing, 3.14 GB peak, no
-  invariant, assertion or deadlock failure. Its liveness pass was never
-  reached. The cap holds about 57 million states; the model before these
-  steps passed 72 million at 6 GB without finishing, and rumur has no hash
-  compaction. ``make -C dv/protocol eviction`` (2 clients, 2 lines, one MSHR,
-  2 requests outstanding) now runs to the end with its liveness pass
-  (1,456,001 states, 203 CPU-seconds with its compile); it is outside CI, so
-  CI checks no two-line configuration. CI runs ``make protocol``: two reduced
-  configurations of 3 clients and 1 line (``races`` 87,669 states, ``io``
-  145,461, both with liveness). The model admits joins until the FILL pass, a
-  superset of the RTL's window (which closes at the first R beat); the model
-  merges some bank passes into single steps (Protocol model, Reductions).
+  5,720 MB, 6.0 GB) and has not run to the end. Clients, lines and the bank's
+  tables are scalarsets under rumur's symmetry reduction (``races`` has 13.3
+  times the states without it). The run stopped itself on the cap (rumur's
+  ``out of memory``) after 4,449 s (7,714 CPU-seconds at a load average of 13
+  to 31): 72,620,000 states explored, 395.9 million rules fired, 15.7 million
+  queued and growing, 5.98 GB peak, no invariant, assertion or deadlock
+  failure in the states expanded; its liveness pass was never reached. At
+  about 67 bytes a state 6 GB holds about 72 million, fewer than the model
+  has, and rumur has no hash compaction. ``make -C dv/protocol eviction`` (2
+  clients, 2 lines, one MSHR, 2 requests outstanding) runs to the end with its
+  liveness pass (1,456,001 states, 203 CPU-seconds with its compile); it is
+  outside CI, so CI checks no two-line configuration. CI runs ``make
+  protocol``: two reduced configurations of 3 clients and 1 line (``races``
+  87,669 states, ``io`` 145,461, both with liveness). The model admits joins
+  until the FILL pass, a superset of the RTL's window (which closes at the
+  first R beat); the model merges some bank passes into single steps
+  (Protocol model, Reductions).
 - ``ci-time``: CI aims at half an hour (requirements, verification and
   sign-off); it takes one to one and a half hours on eight cores. Measured on clean clones
   with an empty HOME (stage CPU minutes, user + sys; wall in brackets):

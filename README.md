@@ -152,7 +152,7 @@ prefetch admission change, so traces differ); nothing has been measured on
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,893 cycles; odd 909 / 4,404; pnr 807 / 8,310; solo 120 / 189; default 798 / 4,431 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 7,845 (before: over the runner's limit) |
-| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (with probes sent in the step that decides them and the victim leaving in the step of its last ack) stopped by hand after 5,019 s on 2 threads at 31,170,000 states explored, 162.2 million rules fired, 7.6 million queued, 3.14 GB peak, no violation; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
+| protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (2 threads, 6.0 GB cap) stopped on its memory cap (rumur's out of memory) after 4,449 s at 72,620,000 states explored, 395.9 million rules fired, 15.7 million queued and growing, 5.98 GB peak, no violation in the states expanded; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
 | formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 664 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once; with the lock proof's 265-cycle MSHR bound every acquire within 929 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal-deep` and `make formal` pass by their parts on this RTL (Formal checks, Results); `make formal` on the grant harness's tree: pass, 16.7 CPU minutes at a load of about 27 |
 | line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.9% of lines (691 of 699), 98.5% of branches (1,158 of 1,176), 16 of 16 cover points (the eight-core `.ci/run` of 6ce61ce, this tree but for docs and the `cmo_flush_addr_traffic@min` known-issue entry) |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
