@@ -571,7 +571,10 @@ Implementation and test weaknesses
   C longer than this test's streamer (3,000 cycles or more without a gap).
   All its lines are in one bank. Shown failing only on testbench emulations
   of a fixed-priority C arbiter and of a client whose C is never taken (a
-  copy of ``tb_top``, min); no RTL fault script has been run against it.
+  copy of ``tb_top``, min), and on two RTL faults applied to a copy: the C
+  arbiter granting the lowest client (``c_arb_lowest_first``) and never the
+  last (``c_arb_last_client_never``), both on min (Deliberate test bugs for
+  the bound checkers, C arbitration).
 - ``alloc-s1-bypass``: the wake unit's line bypass (an allocation's request
   taken at S1) decides only whether a free reported in the allocation's S0
   cycle is flagged for it in S1, and the S1 lock cam no longer shows that
@@ -688,7 +691,8 @@ Implementation and test weaknesses
   handshakes; the memory R lane and held-R rules (fill credits never let R be
   held back at the ports) and the FIFO's ``count_in_range`` and
   ``empty_means_not_valid``. No random test holds C back while
-  two clients offer C, so ``rand_hot`` passes with a C arbiter fault in. The walk
+  two clients offer C, so ``rand_hot`` passes with a C arbiter fault in;
+  the directed ``c_stream_wait`` fails on two (``c-stream-wait``). The walk
   bug (a row op leaving out held ways) is caught by the pipe bench's
   ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
   passes with it, as its held way is valid and named anyway; no top-level
