@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_gack.sv
 # run: top min e_unknown_sink
 # expect: e_always_sunk
-154s/assign err_valid_o = e_valid_i && !e_hit;/assign err_valid_o = e_valid_i \&\& !e_hit \&\& live_q[e_entry_i];/
+163s/assign err_valid_o = e_valid_i && !e_hit;/assign err_valid_o = e_valid_i \&\& !e_hit \&\& live_q[e_entry_i];/

@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_gack.sv
 # run: unit bank min
 # expect: gack_taken_only_when_free
-119s/pick_next = take ? pick_other : pick_any;/pick_next = pick_any;/
+128s/pick_next = take ? pick_other : pick_any;/pick_next = pick_any;/

@@ -54,14 +54,14 @@ cover: smtbmc bitwuzla
 
 [script]
 lemmas: read_slang -G CHECK_BOUNDS=0 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
-prove: read_slang -G ASSUME_LEMMAS=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
-prove_fast: read_slang -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+prove: read_slang -G RETRY_REPLAY=0 -G ASSUME_LEMMAS=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+prove_fast: read_slang -G RETRY_REPLAY=0 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 pool_fast: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 pool_ind: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
-fill_ind: read_slang -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=10 -G FILL_BOUND=664 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
-fill_cover: read_slang -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=10 -G FILL_BOUND=664 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+fill_ind: read_slang -G RETRY_REPLAY=0 -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=10 -G FILL_BOUND=664 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+fill_cover: read_slang -G RETRY_REPLAY=0 -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=10 -G FILL_BOUND=664 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 pool_cover: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
-fill_pdr: read_slang -G CHECK_BOUNDS=1 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G ASSUME_POOL_INVARIANTS=1 -G POOL_BOUND=20 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+fill_pdr: read_slang -G RETRY_REPLAY=0 -G CHECK_BOUNDS=1 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G ASSUME_POOL_INVARIANTS=1 -G POOL_BOUND=20 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 cover: read_slang -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 tight_fill: read_slang -G FILL_BOUND=3 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 tight_pool: read_slang -G POOL_BOUND=2 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant

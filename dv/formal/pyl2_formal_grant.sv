@@ -34,7 +34,10 @@ module pyl2_formal_grant
     // the invariants that make fill_grants_in_bound inductive with every wait 1 (task
     // fill_ind; ages then need 10 bits)
     parameter bit FILL_INVARIANTS = 1'b0,
-    parameter int unsigned AGE_W = 7
+    parameter int unsigned AGE_W = 7,
+    // a woken retry waiter's replay due (the table keeps a free entry for it): free input, or
+    // never (the fill bounds, whose invariants count no held cycle)
+    parameter bit RETRY_REPLAY = 1'b1
 ) (
     input logic clk_i,
 
@@ -90,7 +93,10 @@ module pyl2_formal_grant
     // clients: D return asks, E
     input logic     [CLIENTS-1:0] ask_go,
     input logic                   e_go,
-    input gack_id_t               e_pick
+    input gack_id_t               e_pick,
+
+    // MSHR file: a retry waiter woken, its replay not yet at S2
+    input logic retry_replay_go
 );
   // waits count to 3 (every wait bound above is at most 4), ages to 2^AGE_W - 1
   localparam int unsigned WAIT_W = 2;
@@ -292,6 +298,7 @@ module pyl2_formal_grant
       .fill_entry_i(fill_gack_entry),
       .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
+      .retry_replay_i(RETRY_REPLAY && retry_replay_go),
       .e_valid_i(e_valid),
       .e_client_i(e_client),
       .e_entry_i(e_entry),
@@ -1303,6 +1310,7 @@ module pyl2_formal_grant
       cover_joined_grant : cover (join_start != '0);
       cover_fill_waits_for_gack : cover (fill_waited);
       cover_fill_freed : cover (fill_freed && u_fillq.grant_q[fill_freed_id]);
+      if (RETRY_REPLAY) cover_fill_held_for_replay : cover (u_gack.fill_hold && fill_gack_take);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
     end
   end

@@ -154,6 +154,7 @@ module pyl2_formal_lock
       .park_line_o(),
       .park_set_o(),
       .retry_o(),
+      .retry_replay_o(),
       .last_beat_i(last_beat),
       .written_i(written),
       .handoff_o(handoff),

@@ -1,7 +1,8 @@
 // Grant-ack table of one bank: an entry {line, way, client} per grant not yet
 // acknowledged. Taken by the pipe (clean hits, S2) and by fill entries, the two sides
-// in turn when both wait; freed only by E, which is always taken. A live entry locks
-// its line. A fill entry may take several (one per merged grant); each remembers its taker.
+// in turn when both wait (a woken retry waiter's replay counts as waiting); freed only by E,
+// which is always taken. A live entry locks its line. A fill entry may take several (one per
+// merged grant); each remembers its taker.
 
 module pyl2_gack
   import pyl2_pkg::*;
@@ -20,6 +21,9 @@ module pyl2_gack
     input  gack_entry_t fill_entry_i,
     input  fill_id_t    fill_id_i,
     output logic        fill_grant_o,
+
+    // a retry waiter is woken and its replay has not reached S2: a free entry is kept for it
+    input logic retry_replay_i,
 
     // E channel
     input logic     e_valid_i,
@@ -57,6 +61,10 @@ module pyl2_gack
   logic fill_turn_q;
   logic fill_turn_d;
   logic pipe_avail_q;  // avail_q && !fill_turn_q, registered: gack_avail is early in S2
+  // the pipe's turn: a woken retry replay is due and the fill side does not hold its turn, so a
+  // free entry waits for the replay's S2 (a fill entry that took the one freed for it would
+  // send the replay back to retry, each time a fill entry waits)
+  logic fill_hold;
 
   logic take;
   gack_entry_t take_entry;
@@ -67,7 +75,8 @@ module pyl2_gack
   logic any_free_next;
   gack_id_t pick_next;
 
-  assign fill_grant_o = fill_take_i && avail_q && !pipe_take_i;
+  assign fill_hold = retry_replay_i && !fill_turn_q;
+  assign fill_grant_o = fill_take_i && avail_q && !pipe_take_i && !fill_hold;
   assign take = (pipe_take_i && avail_q) || fill_grant_o;
   // a waiting fill entry keeps asking until granted, so a turn it holds is never idle
   assign fill_turn_d = fill_grant_o ? 1'b0 : ((take && fill_take_i) || fill_turn_q);

@@ -13,13 +13,15 @@ module pyl2_gack_sva
     input logic                        fill_take,
     input logic                        fill_grant,
     input logic                        avail,       // the table has a free entry this cycle
+    input logic                        fill_hold,   // kept for a woken retry replay
     input logic                        pipe_avail,  // the pipe may take it
     input logic                        fill_turn
 );
-  // A waiting fill entry keeps asking until granted; each cycle with a free entry takes one
-  // (the pipe or a fill entry). Round-robin puts at most FILL_ENTRIES-1 fill grants before
-  // it, and the turn bit at most one pipe take before each fill grant and its own: so at most
-  // 2*FILL_ENTRIES-1 cycles with a free entry pass it by, and it is granted in the next.
+  // A waiting fill entry keeps asking until granted; each cycle with a free entry not held for a
+  // retry replay takes one (the pipe or a fill entry). Round-robin puts at most FILL_ENTRIES-1
+  // fill grants before it, and the turn bit at most one pipe take before each fill grant and its
+  // own: so at most 2*FILL_ENTRIES-1 such cycles pass it by, and it is granted in the next. A
+  // hold lasts until the replay's S2 (pyl2_gack_turn_sva).
   localparam int unsigned WAIT_BOUND = 2 * FILL_ENTRIES - 1;
   localparam int unsigned COUNT_W = $clog2(WAIT_BOUND + 2);
 
@@ -36,7 +38,7 @@ module pyl2_gack_sva
     end else begin
       for (int f = 0; f < FILL_ENTRIES; f++) begin
         if (!fill_want[f] || granted[f]) passed_q[f] <= '0;
-        else if (avail && (passed_q[f] != '1)) passed_q[f] <= passed_q[f] + 1'b1;
+        else if (avail && !fill_hold && (passed_q[f] != '1)) passed_q[f] <= passed_q[f] + 1'b1;
       end
     end
   end
@@ -61,7 +63,7 @@ module pyl2_gack_sva
   // with a free entry and a fill entry asking, someone takes it
   free_entry_taken_while_fill_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   avail && fill_take && !fill_grant |=> fill_turn);
+                   avail && fill_take && !fill_grant && !fill_hold |=> fill_turn);
 
 endmodule
 
@@ -73,6 +75,7 @@ bind pyl2_mshr pyl2_gack_sva u_gack_sva (
     .fill_take(u_gack.fill_take_i),
     .fill_grant(u_gack.fill_grant_o),
     .avail(u_gack.avail_q),
+    .fill_hold(u_gack.fill_hold),
     .pipe_avail(u_gack.avail_o),
     .fill_turn(u_gack.fill_turn_q)
 );

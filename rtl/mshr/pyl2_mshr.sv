@@ -66,6 +66,7 @@ module pyl2_mshr
   logic      [MSHRS-1:0]            park_line;
   logic      [MSHRS-1:0]            park_set;
   logic      [MSHRS-1:0]            retry;
+  logic                             retry_replay;  // a woken retry waiter not yet at S2
   logic      [MSHRS-1:0]            replay_ready;
   logic      [MSHRS-1:0]            replay_missed;
   logic      [MSHRS-1:0]            victim_ready;
@@ -232,6 +233,7 @@ module pyl2_mshr
       .park_line_o(park_line),
       .park_set_o(park_set),
       .retry_o(retry),
+      .retry_replay_o(retry_replay),
       .last_beat_i(last_beat),
       .written_i(written),
       .handoff_o(handoff),
@@ -406,6 +408,7 @@ module pyl2_mshr
       .fill_entry_i(fill_gack_entry),
       .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
+      .retry_replay_i(retry_replay),
       .e_valid_i(e_in.valid),
       .e_client_i(e_in.client),
       .e_entry_i(e_in.entry),

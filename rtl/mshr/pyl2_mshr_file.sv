@@ -36,6 +36,7 @@ module pyl2_mshr_file
     output logic [MSHRS-1:0] park_line_o,
     output logic [MSHRS-1:0] park_set_o,
     output logic [MSHRS-1:0] retry_o,
+    output logic             retry_replay_o, // a retry waiter woken, its S2 outcome not yet in
 
     // fill queue
     input  logic  [MSHRS-1:0] last_beat_i,
@@ -134,6 +135,7 @@ module pyl2_mshr_file
   logic          [MSHRS-1:0]            waylock_q;
   logic          [MSHRS-1:0]            pend_set_q;
   logic          [MSHRS-1:0]            pend_gack_q;
+  logic          [MSHRS-1:0]            retry_woken_q;  // left M_RETRY, replay not yet at S2
   logic          [MSHRS-1:0]            rd_pend_q;
   logic          [MSHRS-1:0]            r_done_q;
   logic          [MSHRS-1:0]            started_q;  // M_MISS: the fill took its first beat
@@ -374,6 +376,7 @@ module pyl2_mshr_file
       waylock_q <= '0;
       pend_set_q <= '0;
       pend_gack_q <= '0;
+      retry_woken_q <= '0;
       rd_pend_q <= '0;
       r_done_q <= '0;
       started_q <= '0;
@@ -394,6 +397,7 @@ module pyl2_mshr_file
           M_FREE:  ;
           M_PIPE: begin
             if (out_onehot[i]) begin
+              retry_woken_q[i] <= 1'b0;
               holds_q[i] <= 1'b0;
               waits_q[i] <= 1'b0;
               waylock_q[i] <= (outcome_i.kind == OUT_PROBE) || (outcome_i.kind == OUT_RETRY) ||
@@ -470,7 +474,10 @@ module pyl2_mshr_file
             if (wake_i[i] || pend_set_q[i]) state_q[i] <= M_READY;
           end
           M_RETRY: begin
-            if (wake_i[i] || pend_gack_q[i]) state_q[i] <= M_READY;
+            if (wake_i[i] || pend_gack_q[i]) begin
+              state_q[i] <= M_READY;
+              retry_woken_q[i] <= 1'b1;
+            end
           end
           M_READY: begin
             if (replay_load_i[i]) begin
@@ -553,6 +560,7 @@ module pyl2_mshr_file
           waylock_q[i] <= 1'b0;
           pend_set_q[i] <= 1'b0;
           pend_gack_q[i] <= 1'b0;
+          retry_woken_q[i] <= 1'b0;
           r_done_q[i] <= 1'b0;
           joined_q[i] <= 1'b0;
           // every live entry is older than the new one
@@ -612,6 +620,12 @@ module pyl2_mshr_file
           ((req_q[i].kind == REQ_ACQUIRE_S) || (req_q[i].kind == REQ_PREFETCH));
     end
   end
+
+  // A retry replay is due from the cycle its waiter is woken (a freed grant-ack entry wakes the
+  // oldest retry waiter, so one is woken whenever any waits) to its S2 outcome: the grant-ack
+  // table keeps a free entry for it then
+  assign retry_replay_o = (retry_woken_q != '0) || ((retry_o & pend_gack_q) != '0) ||
+      (gack_freed_i && (retry_o != '0));
 
   assign join_members_o = join_members_q;
   assign join_clients_o = join_clients_q;
