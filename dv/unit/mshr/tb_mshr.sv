@@ -1991,6 +1991,170 @@ module tb_mshr;
     check(refills == 0 || refill_lower, "fill order: each refill took an entry below B's");
   endtask
 
+  // A clean hit that found the table full retries; each round one entry frees while fill
+  // entries wait, and a new miss keeps one waiting. The woken replay must get an entry within
+  // two freed entries (one fill grant per pipe take while its replay is due), not lose each
+  // one to the fill side
+  task automatic test_gack_retry_vs_fill();
+    localparam int unsigned ROUNDS = 2 * FILLQ + 2;
+    mshr_id_t rid;
+    line_t hit_line;
+    cam_result_t cr;
+    outcome_t o;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    int served_round = -1;
+    int retries = 0;
+    e_delay = 1000000;
+    grants.delete();
+    works.delete();
+    fill_table_with_hits(50);
+    plain_miss(line_in_set(51, 600), 1, 1);
+    plain_miss(line_in_set(52, 601), 2, 1);
+    tick(MEM_LAT + BEATS + 10);
+    hit_line = line_in_set(53, 700);
+    alloc(make_req(REQ_ACQUIRE_S, 0, 10, hit_line), rid);
+    cam(hit_line, 1'b0, rid, cr);
+    check(!pipe.gack_avail, "retry vs fill: table full at the hit's S2");
+    o = '0;
+    o.mshr = rid;
+    o.kind = OUT_RETRY;
+    o.line = hit_line;
+    o.way = way_t'(2);
+    outcome(o, 1'b0, '0, gack);
+    for (int r = 0; r < ROUNDS && served_round < 0; r++) begin
+      free_one();
+      wait_for_work(WORK_REPLAY, 200, w, ok);
+      check(ok && (w.mshr == rid), "retry vs fill: the retried hit replays after an E");
+      cam(hit_line, 1'b1, rid, cr);  // S1; S2 next
+      if (pipe.gack_avail) begin
+        hit_grant(rid, hit_line);
+        served_round = r;
+      end else begin
+        retries++;
+        outcome(o, 1'b0, '0, gack);
+      end
+      $display("  [%0d] round %0d: fills granted so far %0d, hit retries %0d", cycle, r,
+               grants.size(), retries);
+      plain_miss(line_in_set(54 + r % 4, 800 + r), source_t'(3 + r % 8), 1);
+      tick(MEM_LAT + BEATS + 10);
+    end
+    check(served_round >= 0, "retry vs fill: the retried hit gets an entry within the rounds");
+    check(served_round >= 0 && served_round <= 1,
+          "retry vs fill: the retried hit's entry within 2 freed entries");
+    $display("  retry vs fill: served at round %0d after %0d retries", served_round, retries);
+    release_all("retry vs fill");
+  endtask
+
+  // Two entries free in consecutive cycles while a retry waiter and two fill entries wait:
+  // the woken replay takes one at its S2 and a fill entry the other after it, none left idle
+  task automatic test_gack_retry_two_freed();
+    mshr_id_t rid;
+    line_t hit_line;
+    cam_result_t cr;
+    outcome_t o;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    e_delay = 1000000;
+    grants.delete();
+    works.delete();
+    fill_table_with_hits(60);
+    plain_miss(line_in_set(61, 900), 1, 1);
+    plain_miss(line_in_set(62, 901), 2, 1);
+    tick(MEM_LAT + BEATS + 10);
+    hit_line = line_in_set(63, 902);
+    alloc(make_req(REQ_ACQUIRE_S, 0, 10, hit_line), rid);
+    cam(hit_line, 1'b0, rid, cr);
+    check(!pipe.gack_avail, "two freed: table full at the hit's S2");
+    o = '0;
+    o.mshr = rid;
+    o.kind = OUT_RETRY;
+    o.line = hit_line;
+    o.way = way_t'(2);
+    outcome(o, 1'b0, '0, gack);
+    free_one();
+    free_one();
+    wait_for_work(WORK_REPLAY, 200, w, ok);
+    check(ok && (w.mshr == rid), "two freed: the retried hit replays");
+    cam(hit_line, 1'b1, rid, cr);
+    check(pipe.gack_avail, "two freed: an entry for the replay at S2");
+    if (pipe.gack_avail) hit_grant(rid, hit_line);
+    else outcome(o, 1'b0, '0, gack);
+    wait_grants(1, 20, ok);
+    check(ok, "two freed: a fill entry takes the other freed entry after the replay");
+    $display("  two freed: fill grants %0d", grants.size());
+    release_all("two freed");
+  endtask
+
+  // Two retry waiters and two fill entries; entries free two at once, then one a round. While
+  // a replay is due fill grants and pipe takes alternate: each waiter within three freed entries
+  task automatic test_gack_retry_two_waiters();
+    localparam int unsigned ROUNDS = 2 * FILLQ + 2;
+    mshr_id_t rid[2];
+    line_t hit_line[2];
+    outcome_t o[2];
+    int served_at[2];
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    int frees = 0;
+    e_delay = 1000000;
+    grants.delete();
+    works.delete();
+    fill_table_with_hits(70);
+    plain_miss(line_in_set(71, 1000), 1, 1);
+    plain_miss(line_in_set(72, 1001), 2, 1);
+    tick(MEM_LAT + BEATS + 10);
+    for (int k = 0; k < 2; k++) begin
+      hit_line[k]  = line_in_set(73 + k, 1002 + k);
+      served_at[k] = -1;
+      alloc(make_req(REQ_ACQUIRE_S, 0, source_t'(10 + k), hit_line[k]), rid[k]);
+      cam(hit_line[k], 1'b0, rid[k], cr);
+      check(!pipe.gack_avail, "two waiters: table full at the hit's S2");
+      o[k] = '0;
+      o[k].mshr = rid[k];
+      o[k].kind = OUT_RETRY;
+      o[k].line = hit_line[k];
+      o[k].way = way_t'(2);
+      outcome(o[k], 1'b0, '0, gack);
+    end
+    free_one();
+    free_one();
+    frees = 2;
+    for (int r = 0; r < ROUNDS && (served_at[0] < 0 || served_at[1] < 0); r++) begin
+      if (r > 0) begin
+        free_one();
+        frees++;
+      end
+      // replays in wake order, each through S1 and S2
+      for (int n = 0; n < 2; n++) begin
+        wait_for_work(WORK_REPLAY, (n == 0) ? 200 : 10, w, ok);
+        if (!ok) break;
+        for (int k = 0; k < 2; k++) begin
+          if (w.mshr == rid[k] && served_at[k] < 0) begin
+            cam(hit_line[k], 1'b1, rid[k], cr);
+            if (pipe.gack_avail) begin
+              hit_grant(rid[k], hit_line[k]);
+              served_at[k] = frees;
+            end else begin
+              outcome(o[k], 1'b0, '0, gack);
+            end
+          end
+        end
+      end
+      plain_miss(line_in_set(75 + r % 4, 1100 + r), source_t'(3 + r % 8), 1);
+      tick(MEM_LAT + BEATS + 10);
+    end
+    $display("  two waiters: served after %0d and %0d freed entries, %0d fill grants",
+             served_at[0], served_at[1], grants.size());
+    check(served_at[0] > 0 && served_at[0] <= 3, "two waiters: the first within 3 freed entries");
+    check(served_at[1] > 0 && served_at[1] <= 3, "two waiters: the second within 3 freed entries");
+    release_all("two waiters");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2062,6 +2226,15 @@ module tb_mshr;
     end_test();
     start_test("gack_fill_order");
     test_gack_fill_order();
+    end_test();
+    start_test("gack_retry_vs_fill");
+    test_gack_retry_vs_fill();
+    end_test();
+    start_test("gack_retry_two_freed");
+    test_gack_retry_two_freed();
+    end_test();
+    start_test("gack_retry_two_waiters");
+    test_gack_retry_two_waiters();
     end_test();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
