@@ -504,10 +504,19 @@ fill entry asks gives the next free entry to the fill side: ``gack_avail``
 (a flop) is low to the pipe until a fill entry takes one, and the hit retries as
 above. A fill entry asks until served, so the turn never leaves an entry idle,
 and with no fill entry asking the pipe takes every free entry (hit bandwidth
-unchanged). A waiting fill entry sees at most FILLQ-1 fill grants and FILLQ pipe
-takes before its own: it is served within 2·FILLQ cycles that have a free entry
-(``fill_gack_wait_in_bound``, ``pyl2_gack_sva``). How soon entries free depends
-on the clients' E.
+unchanged). The pipe's turn is for retry waiters: an E that frees an entry
+wakes the oldest one, whose replay reaches S2 a few cycles later; from that
+wake to the replay's S2 outcome (``retry_replay``, from the MSHR file) a free
+entry is kept from the fill side unless the fill side holds its turn, so fill
+grants and pipe takes alternate while a replay is due
+(``one_fill_grant_per_pipe_take_while_replay_due``, ``pyl2_gack_turn_sva``).
+An entry is kept only while a woken replay is on its way, never for a waiter
+still asleep, and the replay's outcome ends the hold whatever it is. Not
+ordered: a fresh clean hit at S2 may take the kept entry first, and the replay
+then retries. A waiting fill entry sees at most FILLQ-1 fill grants and FILLQ
+pipe takes before its own: it is served within 2·FILLQ cycles that have a free
+entry not kept for a replay (``fill_gack_wait_in_bound``, ``pyl2_gack_sva``).
+How soon entries free depends on the clients' E.
 
 Races the lock resolves:
 

@@ -670,6 +670,19 @@ Implementation and test weaknesses
   with this pipe's timing either before or after S0's skip counters; the
   counters are a guard no test has shown to be needed. No top-level build
   has one bank, 256-bit data and three clients, the finding's case.
+- ``gack-retry-fresh-hits``: the grant-ack table keeps a free entry from the
+  fill side for a woken retry waiter's replay (architecture, grant-ack table),
+  not from other ops in the pipe: a fresh clean hit that reaches S2 before the
+  replay takes the entry, the replay retries and waits for the next freed
+  entry, so a retry waiter's wait has no bound while fresh clean hits keep
+  taking every freed entry first (interface specification 3.4). Found by
+  reasoning; no test forms it. The checker bound
+  (``one_fill_grant_per_pipe_take_while_replay_due``) counts any pipe take,
+  not the replay's. The fill-side proof (``grant.sby`` ``fill_ind``) ties the
+  retry replay input low; with it free the bound needs a bound on the
+  replay's path from its wake to S2 (Formal checks, Grant delivery), not done.
+  The hold adds a path from the MSHR file's retry state to the fill queue's
+  grant (``retry_replay``), not timed (``synth``).
 - ``tag-row``: the tag row carries one ``prefetched`` bit per way
   (PF_USEFUL): in the default build a tag sub-bank is 591 bits wide instead of
   575, 10 macros of 128x64 instead of 9 by the RAM wrapper's table.

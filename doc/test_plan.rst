@@ -214,6 +214,20 @@ poisoned.
      - ``gack_hits_vs_fill``, ``gack_fill_order`` (dv/unit/mshr)
      - failed on the RTL before the fix (18 entries freed, the fill never
        served); pass on min, odd and default
+   * - MSHR bench, grant-ack table, retry waiters against fill entries: a
+       clean hit that found the table full retries while two fill entries
+       wait; each round one entry frees and a new miss keeps a fill entry
+       waiting; the woken replay must get an entry within two freed entries.
+       Two entries freed in consecutive cycles: the replay takes one, a fill
+       entry the other. Two retry waiters: each served within three freed
+       entries. ``pyl2_gack_turn_sva`` checks the hold and, while a woken
+       replay is due, at most one fill grant per pipe take
+     - ``gack_retry_vs_fill``, ``gack_retry_two_freed``,
+       ``gack_retry_two_waiters`` (dv/unit/mshr)
+     - ``gack_retry_vs_fill`` failed on the RTL before the fix (min: 18 of
+       18 freed entries to fill entries, the hit retried at each); all three
+       pass on min, odd, default and max (the first served at the first
+       freed entry)
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with
