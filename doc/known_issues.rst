@@ -482,15 +482,24 @@ Implementation and test weaknesses
   narrows the victim choice of a same-set op in S1 in that cycle (it takes
   another way, or parks on the set and replays). Found by reading; no test
   shows it.
-- ``review``: the prefetcher (with its tag-row bit and S0 rules), the DMA
-  line operations, the maintenance engine and secondary-miss merging have
-  been reviewed as built, by reading the RTL against the specification
-  (design review, the last two sections: P1 to P8, M1 to M6; M7 was found
-  later by a test). M1 (a flush by address of a line in flight reporting
-  another way's tag parity error) and M7 are fixed; P2, M2, M4 and P6 were
-  fixed in the documents; the others are listed here. The D lanes, the miss
-  path and the walks by row were reviewed as
-  planned, not as built.
+- ``review``: reviewed as built, by reading the RTL against the
+  specification (design review, the last three sections): the prefetcher
+  (with its tag-row bit and S0 rules), the DMA line operations, the
+  maintenance engine and secondary-miss merging (P1 to P8, M1 to M6; M7 was
+  found later by a test), and, read in full on e097ddd, the D lanes
+  (``pyl2_d_lanes``, ``pyl2_d_order``, ``pyl2_d_return``, the D pool and the
+  fill queue's D slots), the miss path from the S2 outcome to the MSHR's free
+  (``pyl2_mshr_file``, ``pyl2_mshr_work``, ``pyl2_mshr_wake``, ``pyl2_mem``,
+  ``pyl2_mem_rd``, ``pyl2_id_pool``, ``pyl2_fillq``, ``pyl2_gack``,
+  ``pyl2_evict``) and the walks by row (``pyl2_cmo``): L1. M1 and M7 are
+  fixed; P2, M2, M4 and P6 were fixed in the documents; the others are listed
+  here. L1 is open: a clean hit that found no grant-ack entry loses every
+  entry freed while a fill entry asks (the fill takes it the cycle after the
+  E, the hit's replay reaches S2 four or more cycles later), so its wait has
+  no bound while other clients' misses keep a fill entry waiting; shown by a
+  probe in a copy of the MSHR unit bench (min and max), no test in the suite.
+  Not read as built: the rest of the pipe, the arrays, the fabric's A, B, C
+  and E paths and ``pyl2_mem_wr``.
 - ``timing-dma-lookup``: a DMA write hit's bytes go from the pipe's request
   through the I/O adapter's 16-to-1 line-buffer mux and back into the data
   arrays' request registers in one cycle, and a write miss's W beats make the
@@ -553,10 +562,34 @@ Implementation and test weaknesses
   the walk met the hot line while it was held rests on the walk reading set 0
   first, which the ports do not show. The three starvation tests run on min
   only.
-- ``alloc-s1-bypass``: no directed test frees a holder of a set in the S1
-  cycle of an allocation in that set, the one case where the wake unit's
-  line bypass (the allocation request taken at S1) matters. Unit, bank and
-  top-level tests pass; whether they reach the case is not measured.
+- ``c-stream-wait``: ``c_stream_wait`` holds each C message to a stated
+  bound of 2,000 cycles from its first offer, as the specification gives
+  none (H1 says only that C is always sunk). It checks no order among
+  clients: an arbiter that is unfair but serves every client within the
+  bound passes, as does one that starves a client only while another offers
+  C longer than this test's streamer (3,000 cycles or more without a gap).
+  All its lines are in one bank. Shown failing only on testbench emulations
+  of a fixed-priority C arbiter and of a client whose C is never taken (a
+  copy of ``tb_top``, min); no RTL fault script has been run against it.
+- ``alloc-s1-bypass``: the wake unit's line bypass (an allocation's request
+  taken at S1) decides only whether a free reported in the allocation's S0
+  cycle is flagged for it in S1, and the S1 lock cam no longer shows that
+  holder (holders as of the previous cycle's end; the pipe's ahead locks
+  are live holders too), so no waiter depends on the flag. This rests on
+  reading; no equivalence check was run. The MSHR bench's
+  ``free_near_alloc_s1`` sweeps a grant-ack entry's E from S1-4 to S1+4 of
+  a new op in its set and on its line, and passes on min, default and odd
+  (seed 1). With the bypass replaced by the MSHR's old line (deliberate bug
+  ``alloc_s1_old_line``, min) it still passes: the line waiter at S1-1
+  replays once instead of twice (the bypass's flag is a needless replay
+  there). So no test fails without the bypass; the test's checks fail on
+  ``pipe_set_free_dropped`` (min). Cover points ``alloc_s1_set_free`` and
+  ``alloc_s1_set_free_bypassed`` (``pyl2_mshr_sva``, the entry's old line of
+  another set; not among the test plan's cover points, so the coverage
+  report does not count them) are reached in the MSHR bench on min only by
+  the new test (2 and 1 times), and on min by ``rand_hot`` (two seeds: 3
+  and 2, 6 and 4) and ``miss_same_set_b2b`` (13 and 4), counted by a
+  coverage build of those three runs; other builds and tests not measured.
 - ``pipe-bench-alloc``: the pipe unit bench records each allocation's
   request but does not check it; the stored request is checked through the
   MSHR file's ``alloc_request_into_pipe_entry`` and the bank and top-level
@@ -598,11 +631,22 @@ Implementation and test weaknesses
   offer's take and the drain within 20,000 cycles each, BUSY within the bound
   they give); a stuck walk operation overtaken by younger ends shows only
   through BUSY, whose walk bound no test reaches.
-- ``review-r2-bound``: no assertion bounds a grant-ack entry's life (design
-  review R2): ``gack_freed_only_by_e`` and ``gack_freed_by_its_e`` are safety
-  rules; a lost entry shows only as a hang of the next acquire of its line,
-  which each test's end check makes by rereading every line it touched (up
-  to 4,096).
+- ``review-r2-bound``: a grant-ack entry's life (design review R2) has only a
+  hang bound in simulation, ``gack_entry_freed_in_bound`` (``pyl2_gack_sva``,
+  20,000 cycles as the other hang bounds, ``+sva_gack_life_bound=N``): an
+  entry frees only on its client's E, which the protocol does not bound, and
+  no proof covers it. The deliberate bug ``e_route_drops_contended`` (an E
+  lost in the fabric, unseen by ``gack_freed_only_by_e``,
+  ``gack_freed_by_its_e`` and ``e_always_sunk``) fires it first in
+  ``rand_evict``, min (2/2); in ``rand_mix`` and ``rand_hot``, min, the port's
+  ``a_answered_in_time`` (also 20,000) fired first in one run each
+  (Deliberate test bugs for the bound checkers). No false fire in the MSHR
+  unit bench (min, default, odd: 72 passed), the bank unit bench (min, 37
+  passed) or in ``merge_gack_short``,
+  ``err_bad_inputs``, ``d_lane_hold`` and ``review_cmo_walk_gack_held`` on
+  min and default; on min ``d_lane_hold`` keeps an entry live 9,000 to 12,000
+  cycles (its run fails with ``+sva_gack_life_bound=9000``, passes with
+  12000).
 - ``checkers-unproven``: bound assertions not yet shown firing by a deliberate
   test bug (``dv/faults`` has those that are): ``one_mshr_per_line``
   (``victim_ignores_locks`` now trips ``directory_includes_holders`` first), the bank D-slot rules other than
@@ -626,16 +670,23 @@ Implementation and test weaknesses
   ``beat_has_room`` and ``lane_beats_of_one_message``, the C, client A FIFO,
   DMA R FIFO and bank DMA request handshakes (new test
   ``c_backed_up_clients`` for C), and the one-read and one-write burst rules.
+  Later, three more on the fabric unit bench, min, each first in its run:
+  the FIFO's ``count_moves_by_handshakes`` (``fifo_pop_lost_on_push``) and
+  ``full_means_not_ready`` (``fifo_ready_when_full``), and the D lanes'
+  ``lanes_distinct_clients`` (``lane_mask_ignores_taken``; ``slot_one_lane``
+  fails in the same cycle and fired in a scratch copy without
+  ``lanes_distinct_clients``).
   Still not shown: the bank D slot's ``beats_valid_in_order``,
   ``done_only_when_valid`` (the lane checker fires first at the top level)
   and ``one_release_ack_per_client_at_a_time``; the D return's
   ``d_beats_contiguous`` (its fault is equivalent: the ask rule keeps a beat
   from meeting a full second entry), ``ask_one_bank``,
   ``beat_from_asked_bank`` and the client D handshake; the D lanes'
-  ``lane_one_slot``, ``lane_reads_its_slot``, ``lanes_distinct_clients`` and
-  ``slot_one_lane``; the A candidate, E route and DMA AXI output handshakes;
-  the memory R lane and held-R rules (fill credits never let R be held back
-  at the ports) and the FIFO count rules. No random test holds C back while
+  ``lane_one_slot``, ``lane_reads_its_slot`` and ``slot_one_lane`` (only in
+  the scratch copy above); the A candidate, E route and DMA AXI output
+  handshakes; the memory R lane and held-R rules (fill credits never let R be
+  held back at the ports) and the FIFO's ``count_in_range`` and
+  ``empty_means_not_valid``. No random test holds C back while
   two clients offer C, so ``rand_hot`` passes with a C arbiter fault in. The walk
   bug (a row op leaving out held ways) is caught by the pipe bench's
   ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
@@ -679,8 +730,9 @@ Implementation and test weaknesses
   reasoning; no test forms it. The checker bound
   (``one_fill_grant_per_pipe_take_while_replay_due``) counts any pipe take,
   not the replay's. The fill-side proof (``grant.sby`` ``fill_ind``) ties the
-  retry replay input low; with it free the bound needs a bound on the
-  replay's path from its wake to S2 (Formal checks, Grant delivery), not done.
+  retry replay input low (proved so); with it free its induction fails, and
+  the bound needs a bound on the replay's path from its wake to S2 (Formal
+  checks, Grant delivery), not done.
   The hold adds a path from the MSHR file's retry state to the fill queue's
   grant (``retry_replay``), not timed (``synth``).
 - ``tag-row``: the tag row carries one ``prefetched`` bit per way

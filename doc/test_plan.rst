@@ -214,6 +214,19 @@ poisoned.
      - ``gack_hits_vs_fill``, ``gack_fill_order`` (dv/unit/mshr)
      - failed on the RTL before the fix (18 entries freed, the fill never
        served); pass on min, odd and default
+   * - MSHR bench, wakeup around an allocation's S1: a clean hit's
+       grant-ack entry holds way 1 of a set; its E is swept from 4 cycles
+       after a new op's S1 to 4 before (offsets read at the ports, S1-2 to
+       S1+2 required). A miss whose only candidate way is way 1 parks on the
+       set exactly when its E came at S1 or later, then replays once, after
+       the E; a new acquire of the entry's line parks behind an older waiter,
+       which is granted first, and replays at least once and at most once
+       per free of the line since its S0
+     - ``free_near_alloc_s1`` (dv/unit/mshr)
+     - passes on min, odd and default (``make -C dv/unit/mshr``, seed 1,
+       commit 6c350d7; not in the run above); fails with deliberate bug
+       ``pipe_set_free_dropped`` (min: set waiter lost at E in S1); passes
+       with ``alloc_s1_old_line`` (known issues, ``alloc-s1-bypass``)
    * - MSHR bench, grant-ack table, retry waiters against fill entries: a
        clean hit that found the table full retries while two fill entries
        wait; each round one entry frees and a new miss keeps a fill entry
@@ -788,3 +801,22 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        the grant's read)
      - ``c_corrupt_beat_logs``
      - pass on min, odd, pnr and default
+   * - C of every client offered at one bank beside one client's stream
+       (home rule H1: C is always sunk): per round the streamer (client 0,
+       then the last client) releases enough Modified lines at once that
+       its C is offered without a gap for 3,000 cycles or more, and
+       re-acquires each line as its ReleaseAck comes; every other client
+       releases lines of the bank (Release, ReleaseData) and answers DMA
+       reads' and writes' probes (ProbeAck, ProbeAckData) at random times
+       beside it, for 6,000 cycles. Every C message taken within 2,000
+       cycles of its first offer (the test's bound, as the specification
+       gives none; port monitor), every operation done, C messages per
+       client equal to its releases and probes, memory golden after a
+       whole-cache flush, every line read back
+     - ``c_stream_wait``
+     - pass on min, default and crowd, seeds 42918, 7 and 1234: worst wait
+       9, 9 and 10 cycles (min), 28, 31 and 28 (default), 188, 167 and 168
+       (crowd). Fails on testbench emulations (copy of ``tb_top``, min) of
+       a fixed-priority C arbiter, lowest or highest client first (a
+       release waited 4,529 cycles), and of a client whose C is never
+       taken; no RTL fault run (known issue ``c-stream-wait``)
