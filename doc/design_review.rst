@@ -796,13 +796,20 @@ and 16), DATA_BITS 128 and 256. One finding; line numbers are of e097ddd.
        clients' misses keep a fill entry waiting (interface specification
        3.4, H3; the architecture gives a bound for the fill side only).
      - major
-     - Open. Proposed: a retry waiter gets a turn as a fill entry does, e.g.
-       an E that frees an entry while an MSHR is in M_RETRY reserves it for
-       the pipe until the woken replay's S2 (bounded by the replay latency),
-       or the woken MSHR takes the entry at its wake and carries the index
-       in its replay, as a fill entry does.
-     - a probe only: one test added to a copy of the MSHR unit bench
-       (``dv/unit/mshr/tb_mshr.sv``), min and max, seed 1; not in the suite
+     - Fixed: from a retry waiter's wake to its replay's S2 outcome
+       (``retry_replay``, ``pyl2_mshr_file``: a flag per MSHR set on
+       M_RETRY to M_READY) ``pyl2_gack`` keeps free entries from fill
+       entries unless the fill side holds its turn, so fill grants and pipe
+       takes alternate while a replay is due; a waiter still asleep holds
+       nothing, and any outcome ends the hold. Left: a fresh clean hit at S2
+       may take the kept entry first (known issue
+       ``gack-retry-fresh-hits``).
+     - ``gack_retry_vs_fill`` (the probe, bounded to two freed entries;
+       failed on min before the fix, 18 of 18 to fills), with
+       ``gack_retry_two_freed`` and ``gack_retry_two_waiters`` (MSHR unit
+       bench, min, odd, default, max); ``pyl2_gack_turn_sva``
+       (``one_fill_grant_per_pipe_take_while_replay_due``, shown by
+       ``gack_hold_dropped``)
 
 Checked without a finding (by reading):
 
@@ -833,5 +840,5 @@ Checked without a finding (by reading):
   is live from its reservation; a parity or BRESP error registered before
   DONE is reported; BANK masked for one bank.
 
-Not done: no top-level test and no planted fault for these units; the probe
-above is not in the suite.
+Not done: no top-level test and no planted fault for these units. The probe
+is in the suite since the L1 fix, as the MSHR bench's ``gack_retry_vs_fill``.

@@ -493,11 +493,10 @@ Implementation and test weaknesses
   ``pyl2_mem_rd``, ``pyl2_id_pool``, ``pyl2_fillq``, ``pyl2_gack``,
   ``pyl2_evict``) and the walks by row (``pyl2_cmo``): L1. M1 and M7 are
   fixed; P2, M2, M4 and P6 were fixed in the documents; the others are listed
-  here. L1 is open: a clean hit that found no grant-ack entry loses every
-  entry freed while a fill entry asks (the fill takes it the cycle after the
-  E, the hit's replay reaches S2 four or more cycles later), so its wait has
-  no bound while other clients' misses keep a fill entry waiting; shown by a
-  probe in a copy of the MSHR unit bench (min and max), no test in the suite.
+  here. L1 (a clean hit that found no grant-ack entry lost every entry freed
+  while a fill entry asked) is fixed: a free entry is kept from fill entries
+  for a woken retry replay (MSHR bench ``gack_retry_vs_fill``); what is left
+  is ``gack-retry-fresh-hits``.
   Not read as built: the rest of the pipe, the arrays, the fabric's A, B, C
   and E paths and ``pyl2_mem_wr``.
 - ``timing-dma-lookup``: a DMA write hit's bytes go from the pipe's request
