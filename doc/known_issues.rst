@@ -494,11 +494,10 @@ Implementation and test weaknesses
   ``pyl2_mem_rd``, ``pyl2_id_pool``, ``pyl2_fillq``, ``pyl2_gack``,
   ``pyl2_evict``) and the walks by row (``pyl2_cmo``): L1. M1 and M7 are
   fixed; P2, M2, M4 and P6 were fixed in the documents; the others are listed
-  here. L1 is open: a clean hit that found no grant-ack entry loses every
-  entry freed while a fill entry asks (the fill takes it the cycle after the
-  E, the hit's replay reaches S2 four or more cycles later), so its wait has
-  no bound while other clients' misses keep a fill entry waiting; shown by a
-  probe in a copy of the MSHR unit bench (min and max), no test in the suite.
+  here. L1 (a clean hit that found no grant-ack entry lost every entry freed
+  while a fill entry asked) is fixed: a free entry is kept from fill entries
+  for a woken retry replay (MSHR bench ``gack_retry_vs_fill``); what is left
+  is ``gack-retry-fresh-hits``.
   Not read as built: the rest of the pipe, the arrays, the fabric's A, B, C
   and E paths and ``pyl2_mem_wr``.
 - ``timing-dma-lookup``: a DMA write hit's bytes go from the pipe's request
@@ -726,6 +725,20 @@ Implementation and test weaknesses
   with this pipe's timing either before or after S0's skip counters; the
   counters are a guard no test has shown to be needed. No top-level build
   has one bank, 256-bit data and three clients, the finding's case.
+- ``gack-retry-fresh-hits``: the grant-ack table keeps a free entry from the
+  fill side for a woken retry waiter's replay (architecture, grant-ack table),
+  not from other ops in the pipe: a fresh clean hit that reaches S2 before the
+  replay takes the entry, the replay retries and waits for the next freed
+  entry, so a retry waiter's wait has no bound while fresh clean hits keep
+  taking every freed entry first (interface specification 3.4). Found by
+  reasoning; no test forms it. The checker bound
+  (``one_fill_grant_per_pipe_take_while_replay_due``) counts any pipe take,
+  not the replay's. The fill-side proof (``grant.sby`` ``fill_ind``) ties the
+  retry replay input low (proved so); with it free its induction fails, and
+  the bound needs a bound on the replay's path from its wake to S2 (Formal
+  checks, Grant delivery), not done.
+  The hold adds a path from the MSHR file's retry state to the fill queue's
+  grant (``retry_replay``), not timed (``synth``).
 - ``tag-row``: the tag row carries one ``prefetched`` bit per way
   (PF_USEFUL): in the default build a tag sub-bank is 591 bits wide instead of
   575, 10 macros of 128x64 instead of 9 by the RAM wrapper's table.

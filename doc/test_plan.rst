@@ -227,6 +227,20 @@ poisoned.
        commit 6c350d7; not in the run above); fails with deliberate bug
        ``pipe_set_free_dropped`` (min: set waiter lost at E in S1); passes
        with ``alloc_s1_old_line`` (known issues, ``alloc-s1-bypass``)
+   * - MSHR bench, grant-ack table, retry waiters against fill entries: a
+       clean hit that found the table full retries while two fill entries
+       wait; each round one entry frees and a new miss keeps a fill entry
+       waiting; the woken replay must get an entry within two freed entries.
+       Two entries freed in consecutive cycles: the replay takes one, a fill
+       entry the other. Two retry waiters: each served within three freed
+       entries. ``pyl2_gack_turn_sva`` checks the hold and, while a woken
+       replay is due, at most one fill grant per pipe take
+     - ``gack_retry_vs_fill``, ``gack_retry_two_freed``,
+       ``gack_retry_two_waiters`` (dv/unit/mshr)
+     - ``gack_retry_vs_fill`` failed on the RTL before the fix (min: 18 of
+       18 freed entries to fill entries, the hit retried at each); all three
+       pass on min, odd, default and max (the first served at the first
+       freed entry)
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with
