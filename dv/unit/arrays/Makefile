@@ -2,6 +2,8 @@
 # Verilator (assertions on) and prints the summed 'N passed, N failed' line.
 
 ROOT := $(abspath ../../..)
+# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
+UNROLL ?= 4
 BUILD ?= $(ROOT)/build/arrays
 RTL ?= $(ROOT)/rtl
 SEED ?= 1
@@ -44,7 +46,7 @@ all: $(foreach c,$(CONFIGS),$(BUILD)/$(c)/Vpyl2_arrays_tb)
 
 $(BUILD)/%/Vpyl2_arrays_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert --unroll-count $(UNROLL) -j 2 -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module pyl2_arrays_tb --Mdir $(BUILD)/$* $(call defines,$*) \
 	  $(if $(findstring PYL2_ASAP7_MACROS,$(CONFIG_$*)),$(MACRO_MODELS)) $(SOURCES) \
 	  > $(BUILD)/$*/build.log 2>&1 || { cat $(BUILD)/$*/build.log; exit 1; }

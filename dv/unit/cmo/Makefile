@@ -1,5 +1,7 @@
 # pyl2_cmo unit test: builds and runs a few configurations, then sums the results.
 ROOT := $(abspath ../../..)
+# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
+UNROLL ?= 4
 BUILD ?= $(ROOT)/build/top/unit/cmo
 SEED ?= 1
 
@@ -25,7 +27,7 @@ all: $(addprefix run-,$(CONFIGS))
 
 $(BUILD)/%/Vtb_cmo: tb_cmo.sv $(ROOT)/rtl/cmo/*.sv $(ROOT)/rtl/if/pyl2_cmo_if.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
+	verilator --binary --timing --assert --unroll-count $(UNROLL) -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_cmo --Mdir $(BUILD)/$* -o Vtb_cmo $(call defines,$*) $(SRCS) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)

@@ -2,6 +2,8 @@
 # then prints the summed 'N passed, N failed'. 'make lint' lints the unit alone.
 
 ROOT := $(abspath ../../..)
+# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
+UNROLL ?= 4
 BUILD := $(ROOT)/build/dma/unit
 SEED ?= 1
 
@@ -33,7 +35,7 @@ all: $(addprefix run-,$(CONFIGS))
 run-%:
 	@echo "== dma $*"
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	verilator --binary --timing --assert --unroll-count $(UNROLL) -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  --top-module tb_dma -Mdir $(BUILD)/$* -o tb_dma $(call defines,$*) $(SOURCES) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; false)
 	-$(BUILD)/$*/tb_dma +seed=$(SEED) > $(BUILD)/$*/run.log 2>&1

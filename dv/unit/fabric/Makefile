@@ -2,6 +2,8 @@
 # then prints the summed 'N passed, N failed'. 'make lint' lints the unit alone.
 
 ROOT := $(abspath ../../..)
+# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
+UNROLL ?= 4
 BUILD := $(ROOT)/build/fabric/unit
 SEED ?= 1
 
@@ -34,7 +36,7 @@ all: $(addprefix run-,$(CONFIGS))
 run-%:
 	@echo "== fabric $*"
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	verilator --binary --timing --assert --unroll-count $(UNROLL) -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  --top-module tb_fabric -Mdir $(BUILD)/$* -o tb_fabric $(call defines,$*) $(SOURCES) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; false)
 	-$(BUILD)/$*/tb_fabric +seed=$(SEED) > $(BUILD)/$*/run.log 2>&1

@@ -1,5 +1,7 @@
 # pyl2_mem unit test: builds and runs a few configurations, then sums the results.
 ROOT := $(abspath ../../..)
+# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
+UNROLL ?= 4
 BUILD := $(ROOT)/build/top/unit/mem
 SEED ?= 1
 
@@ -27,7 +29,7 @@ all: $(addprefix run-,$(CONFIGS))
 
 $(BUILD)/%/Vtb_mem: tb_mem.sv $(ROOT)/rtl/mem/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
+	verilator --binary --timing --assert --unroll-count $(UNROLL) -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_mem --Mdir $(BUILD)/$* -o Vtb_mem $(call defines,$*) $(SRCS) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)

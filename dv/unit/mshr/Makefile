@@ -1,6 +1,8 @@
 # MSHR unit tests (pyl2_mshr, and pyl2_mshr_wr_mux alone): builds and runs a few
 # configurations, then sums the results.
 ROOT := $(abspath ../../..)
+# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
+UNROLL ?= 4
 BUILD := $(ROOT)/build/mshr/unit
 SEED ?= 1
 # C++ at -O0: the runs are short, so compiling is most of the folder's CPU time (-O0 about half of -Os)
@@ -33,7 +35,7 @@ all: $(addprefix run-,$(CONFIGS))
 
 $(BUILD)/%/Vtb_mshr: tb_mshr.sv $(ROOT)/rtl/mshr/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	verilator --binary --timing --assert --unroll-count $(UNROLL) -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	  --top-module tb_mshr --Mdir $(BUILD)/$* -o Vtb_mshr $(call defines,$*) $(SRCS) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
 
@@ -43,7 +45,7 @@ MUX_SRCS := $(ROOT)/rtl/pkg/pyl2_pkg.sv $(ROOT)/rtl/common/pyl2_fifo.sv $(ROOT)/
 
 $(BUILD)/%/Vtb_wr_mux: tb_wr_mux.sv $(ROOT)/rtl/mshr/pyl2_mshr_wr_mux.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
 	@mkdir -p $(BUILD)/$*/wr_mux
-	verilator --binary --timing --assert -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	verilator --binary --timing --assert --unroll-count $(UNROLL) -MAKEFLAGS "$(OPT)" -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	  --top-module tb_wr_mux --Mdir $(BUILD)/$*/wr_mux -o ../Vtb_wr_mux $(call defines,$*) $(MUX_SRCS) \
 	  > $(BUILD)/$*/build_wr_mux.log 2>&1 || (tail -30 $(BUILD)/$*/build_wr_mux.log; exit 1)
 

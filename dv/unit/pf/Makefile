@@ -1,5 +1,7 @@
 # pyl2_pf unit test: builds and runs a few configurations, then sums the results.
 ROOT := $(abspath ../../..)
+# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
+UNROLL ?= 4
 BUILD ?= $(ROOT)/build/top/unit/pf
 SEED ?= 1
 
@@ -26,7 +28,7 @@ all: $(addprefix run-,$(CONFIGS))
 
 $(BUILD)/%/Vtb_pf: tb_pf.sv $(ROOT)/rtl/pf/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
+	verilator --binary --timing --assert --unroll-count $(UNROLL) -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_pf --Mdir $(BUILD)/$* -o Vtb_pf $(call defines,$*) $(SRCS) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
