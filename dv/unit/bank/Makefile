@@ -3,6 +3,8 @@
 # 'make selftest' shows that the checks catch faults planted in the reference bank.
 
 ROOT := $(abspath ../../..)
+# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
+UNROLL ?= 4
 BUILD ?= $(ROOT)/build/bank_tb
 RTL ?= $(ROOT)/rtl
 DUT ?= rtl
@@ -55,7 +57,7 @@ endif
 $(BUILD)/$(DUT)-%/Vbank_tb: $(TB_DEPS)
 	@mkdir -p $(BUILD)/$(DUT)-$*
 	@echo "build bank_tb $(DUT) $*: $(CONFIG_$*)"
-	@verilator --binary --timing --assert -j 1 -MAKEFLAGS "$(OPT)" $(VFLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	@verilator --binary --timing --assert --unroll-count $(UNROLL) -j 1 -MAKEFLAGS "$(OPT)" $(VFLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module bank_tb --Mdir $(BUILD)/$(DUT)-$* $(call defines,$*) \
 	  $(SOURCES) > $(BUILD)/$(DUT)-$*/build.log 2>&1 || { tail -40 $(BUILD)/$(DUT)-$*/build.log; exit 1; }
 

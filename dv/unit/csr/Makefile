@@ -1,7 +1,6 @@
 # pyl2_csr unit test: builds and runs a few configurations, then sums the results.
 ROOT := $(abspath ../../..)
-# loops of more than 4 iterations stay loops in the C++, as in the top-level builds (known issues, ci-time)
-UNROLL ?= 4
+# Verilator's default unrolling: --unroll-count 4 measured no cheaper here (known issues, ci-time)
 BUILD ?= $(ROOT)/build/top/unit/csr
 SEED ?= 1
 
@@ -30,7 +29,7 @@ all: $(addprefix run-,$(CONFIGS)) $(addprefix run-header-,$(CONFIGS))
 
 $(BUILD)/%/Vtb_csr: tb_csr.sv $(ROOT)/rtl/csr/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
 	@mkdir -p $(BUILD)/$*
-	verilator --binary --timing --assert --unroll-count $(UNROLL) -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
+	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_csr --Mdir $(BUILD)/$* -o Vtb_csr $(call defines,$*) $(SRCS) \
 	  > $(BUILD)/$*/build.log 2>&1 || (tail -30 $(BUILD)/$*/build.log; exit 1)
@@ -46,7 +45,7 @@ run-%: $(BUILD)/%/Vtb_csr
 $(BUILD)/header-%/Vtb_csr_header: tb_csr_header.sv csr_header_check.c $(REGS_INCLUDE)/pyl2_regs.h \
   $(ROOT)/rtl/csr/*.sv $(ROOT)/rtl/pkg/pyl2_pkg.sv
 	@mkdir -p $(BUILD)/header-$*
-	verilator --binary --timing --assert --unroll-count $(UNROLL) -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	verilator --binary --timing --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-I$(REGS_INCLUDE) -Wall -Werror" \
 	  --top-module tb_csr_header --Mdir $(BUILD)/header-$* -o Vtb_csr_header $(call defines,$*) $(HEADER_SRCS) \
 	  > $(BUILD)/header-$*/build.log 2>&1 || (tail -30 $(BUILD)/header-$*/build.log; exit 1)
