@@ -8,10 +8,10 @@ UNROLL ?= 4
 BUILD ?= $(ROOT)/build/bank_tb
 RTL ?= $(ROOT)/rtl
 DUT ?= rtl
-# C++ at -O0: the runs take six times longer than at -Os, but the builds a third of the time
-# (min and default 793 s of CPU at -Os, 611 s at -O0; the longest run 17 s)
+# the model's hot C++ at -Og: builds and runs 485 CPU s at -O0, 260 s at -Og (at -Os 793 s, -O0 611 s
+# before the unrolling change); the slow files and runtime library at -O0
 # OPT_SLOW empty (g++ default -O0): a key apart from OPT_FAST's, so ccache keeps both precompiled headers
-OPT ?= OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0
+OPT ?= OPT_FAST=-Og OPT_SLOW= OPT_GLOBAL=-O0
 
 # name: CLIENTS BANKS WAYS KIB MSHRS DATA_BITS
 CONFIG_min     := 2 1 4 128 4 256
