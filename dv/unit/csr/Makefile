@@ -1,5 +1,6 @@
 # pyl2_csr unit test: builds and runs a few configurations, then sums the results.
 ROOT := $(abspath ../../..)
+# Verilator's default unrolling: --unroll-count 4 measured no cheaper here (known issues, ci-time)
 BUILD ?= $(ROOT)/build/top/unit/csr
 SEED ?= 1
 
