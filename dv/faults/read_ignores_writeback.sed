@@ -2,4 +2,4 @@
 # file: rtl/pipe/pyl2_pipe_decide.sv
 # run: top min wb_forward
 # expect: one_read_burst_per_line
-456s/outcome_o.wb_hit = cam_i.wb_match;/outcome_o.wb_hit = 1'b0;/
+459s/outcome_o.wb_hit = cam_i.wb_match;/outcome_o.wb_hit = 1'b0;/
