@@ -186,6 +186,24 @@ Missed targets and unfinished checks
   or write package state across the bank boundary). Of the 2453dbe run's 318
   CPU minutes, the
   max build is 92 (its build 49, its runs 43), solo 38 and default 40.
+  Taken since: Verilator's ``--unroll-count 4`` (loops of more than four
+  iterations stay loops in the C++) in the testbench builds (the default
+  build's C++ 171 to 56 MB) and in the unit benches but csr and pipe;
+  measured by hand per unit folder (``make -C dv/unit/<folder>``, build and
+  runs, both sides at once on the loaded machine, ccache empty per side and
+  folder, the same verdict lines), CPU seconds default to rolled: fabric
+  593.4 to 370.8, bank 465.2 to 380.0 (again 533.5 to 445.4; its runs alone
+  are slower rolled, 248.7 to 314.4), dma 264.4 to 212.6, arrays 227.5 to
+  204.1, mem 180.5 to 131.8, mshr 162.1 to 123.0, pf 96.0 to 91.3 (again
+  140.8 to 130.1), cmo 83.7 to 63.4: 2,072.8 to 1,577.0 s; csr 164.2 to
+  165.8 and again 190.8 to 186.7, so left at the default; pipe not measured.
+  The bank bench's model at ``-Og`` instead of ``-O0`` (rolled, measured the
+  same way): 484.7 to 259.8 CPU s, the same 74 passes; tried and not
+  taken, the fabric bench's at ``-Og``: 430.7 to 499.9 s. The eight-core
+  ``.ci/run`` of e097ddd (the testbench builds rolled, the unit benches not),
+  beside other builds: lint 3.6 (1.4), elab 13.8 (48.1), units 39.9 (51.8),
+  protocol 2.3 (1.7), formal 14.8 (36.7) CPU minutes; its test and coverage
+  and mutants stages are not recorded here (not finished).
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
   6ce61ce (the seven builds and the two size builds merged): 98.9 % of lines
   (691 of 699) and 98.5 % of branches (1,158 of 1,176), all 16 cover points
