@@ -842,3 +842,107 @@ Checked without a finding (by reading):
 
 Not done: no top-level test and no planted fault for these units. The probe
 is in the suite since the L1 fix, as the MSHR bench's ``gack_retry_vs_fill``.
+
+
+Fabric request paths and memory writes, as built
+------------------------------------------------
+
+A review of the RTL of 2ae42ed, read in full against the interface
+specification (2, 3, 5, 8 and 9) and the architecture page (3, 8 and 9): the
+fabric's A, B, C and E paths (``pyl2_fabric``, ``pyl2_client_a``,
+``pyl2_b_deliver``, ``pyl2_client_c``, ``pyl2_c_arb``, ``pyl2_e_route``, with
+``pyl2_fifo`` and ``pyl2_rr_arb``) and the memory write side
+(``pyl2_mem_wr`` with ``pyl2_mem_slice``, ``pyl2_id_pool`` and the port
+select in ``pyl2_mem``). Cases worked cycle by cycle: push and pop of one
+entry or FIFO in one cycle, two port entries for one bank or two, full
+FIFOs and back-pressure at every ready (client A, B, C, E, bank take, bank C,
+AWREADY, WREADY), a C message's beats with ``valid`` dropping between them,
+routing at BANKS 1, 2, 4 and 8, CLIENTS 1 and 16, malformed A messages, E
+with a bad entry or bank, reset in mid-message, AXI4 write order, WLAST,
+WSTRB, WUSER, B by ID, BRESP errors and stray B, and the count, pointer and
+beat widths at their wrap. One finding; line numbers are of 2ae42ed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - B delivery's per-client round robin over the banks stops rotating
+       while the client's B queue is full, so one bank's probes starve
+       another's. A pick refused by the full queue (``pyl2_fifo.sv`` 31) is
+       held (``pyl2_b_deliver.sv`` 78, 85) and delivered the cycle a slot
+       frees, with ``advance_i`` low (96): the priority does not move. Client
+       0 takes B one cycle in two (a client answering each probe with a
+       two-beat ProbeAckData at full C rate, C3), banks 0 and 1 keep a probe
+       for it (the probe engine's FIFO presents its next probe the cycle
+       after ``bank_ready_o``, 49): t, queue full, bank 0 picked and
+       refused; t+1, a slot is free, bank 0 delivered, no advance, bank 0
+       loads its next probe; t+2, queue full again, bank 0 picked again.
+       Bank 1 waits as long as bank 0 has probes for client 0. A probe of
+       only this module, default build, 3,000 cycles: bank 1 got 1 of 1,499
+       (one in three: 1 of 999; full rate: 1,499 each); max build, all eight
+       banks probing client 0, one in two: bank 2 1,497, banks 3 to 7 none.
+       The module's own comment (29) and the architecture's fairness bound
+       (9, Fairness) say banks cannot starve each other. Builds with one
+       bank (min, pnr, crowd) are not affected.
+     - major
+     - None here (known issue ``b-delivery-rotation``). Fix: while refused,
+       give the arbiter only the held pick (``request_i = refused_q ?
+       refused_pick_q : client_request``) and advance on every delivery
+       (``advance_i = queue_in_ready``).
+     - none in the suite; shown by the probe above (``pyl2_b_deliver``
+       alone, not kept)
+
+Checked without a finding (by reading):
+
+- A decode (``pyl2_client_a``): opcodes 3 to 7 and AcquireM param above 1
+  answered Grant denied, Atomic with param above 8, size not 2 or 3 or an
+  address misaligned for its size answered AtomicAck denied (3.3, 8); one
+  error report per malformed A, in the cycle it enters its bank FIFO, two
+  malformed entries leaving one at a time, one report source per client.
+- A order: the port buffer's age bit in every push and pop combination;
+  two entries for different banks leave together, for one bank in age order
+  (3.7); ``a_ready`` from flops; candidates held back until the bank's tag
+  walk is done; one A a cycle into a bank FIFO at count 1.
+- Routing: ``bank_of`` against section 2 at BANKS 1 (constant 0), 2, 4
+  and 8, and the worked example recomputed (banks 0, 1, 3, 2, 1, 0; ports
+  1, 1, 0, 0, 0, 0); A and C route by it, E by the sink's top BANK_BITS
+  (none for one bank), as the pipe and the fill queue build the sink; an E
+  entry at or above MSHRS is dropped by the grant-ack table's range check.
+- C: a message's bank and header taken from its first beat, last beat by
+  opcode at BEATS 2 and 4; the C arbiter holds the bank from a message's
+  first beat shown to its last beat taken, also while ``valid`` drops
+  between beats, and rotates at each message start, so it cannot freeze as
+  F1 does; a head waits only on ``c_ready`` or another client's message
+  (H1).
+- E: one E per bank a cycle, the round robin advancing every cycle; a
+  client's head goes to one bank; 16 clients to one bank each get one cycle
+  in 16.
+- B: a multicast's copies queued per target, a bank's next probe loaded
+  only after all copies of the last (per-bank order), payload held while a
+  pick is refused.
+- Reset: every valid the units drive (client B, AW, W) is 0 from the first
+  edge with ``rst_ni`` low: FIFO counts, slice valids and the ID pool's
+  offer are reset; payload flops are read only under a valid.
+- Memory writes: W in AW order through an order FIFO of BANKS entries that
+  cannot overflow (a bank's data phase masks its next AW on both ports from
+  the cycle after its AW to the cycle after its last W beat); WLAST from the
+  beat count; WSTRB and WUSER as the bank gives them; AW and W held with
+  stable payload in the slices, neither valid depending on AWREADY or
+  WREADY; one ID per outstanding burst, take and free of different IDs in
+  one cycle, the ID table written at take and read at B, B routed to {bank,
+  tag}; BRESP ``1x`` an error, EXOKAY good; a B whose ID is not busy dropped
+  and reported, freeing nothing; no free ID stalls AW only; burst
+  attributes as section 5.
+- Widths: ``pyl2_fifo`` at depths 1, 2 and 8, ``pyl2_rr_arb`` at N 1 and
+  16, the beat and order counts at their wrap.
+
+Not done: no top-level test and no planted fault for these units; the probe
+is not in the suite. The comment at ``pyl2_fabric.sv`` 102 (the I/O
+candidate "idle until the DMA adapter lands") is stale: the pipe puts the
+I/O adapter's request there (``pyl2_pipe.sv`` 179); no fault.
