@@ -891,12 +891,12 @@ beat widths at their wrap. One finding; line numbers are of 2ae42ed.
        (9, Fairness) say banks cannot starve each other. Builds with one
        bank (min, pnr, crowd) are not affected.
      - major
-     - None here (known issue ``b-delivery-rotation``). Fix: while refused,
-       give the arbiter only the held pick (``request_i = refused_q ?
-       refused_pick_q : client_request``) and advance on every delivery
-       (``advance_i = queue_in_ready``).
-     - none in the suite; shown by the probe above (``pyl2_b_deliver``
-       alone, not kept)
+     - Fixed as proposed: while refused, the arbiter sees only the held pick
+       (``arb_request``) and advances on every delivery.
+     - fabric bench ``b_bank_rr`` (failed on default before the fix: bank 1
+       got 4 of the first 40 probes to client 0; passes on min, odd, default
+       and max); the probe above gives 375 or 374 each of four banks at one
+       in two
 
 Checked without a finding (by reading):
 
@@ -942,7 +942,7 @@ Checked without a finding (by reading):
 - Widths: ``pyl2_fifo`` at depths 1, 2 and 8, ``pyl2_rr_arb`` at N 1 and
   16, the beat and order counts at their wrap.
 
-Not done: no top-level test and no planted fault for these units; the probe
-is not in the suite. The comment at ``pyl2_fabric.sv`` 102 (the I/O
-candidate "idle until the DMA adapter lands") is stale: the pipe puts the
-I/O adapter's request there (``pyl2_pipe.sv`` 179); no fault.
+Not done: no top-level test and no planted fault for these units beyond
+``b_bank_rr``. The comment at ``pyl2_fabric.sv`` 102 (the I/O
+candidate "idle until the DMA adapter lands") was stale (the pipe takes the
+I/O adapter's request, ``pyl2_pipe.sv`` 179) and is corrected; no fault.

@@ -845,12 +845,3 @@ Implementation and test weaknesses
   loaded machine (user + sys): sets16 build 1,625 s, runs 43 s; sets32k
   build 532 to 565 s, runs 41 s (``cmo_all`` 16 s: three 32,768-set walks of
   about 49,000 cycles).
-- ``b-delivery-rotation``: B delivery's per-client round robin over the
-  banks does not advance on a pick that waited for a full B queue
-  (``pyl2_b_deliver``), so while a client's B is back-pressured the bank
-  first in its priority gets every probe slot and the others wait as long as
-  that bank keeps probes for the client coming: in a probe of the module
-  alone, a client taking B one cycle in two got 1,498 probes from bank 0 and
-  1 from bank 1 in 3,000 cycles (default build), and none from banks 3 to 7
-  on max (design review F1). Builds with more than one bank only; no test in
-  the suite shows it.

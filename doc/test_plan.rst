@@ -558,6 +558,11 @@ the mutants table.
    * - Fabric bench: D slots valid in the first cycle after reset
      - ``d_reset_release`` (dv/unit/fabric)
      - pass on all six bench configs
+   * - Fabric bench: every bank keeps a probe for client 0 while its B queue
+       takes one copy in two cycles; the banks take turns (design review F1)
+     - ``b_bank_rr`` (dv/unit/fabric)
+     - pass on min, odd, default and max (seed 1; default seeds 1 to 5);
+       failed on default before the fix (bank 1: 4 of the first 40)
    * - Arrays bench: no parity flag without a read; 1R1W RAM read data holds
        while the read port idles
      - ``tagdir_no_parity_flag_without_read``,

@@ -36,6 +36,7 @@ module pyl2_b_deliver
   logic [CLIENTS-1:0][BANKS-1:0] client_pick;  // grant in use: held while the queue refuses
   logic [CLIENTS-1:0] refused_q;
   logic [CLIENTS-1:0][BANKS-1:0] refused_pick_q;
+  logic [CLIENTS-1:0][BANKS-1:0] arb_request;  // the held pick alone while refused
   logic [CLIENTS-1:0] queue_in_valid;
   logic [CLIENTS-1:0] queue_in_ready;
   probe_t [CLIENTS-1:0] queue_in;
@@ -87,13 +88,18 @@ module pyl2_b_deliver
       end
     end
 
+    // While refused, the arbiter sees only the held pick, so the delivery that ends the
+    // refusal moves the priority past that bank: a queue that takes one copy in two
+    // cycles still rotates among the banks
+    assign arb_request[c] = refused_q[c] ? refused_pick_q[c] : client_request[c];
+
     pyl2_rr_arb #(
         .N(BANKS)
     ) u_rr (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .request_i(client_request[c]),
-        .advance_i(queue_in_ready[c] && !refused_q[c]),
+        .request_i(arb_request[c]),
+        .advance_i(queue_in_ready[c]),
         .grant_o(client_grant[c]),
         .grant_index_o(unused_grant_index)
     );

@@ -99,7 +99,7 @@ module pyl2_fabric
   logic [CLIENTS-1:0][BANKS-1:0] d_ask;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_if
-    // The I/O port's candidate (index CLIENTS) is idle until the DMA adapter lands
+    // The I/O candidate (index CLIENTS) stays idle: the pipe takes the I/O adapter's request
     for (genvar c = 0; c < CLIENTS; c++) begin : g_acand
       assign acand[b].valid[c] = cand_valid[c][b];
       assign acand[b].req[c]   = cand_req[c][b];

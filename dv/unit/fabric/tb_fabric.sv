@@ -209,6 +209,8 @@ module tb_fabric;
   logic [BANKS-1:0] a_take_enable;
   int unsigned c_ready_percent;
   int unsigned b_ready_percent;
+  int unsigned b_offer_percent;  // chance a bank offers its next probe in a cycle
+  int unsigned b_ready_period;  // non-zero: client 0 takes B one cycle in this many
   int unsigned d_ready_percent;
   int unsigned d_alloc_percent;  // chance a bank model starts a D message in a cycle
   int unsigned d_client_limit;  // D messages go to clients below this
@@ -629,6 +631,7 @@ module tb_fabric;
   } probe_t;
 
   b_msg_t b_todo[BANKS][$];
+  int unsigned b_client0_banks[$];  // bank of each probe client 0 took, in order
   probe_t b_expect[BANKS][CLIENTS][$];
 
   always @(posedge clk) begin
@@ -637,7 +640,7 @@ module tb_fabric;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (!bank_b_valid[b] || bank_b_ready[b]) begin
-          if ((b_todo[b].size() > 0) && ($urandom % 100 < 40)) begin
+          if ((b_todo[b].size() > 0) && ($urandom % 100 < b_offer_percent)) begin
             b_msg_t next;
             next = b_todo[b].pop_front();
             bank_b_valid[b] <= 1'b1;
@@ -652,6 +655,7 @@ module tb_fabric;
         end
       end
       for (int c = 0; c < CLIENTS; c++) client_b_ready[c] <= ($urandom % 100 < b_ready_percent);
+      if (b_ready_period != 0) client_b_ready[0] <= ((cycle % b_ready_period) == 0);
     end
   end
 
@@ -669,6 +673,7 @@ module tb_fabric;
           end else begin
             probe_t sent;
             sent = b_expect[bank][c].pop_front();
+            if (c == 0) b_client0_banks.push_back(bank);
             if ((client_b_opcode[c] != sent.opcode) ||
                 (line_t'(client_b_address[c] >> OFFSET_BITS) != sent.line))
               fail("b_multicast", $sformatf("client %0d bank %0d: probe out of order", c, bank));
@@ -919,6 +924,8 @@ module tb_fabric;
     a_take_enable   = '1;
     c_ready_percent = 70;
     b_ready_percent = 70;
+    b_offer_percent = 40;
+    b_ready_period  = 0;
     d_ready_percent = 70;
     d_alloc_percent = 30;
     d_client_limit  = CLIENTS;
@@ -1097,6 +1104,40 @@ module tb_fabric;
   endtask
 
   // Every bank holds messages for client 0: they come back bank after bank
+  // Every bank keeps a probe for client 0 while its B queue takes one copy in two cycles,
+  // so most picks are first refused: the banks still take turns (a bank keeping its turn
+  // starves the others for as long as it has probes)
+  task automatic test_b_bank_rr();
+    localparam int unsigned PER_BANK = 12;
+    int unsigned from_bank[BANKS];
+    b_offer_percent = 100;
+    b_ready_period  = 2;
+    b_client0_banks.delete();
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < PER_BANK; i++) begin
+        b_msg_t probe;
+        probe.opcode = b_opcode_e'($urandom % 2);
+        probe.line = line_t'(line_in_bank(b));
+        probe.targets = client_mask_t'(1);
+        b_todo[b].push_back(probe);
+      end
+    end
+    wait_drained("b_bank_rr", BANKS * PER_BANK * 2 + 200);
+    // while every bank still has probes, each gets its share of client 0's takes
+    foreach (from_bank[b]) from_bank[b] = 0;
+    for (int i = 0; i < BANKS * (PER_BANK - 2) && i < b_client0_banks.size(); i++)
+      from_bank[b_client0_banks[i]]++;
+    for (int b = 0; b < BANKS; b++) begin
+      if (from_bank[b] + 1 < PER_BANK - 2)
+        fail("b_bank_rr", $sformatf("bank %0d: %0d of the first %0d probes to client 0", b,
+                                    from_bank[b], BANKS * (PER_BANK - 2)));
+      else checked("b_bank_rr");
+    end
+    if (test_errors["b_bank_rr"] != 0) $display("b_bank_rr: banks in order taken %p", b_client0_banks);
+    b_offer_percent = 40;
+    b_ready_period  = 0;
+  endtask
+
   task automatic test_d_bank_rr();
     int unsigned first;
     d_ready_percent = 100;
@@ -1168,6 +1209,7 @@ module tb_fabric;
     add_test("c_order");
     add_test("e_route");
     add_test("b_multicast");
+    add_test("b_bank_rr");
     add_test("d_return");
     add_test("d_latency");
     add_test("d_bank_rr");
@@ -1197,6 +1239,7 @@ module tb_fabric;
     if (BANKS > 1) test_bank_block();
     test_d_latency();
     test_d_bank_rr();
+    test_b_bank_rr();
     test_d_reset_release();
     repeat (10) @(posedge clk);
 
