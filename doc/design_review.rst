@@ -842,3 +842,141 @@ Checked without a finding (by reading):
 
 Not done: no top-level test and no planted fault for these units. The probe
 is in the suite since the L1 fix, as the MSHR bench's ``gack_retry_vs_fill``.
+
+Pipe and arrays, as built
+-------------------------
+
+A review of the RTL of 2ae42ed, read in full against the interface
+specification (3.3, 3.6, 6, 8, 9) and the architecture page (4, 5, 7): the
+rest of the pipe (``pyl2_pipe``, ``pyl2_pipe_s0_arb``, the stage registers,
+same-set forwarding and the ahead locks, ``pyl2_pipe_decide`` beyond the miss
+and maintenance cases, ``pyl2_pipe_dpath``, ``pyl2_pipe_scrub``,
+``pyl2_pipe_cin``), the arrays in ``rtl/arrays`` (``pyl2_tagdir``,
+``pyl2_plru_pick``, ``pyl2_plru_touch``, ``pyl2_data``, the SECDED package,
+encoder and decoder, ``pyl2_amo``), the RAM wrappers ``pyl2_sram_1p`` and
+``pyl2_sram_1r1w`` with the unit bench's macro models and the ASAP7 platform's,
+and, for the probe-answer path, ``pyl2_mshr_lock``. Cases worked cycle by
+cycle: same-set and same-line ops at stage distances 1 to 5 (row forwarding,
+locks, data bookings), a read and a write of one row in a cycle, SECDED at
+every data and check bit, double errors and poison, poison through merges,
+AMOs and writebacks, PLRU with a mask of one way and of all ways at WAYS 4, 12
+and 16, sub-bank bookings of reads, early fills, RMWs and DMA line merges, the
+scrub against traffic, reset in mid-operation, DATA_BITS 128 and 256. Two
+findings, each shown by a probe on a copy of a unit bench (not in the suite);
+line numbers are of 2ae42ed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PA1
+     - A ReleaseData that passes S0 one cycle after the prefetch miss which
+       takes its line as victim is lost. Client 1 holds V Modified (L2 Clean,
+       owned); a prefetch miss in V's set picks V (S2 in cycle t: OUT_MISS,
+       ``victim_dirty_q[m] <= 0``, ``pyl2_pipe.sv`` 381, V Clean then). A
+       prefetch books no data cycles (``pyl2_pipe_s0_arb.sv`` 341-345), so
+       client 1's ReleaseData of V can take S0 in t-1 (a demand acquire's
+       booked beats keep it two behind). Its cam lookup in t sees MSHR m
+       before its outcome is registered, and ``probe_match`` has no bypass
+       of the S2 outcome (``pyl2_mshr_lock.sv`` 137, 153), so at t+1 the
+       data is written and V marked Dirty but ``c_dirty_mshr`` stays low
+       (``pyl2_pipe_decide.sv`` 750; ``pyl2_pipe.sv`` 383). The ProbeI is
+       answered ProbeAck I; the VICTIM pass is taken with no data cycles
+       (``pyl2_pipe_s0_arb.sv`` 254), finds V Dirty, writes nothing back
+       and clears the way (``pyl2_pipe_decide.sv`` 694, 697). Expected
+       (architecture 7, step 2): the Dirty line goes to a writeback entry.
+       Seen: the next read of V returns memory's stale copy.
+     - critical
+     - None in the RTL yet. Bypass this cycle's OUT_MISS (victim with a probe
+       mask) into ``probe_match`` and ``probe_mshr`` as is done for
+       ``line_locked``; or let a VICTIM pass that finds its victim Dirty
+       without booked cycles replay with them instead of clearing the way.
+       Known issue ``victim-release-behind-prefetch``.
+     - no test in the suite; checker ``victim_data_booked`` fires. Probe on
+       a copy of the bank bench (min, seed 1, PF_EN, V's way the only one
+       in client 0's partition, the Release's delay swept): where the
+       ReleaseData is one behind the prefetch the checker fires and
+       GrantData of V holds version 0 where the latest is 1
+   * - PA2
+     - A tag parity error in one way is erased, unlogged, by the next row
+       write of any other way of the set, and the corrupted entry is then
+       trusted. Way b holds B (Clean) and way g holds G; bit 0 of way b's
+       stored tag flips. An AcquireS of G hits g with good parity, so it is
+       served (``pyl2_pipe_decide.sv`` 349: only the hit way's parity counts)
+       and writes the row back for its PLRU update (411-421) with no report;
+       the tag arrays make fresh parity for every way (``pyl2_tagdir.sv``
+       89). An AcquireS of B', whose tag is B's with bit 0 flipped, then hits
+       way b and gets B's data, not denied and not logged; a flipped sharer
+       bit would likewise drop an L1 holder from the directory, and a
+       flipped Dirty state bit the line's only copy. Any row-writing op does
+       the same (C messages, VICTIM, FILL, atomic and DMA hits). Expected
+       (interface 8, error table): the request denied, TAG_PARITY logged,
+       the row left as is. Seen: wrong data, no log. The specification allows
+       it (6, error injection: "until the row is written again"; 8: a hit
+       is served "whatever the other ways hold").
+     - major
+     - None yet. Carry the S2 row's per-way parity errors for ways the op
+       does not rewrite into the S3 write and store those ways' parity
+       inverted, and log TAG_PARITY once for them; the specification's
+       sentence becomes "until that way is written". Known issue
+       ``tag-parity-rewrite``.
+     - no test in the suite. Probe on a copy of the pipe bench (min): after
+       the flip and the hit on g, the AcquireS of B' is answered GrantData,
+       not denied, with B's data and no error logged
+
+Checked without a finding (by reading; the SECDED table by a short script):
+
+- Row forwarding: one ahead from S3, two ahead from S4 (S3 over S4, and the
+  older row when the op one ahead writes none); three ahead cannot form, as
+  S0 takes no op of the tag sub-bank the S3 op writes; from four on the
+  macro holds the row. Parity is masked on forwarded rows only.
+- Data bookings: read beats from S2, a FILL's from S1, an RMW's write slot at
+  S2+RMW_LAT, a DMA line merge's BEATS reads and writes; a missing acquire
+  hands back beats 1.. at once and every booked op that starts no burst
+  unbooks; same-line ops behind an atomic (five behind at the earliest), a
+  DMA write, a release or a fill read after the last write; BEATS 2 and 4.
+- The cam's bypass of the S2 outcome for line and set locks, the ahead locks
+  for victims and victim ways, and a clean Release one behind a probe (the
+  L1's ProbeAck still comes, C4).
+- S0: C, work, forced scrub, A round robin, prefetch, idle scrub; the
+  reservations of a waiting C or work op; the op payload from the picked
+  source only; one MSHR allocation per A-side take.
+- Scrub: queue push and clear in one cycle, one reread in flight, a held
+  way retried, a way with bad parity dropped; the walk's wrap at WAYS 12 and
+  BEATS 2 and 4; the interval counter. A rewrite cannot meet another write
+  of its word (the sub-bank is booked from its read to its write slot), so
+  the arrays' cancel is a second guard.
+- C ingress and data path: entry states, every dropped data message frees its
+  entry; request fields from registered state; write data from the C entry,
+  fill entry or DMA bytes; the AMO word at DATA_BITS 128 and 256; one
+  POISON_IN per message; S5 routing and the scrub push.
+- SECDED: 64 distinct odd-weight columns (the 56 of weight 3, 8 of weight
+  5), 26 per check row; every single data or check bit flip is corrected,
+  every double flip is uncorrectable, poison (check bits inverted) is
+  uncorrectable for any data; poison plus one flip reads correctable at 16
+  of the 72 positions, as the package says.
+- Data arrays: read out at t+3 and the RMW write at t+5 in the slot of a
+  request at t+4; byte merge and the poison rule (kept unless all eight
+  bytes are written); AMO lanes for .W and .D; injection on either write;
+  the scrub write only for a correctable beat with no uncorrectable word;
+  the word address at WAYS 12 (a word count that is no power of two).
+- Tag arrays and PLRU: odd parity per way, injection on the next row write,
+  the init walk (restarted by a reset in mid-walk); pick and touch at WAYS
+  4, 12 and 16 (at 12 the empty right subtree is never chosen); a partition
+  mask of one way takes that way or parks on the set, an empty mask every
+  way.
+- RAM wrappers: read data is used only in the cycle after its read (the
+  ASAP7 platform models drive X while a macro is idle); no sub-bank is read
+  and written in one cycle (bound checkers); the register file is read only
+  from whole writeback entries, so its read-during-write rule is not relied
+  on.
+- Reset in mid-operation: every control flop of these units is reset; data
+  registers load only under a valid that is.
+
+Not done: ``pyl2_pipe_dpool`` was not read again (previous section); no
+top-level test and no planted fault for these findings.
