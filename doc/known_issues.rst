@@ -697,18 +697,27 @@ Implementation and test weaknesses
   ``lanes_distinct_clients`` (``lane_mask_ignores_taken``; ``slot_one_lane``
   fails in the same cycle and fired in a scratch copy without
   ``lanes_distinct_clients``).
-  Still not shown: the bank D slot's ``beats_valid_in_order``,
-  ``done_only_when_valid`` (the lane checker fires first at the top level)
-  and ``one_release_ack_per_client_at_a_time``; the D return's
+  Later, twelve more, each run alone on a unit bench or a top-level test on
+  min, odd or default, each first in its run but one (Deliberate test bugs
+  for the bound checkers): the bank D slot's ``beats_valid_in_order``, the D
+  return's ``ask_one_bank``, ``beat_from_asked_bank`` and client D handshake,
+  the D lanes' ``lane_one_slot`` and ``lane_reads_its_slot``, the A candidate
+  handshake, the E route's ``e_waits_only_for_another_client``, the FIFO's
+  ``empty_means_not_valid``, the maintenance engine's row rules
+  (``row_ops_only_in_walks``, ``row_answer_has_a_place``) and the DMA R
+  handshake (the bench's R data check fails first).
+  Still not shown: the bank D slot's ``done_only_when_valid`` (the lane
+  checker fires first at the top level, ``slot_held_until_done`` in the bank
+  bench) and ``one_release_ack_per_client_at_a_time``; the D return's
   ``d_beats_contiguous`` (its fault is equivalent: the ask rule keeps a beat
-  from meeting a full second entry), ``ask_one_bank``,
-  ``beat_from_asked_bank`` and the client D handshake; the D lanes'
-  ``lane_one_slot``, ``lane_reads_its_slot`` and ``slot_one_lane`` (only in
-  the scratch copy above); the A candidate, E route and DMA AXI output
-  handshakes; the memory R lane and held-R rules (fill credits never let R be
-  held back at the ports) and the FIFO's ``count_in_range`` and
-  ``empty_means_not_valid``. No random test holds C back while
-  two clients offer C, so ``rand_hot`` passes with a C arbiter fault in;
+  from meeting a full second entry); the D lanes' ``slot_one_lane`` (only in
+  the scratch copy above); the DMA B handshake (three faults tried: one hangs
+  the B, one fails ``b_after_wlast`` first, one passes the dma bench);
+  ``dma_wait_starts_on_live_entry``; the memory R lane and held-R rules (fill
+  credits never let R be held back at the ports) and the FIFO's
+  ``count_in_range`` (from a zero reset it follows from the other three FIFO
+  rules; the two faults tried fire another check first). No random test
+  holds C back while two clients offer C, so ``rand_hot`` passes with a C arbiter fault in;
   the directed ``c_stream_wait`` fails on two (``c-stream-wait``). The walk
   bug (a row op leaving out held ways) is caught by the pipe bench's
   ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
