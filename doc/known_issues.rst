@@ -705,21 +705,23 @@ Implementation and test weaknesses
   handshake, the E route's ``e_waits_only_for_another_client``, the FIFO's
   ``empty_means_not_valid``, the maintenance engine's row rules
   (``row_ops_only_in_walks``, ``row_answer_has_a_place``) and the DMA R
-  handshake (the bench's R data check fails first).
+  handshake (the bench's R data check fails first); then the memory R lane
+  handshake (held-R) on the mem unit bench, whose banks hold R back.
   Still not shown: the bank D slot's ``done_only_when_valid`` (the lane
   checker fires first at the top level, ``slot_held_until_done`` in the bank
   bench) and ``one_release_ack_per_client_at_a_time``; the D return's
   ``d_beats_contiguous`` (its fault is equivalent: the ask rule keeps a beat
   from meeting a full second entry); the D lanes' ``slot_one_lane`` (only in
-  the scratch copy above); the DMA B handshake (three faults tried: one hangs
-  the B, one fails ``b_after_wlast`` first, one passes the dma bench);
-  ``dma_wait_starts_on_live_entry``; the memory R lane and held-R rules (fill
-  credits never let R be held back at the ports) and the FIFO's
+  the scratch copy above); the DMA B handshake (four faults tried: one hangs
+  the B, two fail ``b_after_wlast`` or ``b_in_aw_order`` first, one passes the
+  dma bench); ``dma_wait_starts_on_live_entry``; the memory R
+  ``r_lane_one_bank`` (one lane by one index but for the pad path, whose fault
+  fails ``id_freed_with_line_done`` first) and the FIFO's
   ``count_in_range`` (from a zero reset it follows from the other three FIFO
   rules; the two faults tried fire another check first). No random test
-  holds C back while two clients offer C, so ``rand_hot`` passes with a C arbiter fault in;
-  the directed ``c_stream_wait`` fails on two (``c-stream-wait``). The walk
-  bug (a row op leaving out held ways) is caught by the pipe bench's
+  holds C back while two clients offer C, so ``rand_hot`` passes with a C
+  arbiter fault in; the directed ``c_stream_wait`` fails on two
+  (``c-stream-wait``). The walk bug (a row op leaving out held ways) is caught by the pipe bench's
   ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
   passes with it, as its held way is valid and named anyway; no top-level
   test holds an invalid way across a walk's row op. ``make -k -C dv/faults -j2`` ran whole
