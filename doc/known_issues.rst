@@ -708,8 +708,8 @@ Implementation and test weaknesses
   handshake (the bench's R data check fails first); then the memory R lane
   handshake (held-R) on the mem unit bench, whose banks hold R back.
   Still not shown: the bank D slot's ``done_only_when_valid`` (the lane
-  checker fires first at the top level, ``slot_held_until_done`` in the bank
-  bench) and ``one_release_ack_per_client_at_a_time``; the D return's
+  checker fires first at the top level; in the bank bench a valid dropped
+  before done also fails ``slot_held_until_done``, reasoning, not run) and ``one_release_ack_per_client_at_a_time``; the D return's
   ``d_beats_contiguous`` (its fault is equivalent: the ask rule keeps a beat
   from meeting a full second entry); the D lanes' ``slot_one_lane`` (only in
   the scratch copy above); the DMA B handshake (four faults tried: one hangs
@@ -721,8 +721,8 @@ Implementation and test weaknesses
   rules; the two faults tried fire another check first). No random test
   holds C back while two clients offer C, so ``rand_hot`` passes with a C
   arbiter fault in; the directed ``c_stream_wait`` fails on two
-  (``c-stream-wait``). The walk bug (a row op leaving out held ways) is caught by the pipe bench's
-  ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
+  (``c-stream-wait``). The walk bug (a row op leaving out held ways) is
+  caught by the pipe bench's ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
   passes with it, as its held way is valid and named anyway; no top-level
   test holds an invalid way across a walk's row op. ``make -k -C dv/faults -j2`` ran whole
   in one invocation on this RTL's predecessor (33.5 minutes, 19 caught,
