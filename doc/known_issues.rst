@@ -697,21 +697,32 @@ Implementation and test weaknesses
   ``lanes_distinct_clients`` (``lane_mask_ignores_taken``; ``slot_one_lane``
   fails in the same cycle and fired in a scratch copy without
   ``lanes_distinct_clients``).
-  Still not shown: the bank D slot's ``beats_valid_in_order``,
-  ``done_only_when_valid`` (the lane checker fires first at the top level)
-  and ``one_release_ack_per_client_at_a_time``; the D return's
+  Later, twelve more, each run alone on a unit bench or a top-level test on
+  min, odd or default, each first in its run but one (Deliberate test bugs
+  for the bound checkers): the bank D slot's ``beats_valid_in_order``, the D
+  return's ``ask_one_bank``, ``beat_from_asked_bank`` and client D handshake,
+  the D lanes' ``lane_one_slot`` and ``lane_reads_its_slot``, the A candidate
+  handshake, the E route's ``e_waits_only_for_another_client``, the FIFO's
+  ``empty_means_not_valid``, the maintenance engine's row rules
+  (``row_ops_only_in_walks``, ``row_answer_has_a_place``) and the DMA R
+  handshake (the bench's R data check fails first); then the memory R lane
+  handshake (held-R) on the mem unit bench, whose banks hold R back.
+  Still not shown: the bank D slot's ``done_only_when_valid`` (the lane
+  checker fires first at the top level; in the bank bench a valid dropped
+  before done also fails ``slot_held_until_done``, reasoning, not run) and ``one_release_ack_per_client_at_a_time``; the D return's
   ``d_beats_contiguous`` (its fault is equivalent: the ask rule keeps a beat
-  from meeting a full second entry), ``ask_one_bank``,
-  ``beat_from_asked_bank`` and the client D handshake; the D lanes'
-  ``lane_one_slot``, ``lane_reads_its_slot`` and ``slot_one_lane`` (only in
-  the scratch copy above); the A candidate, E route and DMA AXI output
-  handshakes; the memory R lane and held-R rules (fill credits never let R be
-  held back at the ports) and the FIFO's ``count_in_range`` and
-  ``empty_means_not_valid``. No random test holds C back while
-  two clients offer C, so ``rand_hot`` passes with a C arbiter fault in;
-  the directed ``c_stream_wait`` fails on two (``c-stream-wait``). The walk
-  bug (a row op leaving out held ways) is caught by the pipe bench's
-  ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
+  from meeting a full second entry); the D lanes' ``slot_one_lane`` (only in
+  the scratch copy above); the DMA B handshake (four faults tried: one hangs
+  the B, two fail ``b_after_wlast`` or ``b_in_aw_order`` first, one passes the
+  dma bench); ``dma_wait_starts_on_live_entry``; the memory R
+  ``r_lane_one_bank`` (one lane by one index but for the pad path, whose fault
+  fails ``id_freed_with_line_done`` first) and the FIFO's
+  ``count_in_range`` (from a zero reset it follows from the other three FIFO
+  rules; the two faults tried fire another check first). No random test
+  holds C back while two clients offer C, so ``rand_hot`` passes with a C
+  arbiter fault in; the directed ``c_stream_wait`` fails on two
+  (``c-stream-wait``). The walk bug (a row op leaving out held ways) is
+  caught by the pipe bench's ``cmo_row`` only: at the top level ``cmo_flush_granted_fill_pending``
   passes with it, as its held way is valid and named anyway; no top-level
   test holds an invalid way across a walk's row op. ``make -k -C dv/faults -j2`` ran whole
   in one invocation on this RTL's predecessor (33.5 minutes, 19 caught,
