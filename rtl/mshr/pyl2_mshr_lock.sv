@@ -98,6 +98,9 @@ module pyl2_mshr_lock
   logic out_self;
   logic bypass_locked;
   way_mask_t bypass_ways;
+  // this cycle's miss sends ProbeI to its victim's sharers: a C message of that line one
+  // stage behind already crosses the probe (its MSHR shows V_PROBE only from next cycle)
+  logic bypass_probe;
 
   always_comb begin
     out_holds = out_valid_i && ((outcome_i.kind == OUT_MISS) || (outcome_i.kind == OUT_PROBE) ||
@@ -108,6 +111,8 @@ module pyl2_mshr_lock
     out_self = cam_is_replay_i && (outcome_i.mshr == cam_mshr_i);
     bypass_locked = 1'b0;
     bypass_ways = '0;
+    bypass_probe = out_valid_i && (outcome_i.kind == OUT_MISS) && outcome_i.victim_valid &&
+        (outcome_i.probe_mask != '0) && (outcome_i.victim_line == cam_line_i);
     if (!out_self && (outcome_i.line == cam_line_i)) begin
       if (out_holds) bypass_locked = 1'b1;
       if (out_waits && (!cam_is_replay_i || older_i[outcome_i.mshr][cam_mshr_i])) begin
@@ -150,12 +155,17 @@ module pyl2_mshr_lock
       if (gack_set_eq[g]) result.set_locked_ways[gack_entry_i[g].way] = 1'b1;
     end
 
-    result.probe_match = (probers != '0);
+    result.probe_match = (probers != '0) || bypass_probe;
     for (int i = MSHRS - 1; i >= 0; i--) begin
       if (probers[i]) begin
         result.probe_mshr = mshr_id_t'(i);
         result.probe_op   = (req_eq[i] && mshr_probing_i[i]) ? mshr_probe_op_i[i] : B_PROBE_I;
       end
+    end
+    // no MSHR probes a line that a miss takes as victim (the victim choice skips held lines)
+    if (bypass_probe && (probers == '0)) begin
+      result.probe_mshr = outcome_i.mshr;
+      result.probe_op   = B_PROBE_I;
     end
     result.fill_match = ((fill_eq & fill_merge_ok_i) != '0);
     for (int f = FILLQ - 1; f >= 0; f--) begin

@@ -22,7 +22,7 @@ CONFIGS ?= min default
 
 DIRECTED := smoke hit_after_miss read_shared read_owned write_shared upgrade release \
   release_cross evict_dirty read_after_evict mem_error bad park_behind_fill park_race \
-  release_after_fill miss_burst wb_forward merge_join
+  release_after_fill miss_burst wb_forward merge_join pf_victim_release
 RANDOM := random:1 random:2 random:3 random:4 random_hot:1 random_hot:2 random_hot:3 random_stress:1 \
   random_stress:2 random_stress:3 random_fast:1 random_fast:2 random_errors:1 random_errors:2
 CMO := cmo_by_address cmo_setway_all cmo_random:1 cmo_random:2 cmo_random_stress:1

@@ -546,6 +546,47 @@ task automatic t_random(input string variant);
                         n_err_kind[ERR_PROTOCOL]));
 endtask
 
+// A prefetch miss evicts V (Clean in L2, Modified in client 1) while client 1's ReleaseData
+// of V follows 0 to 19 cycles after client 0's third training load: one cycle behind the
+// miss the release crosses the victim probe, and V's data must reach memory (design review PA1)
+task automatic t_pf_victim_release();
+  int a, b, c, v, tag;
+  make_pool(4);
+  a_hold_max = 0;
+  c_gap_pct = 0;
+  cfg.pf_threshold = 6'd0;
+  for (int n = 0; n < 40; n++) begin
+    int j = n % 20;
+    tag = 200 + n;
+    a = add_line(8, tag);
+    b = add_line(9, tag);
+    c = add_line(10, tag);
+    v = add_line(11, tag + 1000);
+    cfg.pf_enable = 1'b0;
+    cfg.part_mask[1] = 'b1;
+    push_op(1, OP_STORE, v);
+    wait_quiet();
+    cfg.part_mask[0] = 'b1;
+    cfg.pf_enable = 1'b1;
+    $display("[%0d] pf_victim_release j=%0d: client 0 loads %s %s %s, client 1 releases %s", cycle, j, lname(a), lname(b), lname(c), lname(v));
+    push_op(0, OP_LOAD, a);
+    push_op(0, OP_LOAD, b);
+    push_op(0, OP_LOAD, c);
+    push_wait(1, j);
+    push_op(1, OP_RELEASE, v);
+    wait_quiet();
+    cfg.pf_enable = 1'b0;
+    cfg.part_mask[0] = '1;
+    push_op(0, OP_LOAD, v);
+    wait_quiet();
+    push_op(0, OP_RELEASE, v);
+    push_op(0, OP_RELEASE, a);
+    push_op(0, OP_RELEASE, b);
+    push_op(0, OP_RELEASE, c);
+    wait_quiet();
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "smoke": t_smoke();
@@ -564,6 +605,7 @@ task automatic run_test(input string name);
     "park_race": t_park_race();
     "merge_join": t_merge_join();
     "release_after_fill": t_release_after_fill();
+    "pf_victim_release": t_pf_victim_release();
     "miss_burst": t_miss_burst();
     "wb_forward": t_wb_forward();
     "random": t_random("mixed");
