@@ -996,16 +996,15 @@ line numbers are of 2ae42ed.
        (architecture 7, step 2): the Dirty line goes to a writeback entry.
        Seen: the next read of V returns memory's stale copy.
      - critical
-     - None in the RTL yet. Bypass this cycle's OUT_MISS (victim with a probe
-       mask) into ``probe_match`` and ``probe_mshr`` as is done for
-       ``line_locked``; or let a VICTIM pass that finds its victim Dirty
-       without booked cycles replay with them instead of clearing the way.
-       Known issue ``victim-release-behind-prefetch``.
-     - no test in the suite; checker ``victim_data_booked`` fires. Probe on
-       a copy of the bank bench (min, seed 1, PF_EN, V's way the only one
-       in client 0's partition, the Release's delay swept): where the
-       ReleaseData is one behind the prefetch the checker fires and
-       GrantData of V holds version 0 where the latest is 1
+     - Fixed: the lock cam bypasses this cycle's OUT_MISS whose victim has a
+       probe mask into ``probe_match``, ``probe_mshr`` and ``probe_op``
+       (``pyl2_mshr_lock``, ``bypass_probe``), as it does for
+       ``line_locked``, so the ReleaseData one behind counts as crossing the
+       victim probe and marks the victim Dirty.
+     - bank bench ``pf_victim_release`` (the probe above, kept: min, seed 1,
+       PF_EN, V's way the only one in client 0's partition, the Release's
+       delay swept 0 to 19 cycles): failed on the RTL before the fix
+       (``victim_data_booked`` at cycle 32,455), passes with it
    * - PA2
      - A tag parity error in one way is erased, unlogged, by the next row
        write of any other way of the set, and the corrupted entry is then

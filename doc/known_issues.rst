@@ -845,13 +845,6 @@ Implementation and test weaknesses
   loaded machine (user + sys): sets16 build 1,625 s, runs 43 s; sets32k
   build 532 to 565 s, runs 41 s (``cmo_all`` 16 s: three 32,768-set walks of
   about 49,000 cycles).
-- ``victim-release-behind-prefetch``: a ReleaseData that passes S0 one cycle
-  after the prefetch miss which takes its line as victim (the L1 held it
-  Modified, L2 Clean) is written into the array, but the VICTIM pass has no
-  data cycles booked and clears the way without a writeback: the dirty data
-  is lost (design review PA1). Shown on a copy of the bank bench (min, seed
-  1; ``victim_data_booked`` fires, a later read returns memory's stale
-  copy); no test in the suite reaches the case. Open.
 - ``tag-parity-rewrite``: a tag parity error in one way is erased without a
   log by the next row write of another way of the set (a hit's PLRU update,
   C messages, VICTIM, FILL), after which the corrupted entry is trusted:

@@ -558,6 +558,12 @@ the mutants table.
    * - Fabric bench: D slots valid in the first cycle after reset
      - ``d_reset_release`` (dv/unit/fabric)
      - pass on all six bench configs
+   * - Bank bench: a prefetch miss takes as victim a line Modified in an L1
+       whose ReleaseData follows 0 to 19 cycles later; the dirty data reaches
+       memory (design review PA1)
+     - ``pf_victim_release`` (dv/unit/bank)
+     - passes on min and default (seed 1); failed on min before the fix
+       (``victim_data_booked``)
    * - Fabric bench: every bank keeps a probe for client 0 while its B queue
        takes one copy in two cycles; the banks take turns (design review F1)
      - ``b_bank_rr`` (dv/unit/fabric)
