@@ -515,9 +515,14 @@ Implementation and test weaknesses
   here. L1 (a clean hit that found no grant-ack entry lost every entry freed
   while a fill entry asked) is fixed: a free entry is kept from fill entries
   for a woken retry replay (MSHR bench ``gack_retry_vs_fill``); what is left
-  is ``gack-retry-fresh-hits``.
-  Not read as built: the rest of the pipe, the arrays, the fabric's A, B, C
-  and E paths and ``pyl2_mem_wr``.
+  is ``gack-retry-fresh-hits``. Read in full on 2ae42ed (the last two
+  sections): the fabric's A, B, C and E paths and ``pyl2_mem_wr`` (F1: B
+  delivery's bank priority froze while a client's B queue was full; fixed,
+  fabric bench ``b_bank_rr``), and the rest of the pipe with the arrays (PA1:
+  a ReleaseData one stage behind a prefetch miss that takes its line as
+  victim lost its data; fixed, bank bench ``pf_victim_release``; PA2 open,
+  ``tag-parity-rewrite``). Units these sections do not name have not been
+  read as built in full.
 - ``timing-dma-lookup``: a DMA write hit's bytes go from the pipe's request
   through the I/O adapter's 16-to-1 line-buffer mux and back into the data
   arrays' request registers in one cycle, and a write miss's W beats make the
