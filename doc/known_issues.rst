@@ -223,8 +223,12 @@ Missed targets and unfinished checks
   netlist before any clock tree or hold repair (flop to a fakeregfile's write
   data against its 50 ps hold time), as in every netlist run; the unit
   layouts repair hold. The grant-ack table's turns and the fill queue's round
-  robin (``pyl2_gack``, ``pyl2_fillq``) came after this run and are not timed
-  in the full design.
+  robin (``pyl2_gack``, ``pyl2_fillq``), the grant-ack table's hold for a
+  woken retry replay, B delivery's rotation fix and the lock cam's victim
+  probe bypass came after this run and are not timed in the full design. A
+  run on e097ddd (the turns and round robin) was stopped in synthesis after
+  1 hour 50 minutes, still in ABC at a load of 20 to 30, to leave the machine
+  to CI; it gave no figure.
 - ``pnr``: the pnr build (367,253 cells on 604ff53; not synthesized
   since) is laid out unit by unit, and
   mshr (123,759 cells) and fabric with the I/O adapter (143,125) in parts
@@ -239,7 +243,9 @@ Missed targets and unfinished checks
   tagdir, evict and the fabric part dma_issue (figures in the README's
   layout table). evict needed a 15 ps hold repair margin with the macro
   pairs (-7.6 ps at BC with 5 ps). mem passed on the RTL before its R beat
-  count per ID (``pyl2_mem_rd``) and has not been laid out since. Failing or
+  count per ID (``pyl2_mem_rd``); a run on e76e774 reached the first
+  optimisation iteration of detailed routing (5,601 violations at 10 %, 7.4
+  GB) and was stopped after two hours to leave the memory to CI. Failing or
   not finished:
 
   - pipe (whole, 26,994 cells on 1c06dd7, before the set/way park change of
@@ -292,8 +298,9 @@ Missed targets and unfinished checks
   and that one miss only: no probe, writeback, DMA transfer, APB access or
   error, no SDF timing, and no run of the default build's netlist (Synthesis
   and layout, Gate-level simulation). The grant-ack table's turns and the fill
-  queue's round robin (``pyl2_gack``, ``pyl2_fillq``) came after that run and
-  have not been simulated at gate level.
+  queue's round robin (``pyl2_gack``, ``pyl2_fillq``) and the fixes after
+  them came after that run and have not been simulated at gate level (a run
+  on 1f5d2a4 was stopped in its synthesis to leave the machine to CI).
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
   c2321a4, before the grant-ack turns and the fill queue's round robin
   (``synth``); ``make pnr`` passes for cmo, pf, csr, tagdir, evict and
@@ -302,7 +309,9 @@ Missed targets and unfinished checks
   fabric are not routed (``pnr``); the gate-level test passed on c2321a4
   (``gatesim``); completion of every acquire is proved only under
   assumptions (``formal-progress``) and the protocol model's full
-  configuration has not run to completion (``protocol-model``).
+  configuration has not run to completion (``protocol-model``); a tag parity
+  error can be erased unlogged by a row write of another way
+  (``tag-parity-rewrite``).
 
 Implementation and test weaknesses
 ----------------------------------

@@ -91,8 +91,13 @@ parts of mshr and fabric are not routed (`pnr`). The gate-level test (`make
 pnr-gatesim`) passed on c2321a4 (`gatesim`). Completion of every acquire is
 proved only under assumptions that the two proofs do not discharge for each
 other (`formal-progress`), and the protocol model's full configuration has
-not run to the end (`protocol-model`). The known-issues list (doc/) is the
-list.
+not run to the end (`protocol-model`). Reviews of the RTL as built found a
+retried hit starved by fill entries for grant-ack entries, B delivery's bank
+priority frozen under a full B queue and a ReleaseData's data lost one
+stage behind a prefetch miss that takes its line as victim, all fixed with
+tests (design review, last four sections); a tag parity error erased by a
+row write of another way is open (`tag-parity-rewrite`). The known-issues
+list (doc/) is the list.
 
 ## Configurations
 
