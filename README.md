@@ -171,7 +171,7 @@ and layout" (syn/) says why unit by unit):
 | cmo | ec168d9 | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`) |
 | pf | ec168d9 | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
 | csr | 604ff53 | 8,585 | 1,256 | +618.4 / +937.3 | +60.6 / +4.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
-| mem | ec168d9 | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passed on the RTL before its R beat count per ID; not rerun (`make pnr-check PNR_UNIT=mem`) |
+| mem | ec168d9 | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passed on the RTL before its R beat count per ID; a run on e76e774 was stopped in detailed routing to leave the memory to CI (`make pnr-check PNR_UNIT=mem`) |
 | tagdir | ec168d9 | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (macro pairs, core sized to them) (`make pnr-check PNR_UNIT=tagdir`) |
 | evict | c2321a4 | 7,826 with 3 macros | 1,269 | +608.2 / +923.4 | +79.5 / +4.2 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
 | dma_issue | 655aa76 | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
