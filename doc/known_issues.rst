@@ -844,7 +844,11 @@ Implementation and test weaknesses
   and ``pyl2_mshr_ctrl_flat`` repeats ``pyl2_mshr``'s wiring of its control
   modules; ``pyl2_fabric_flat`` and ``pyl2_mshr_flat`` (whole units, past the
   line, kept for their cell counts) overlap the part wrappers (77 pairs in a
-  scan of the changes up to b43f5cf).
+  scan of the changes up to b43f5cf). A scan of the changes since cb964b4
+  lists 26 pairs: the MSHR bench's three grant-ack retry tests repeat their
+  setup (a full table, two waiting fills and a retried hit, about 17 lines
+  each) where one task would serve; the rest are same-shape checker heads
+  and port lists.
 - ``illegal-builds``: ``make lint`` (``lint-illegal``) elaborates the 22
   illegal builds of dv/illegal/builds.txt with slang and passes only if each
   stops with exactly its listed ``$fatal`` messages and every ``$fatal`` in
