@@ -788,8 +788,9 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        6 bits in flight
      - ``sizes_addr_extremes``, ``sizes_all_sources`` and 20 tests of the
        list on ``sets16`` and ``sets32k``
-     - sets16: 22 of 22 pass; sets32k: 21 of 22, ``rand_evict`` fails
-       (known issues, failing tests)
+     - sets16 and sets32k: 22 of 22 pass each (``make coverage`` in the
+       ``.ci/run`` of 91560a8); ``rand_evict`` failed on sets32k before the
+       writeback buffer's superseded-mark fix
    * - PF_THRESHOLD between its ends: prefetch reads at the ports while
        memory holds every read, against MSHRS - threshold - busy demand
        MSHRs, and not throttled when fewer are busy
