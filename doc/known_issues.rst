@@ -20,6 +20,18 @@ Failing tests
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
 
+- ``test:dma_random@solo``: seed 88658 of the test list fails on this tree
+  (cycle 228: a DMA read of one line returns bytes of no version the
+  golden memory holds, 12 errors); seeds 5 and 10 fail too, by hand. It
+  passed on cb964b4 and on 5ae4695 (12 seeds by hand) and fails from
+  3f67aec on; the commits between change no RTL (the grant-ack life
+  checker, ``c_stream_wait`` with its C sampling call in ``tb_top``), and
+  the run's cycle count changes with them (2,301 to 2,232), so the traffic
+  differs. With the grant-ack hold for retry replays forced off the run
+  still fails. Whether a testbench ordering change exposes an RTL fault or
+  the DMA model is at fault is not yet found; found in the ``.ci/run`` of
+  91560a8, where the one-client build first compiled this round's tests.
+
 Missed targets and unfinished checks
 ------------------------------------
 
@@ -88,8 +100,20 @@ Missed targets and unfinished checks
   first R beat); the model merges some bank passes into single steps
   (Protocol model, Reductions).
 - ``ci-time``: CI aims at half an hour (requirements, verification and
-  sign-off); it takes one to one and a half hours on eight cores. Measured on clean clones
-  with an empty HOME (stage CPU minutes, user + sys; wall in brackets):
+  sign-off); it takes 45 minutes to one and a half hours on eight cores and
+  over 200 CPU minutes. Measured on clean clones with an empty HOME (stage
+  CPU minutes, user + sys; wall in brackets):
+
+  - eight cores, 91560a8 (the unit benches and testbench builds rolled, the
+    bank bench at ``-Og``), beside small test builds: 45.8 minutes and 227.5
+    CPU minutes: lint 4.6 (1.9), elab 15.6 (16.5), units 31.8 (14.2),
+    protocol 2.7 (2.2), formal 15.8 (11.0), mutants 24.2 (10.6), test and
+    coverage 132.8 (27.3); the solo build stopped at verilation (a test's
+    constant index past one client, fixed in ed86925), so solo's share is
+    missing: by hand, its coverage build and 80 runs took 25.6 CPU minutes
+    (79 passed, ``dma_random`` failed, listed since); 784 top-level runs
+    passed, 6 known; coverage of the other eight builds 98.5 % of lines and
+    98.2 % of branches, all 16 cover points hit;
 
   - eight cores, 6ce61ce (the size builds, this round's tests and CI
     levers; ``cmo_flush_addr_traffic@min`` not yet listed), beside ``make
@@ -204,7 +228,7 @@ Missed targets and unfinished checks
   ``.ci/run`` of e097ddd (the testbench builds rolled, the unit benches not),
   beside other builds: lint 3.6 (1.4), elab 13.8 (48.1), units 39.9 (51.8),
   protocol 2.3 (1.7), formal 14.8 (36.7) CPU minutes; its test and coverage
-  and mutants stages are not recorded here (not finished).
+  and mutants stages were stopped by hand for the run on the next tree.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
   6ce61ce (the seven builds and the two size builds merged): 98.9 % of lines
   (691 of 699) and 98.5 % of branches (1,158 of 1,176), all 16 cover points
