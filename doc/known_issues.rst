@@ -230,6 +230,9 @@ Missed targets and unfinished checks
   protocol 2.3 (1.7), formal 14.8 (36.7) CPU minutes; its test and coverage
   and mutants stages were stopped by hand for the run on the next tree.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
+  91560a8, eight builds merged (solo stopped at verilation, fixed since):
+  98.5 % of lines (702 of 713) and 98.2 % of branches (1,168 of 1,190), all
+  16 cover points hit. In that of
   6ce61ce (the seven builds and the two size builds merged): 98.9 % of lines
   (691 of 699) and 98.5 % of branches (1,158 of 1,176), all 16 cover points
   hit (``cover_flush_under_traffic_mask_change`` 127 times,

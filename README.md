@@ -153,7 +153,7 @@ prefetch admission change, so traces differ); nothing has been measured on
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,893 cycles; odd 909 / 4,404; pnr 807 / 8,310; solo 120 / 189; default 798 / 4,431 (before the row walk 59,958 under traffic); crowd 231 / 13,338 (before 137,433); max 1,566 / 7,845 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (2 threads, 6.0 GB cap) stopped on its memory cap (rumur's out of memory) after 4,449 s at 72,620,000 states explored, 395.9 million rules fired, 15.7 million queued and growing, 5.98 GB peak, no violation in the states expanded; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
 | formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 664 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once; with the lock proof's 265-cycle MSHR bound every acquire within 929 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal-deep` and `make formal` pass by their parts on this RTL (Formal checks, Results); `make formal` on the grant harness's tree: pass, 16.7 CPU minutes at a load of about 27 |
-| line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.9% of lines (691 of 699), 98.5% of branches (1,158 of 1,176), 16 of 16 cover points (the eight-core `.ci/run` of 6ce61ce, this tree but for docs and the `cmo_flush_addr_traffic@min` known-issue entry) |
+| line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.5% of lines (702 of 713), 98.2% of branches (1,168 of 1,190), 16 of 16 cover points (the eight-core `.ci/run` of 91560a8, eight of the nine builds: solo stopped at verilation, fixed since); 98.9% and 98.5% with all nine on 6ce61ce |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 91560a8, clean clone, empty HOME, beside small test builds: 45.8 minutes wall and 227.5 CPU minutes without the solo build (stopped at verilation, fixed since; its builds and runs 25.6 CPU minutes by hand): lint 4.6, elab 15.6, units 31.8, protocol 2.7, formal 15.8, mutants 24.2, test and coverage 132.8; 784 top-level runs passed, 6 known |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on c2321a4: worst setup slack WC +149.5 ps, BC +1183.0 ps; register to register WC +637.9 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps (known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the next-allocation registers (45 to 47 levels); 1,897,985 cells with 440 macros, 1,145,226.3 um^2; a clean clone beside a layout and test builds, 1 hour 36 minutes, about 10 GB peak in timing; earlier runs -382.2 ps (604ff53) and -177.3 ps (1c06dd7); cells and area per unit in "Synthesis and layout", section Results (syn/); the grant-ack turns and the fill queue's round robin came after |
