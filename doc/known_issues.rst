@@ -267,12 +267,13 @@ Missed targets and unfinished checks
   188 error flops) and ``pyl2_dma``'s error merge (70 flops) are in no part.
   Pass on this RTL (``make pnr-check PNR_UNIT=<unit>``; 0 router DRC
   violations, 0 unrouted nets, positive slack at WC and BC): cmo, pf, csr,
-  tagdir, evict and the fabric part dma_issue (figures in the README's
+  tagdir, evict, mem and the fabric part dma_issue (figures in the README's
   layout table). evict needed a 15 ps hold repair margin with the macro
   pairs (-7.6 ps at BC with 5 ps). mem passed on the RTL before its R beat
-  count per ID (``pyl2_mem_rd``); a run on e76e774 reached the first
-  optimisation iteration of detailed routing (5,601 violations at 10 %, 7.4
-  GB) and was stopped after two hours to leave the memory to CI. Failing or
+  count per ID (``pyl2_mem_rd``) and passes again on e76e774, its RTL
+  unchanged since (20,457 cells, setup WC +398.3 / BC +796.4 ps, hold +59.7 /
+  +4.4 ps, 0 DRC violations, 0 unrouted nets; detailed routing stopped once
+  for CI memory and resumed). Failing or
   not finished:
 
   - pipe (whole, 26,994 cells on 1c06dd7, before the set/way park change of
@@ -330,8 +331,8 @@ Missed targets and unfinished checks
   on 1f5d2a4 was stopped in its synthesis to leave the machine to CI).
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
   c2321a4, before the grant-ack turns and the fill queue's round robin
-  (``synth``); ``make pnr`` passes for cmo, pf, csr, tagdir, evict and
-  dma_issue, mem passed on the RTL before its R beat count, the pipe reached
+  (``synth``); ``make pnr`` passes for cmo, pf, csr, tagdir, evict, mem
+  and dma_issue, the pipe reached
   global route on an earlier RTL, and data and the other parts of mshr and
   fabric are not routed (``pnr``); the gate-level test passed on c2321a4
   (``gatesim``); completion of every acquire is proved only under

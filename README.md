@@ -85,8 +85,7 @@ starts once elab is done, the rest side by side; it prints each stage's wall
 and CPU time. Release 1.0 is not claimed (known issue `release`). `make
 synth` meets setup on c2321a4 (WC +149.5 ps; `synth`); the grant-ack turns
 and the fill queue's round robin came after it. `make pnr` passes for cmo,
-pf, csr, tagdir, evict and the fabric part dma_issue on this RTL; mem passed
-on ec168d9, the pipe reached global route on 1c06dd7, and data and the other
+pf, csr, tagdir, evict, mem and the fabric part dma_issue on this RTL; the pipe reached global route on 1c06dd7, and data and the other
 parts of mshr and fabric are not routed (`pnr`). The gate-level test (`make
 pnr-gatesim`) passed on c2321a4 (`gatesim`). Completion of every acquire is
 proved only under assumptions that the two proofs do not discharge for each
@@ -157,7 +156,7 @@ prefetch admission change, so traces differ); nothing has been measured on
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 91560a8, clean clone, empty HOME, beside small test builds: 45.8 minutes wall and 227.5 CPU minutes without the solo build (stopped at verilation, fixed since; its builds and runs 25.6 CPU minutes by hand): lint 4.6, elab 15.6, units 31.8, protocol 2.7, formal 15.8, mutants 24.2, test and coverage 132.8; 784 top-level runs passed, 6 known |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on c2321a4: worst setup slack WC +149.5 ps, BC +1183.0 ps; register to register WC +637.9 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps (known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the next-allocation registers (45 to 47 levels); 1,897,985 cells with 440 macros, 1,145,226.3 um^2; a clean clone beside a layout and test builds, 1 hour 36 minutes, about 10 GB peak in timing; earlier runs -382.2 ps (604ff53) and -177.3 ps (1c06dd7); cells and area per unit in "Synthesis and layout", section Results (syn/); the grant-ack turns and the fill queue's round robin came after |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); mem passed on the RTL before its R beat count, not rerun; pipe passed global route on 1c06dd7, before the set/way park change of `pyl2_pipe_decide` (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below), and mem on e76e774 (its RTL unchanged since); pipe passed global route on 1c06dd7, before the set/way park change of `pyl2_pipe_decide` (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on c2321a4 (known issue `gatesim`: the grant-ack turns and the fill queue's round robin came after): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 379,776 cells, 55 macros; 74 minutes wall with its synthesis beside other runs; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
@@ -171,7 +170,7 @@ and layout" (syn/) says why unit by unit):
 | cmo | ec168d9 | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`) |
 | pf | ec168d9 | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
 | csr | 604ff53 | 8,585 | 1,256 | +618.4 / +937.3 | +60.6 / +4.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
-| mem | ec168d9 | 17,588 | 2,369 | +416.3 / +806.7 | +60.4 / +4.1 | 0 | 0 | passed on the RTL before its R beat count per ID; a run on e76e774 was stopped in detailed routing to leave the memory to CI (`make pnr-check PNR_UNIT=mem`) |
+| mem | e76e774 | 20,457 | 2,734 | +398.3 / +796.4 | +59.7 / +4.4 | 0 | 0 | passes (`make pnr-check PNR_UNIT=mem`; 2 hours 58 minutes with a stop and resume in detailed routing) |
 | tagdir | ec168d9 | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (macro pairs, core sized to them) (`make pnr-check PNR_UNIT=tagdir`) |
 | evict | c2321a4 | 7,826 with 3 macros | 1,269 | +608.2 / +923.4 | +79.5 / +4.2 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
 | dma_issue | 655aa76 | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
