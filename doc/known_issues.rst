@@ -28,9 +28,13 @@ Failing tests
   checker, ``c_stream_wait`` with its C sampling call in ``tb_top``), and
   the run's cycle count changes with them (2,301 to 2,232), so the traffic
   differs. With the grant-ack hold for retry replays forced off the run
-  still fails. Whether a testbench ordering change exposes an RTL fault or
-  the DMA model is at fault is not yet found; found in the ``.ci/run`` of
-  91560a8, where the one-client build first compiled this round's tests.
+  still fails; with ``tb_top``'s call of ``c_stream_sample`` taken out (a
+  copy, by hand) seed 88658 passes again in 2,301 cycles. The call only
+  reads the C pins, so it changes the order in which Verilator evaluates the
+  testbench's clocked blocks: either the testbench has an order race, or the
+  new timing exposes an RTL fault on the DMA read path; not yet found.
+  Found in the ``.ci/run`` of 91560a8, where the one-client build first
+  compiled this round's tests.
 
 Missed targets and unfinished checks
 ------------------------------------
