@@ -44,9 +44,13 @@ foreach corner $::env(CORNERS) {
       -endpoint_path_count 1 -fields $fields -digits 1 > $report_file
     puts "wrote $report_file"
   }
-  # Register to register (macros included): the ports carry a fixed 30% budget
-  set report_file $sta_dir/${stage}_setup_internal_${corner}.rpt
-  report_checks -corner $corner -path_delay max -from [all_registers] -to [all_registers] \
-    -group_path_count 10 -endpoint_path_count 1 -fields $fields -digits 1 > $report_file
-  puts "wrote $report_file"
+  # Register to register (macros included): the ports carry a fixed 30% budget; on a whole
+  # netlist the hold report holds the paths between units
+  foreach check {max min} {
+    set name [expr { $check == "max" ? "setup" : "hold" }]
+    set report_file $sta_dir/${stage}_${name}_internal_${corner}.rpt
+    report_checks -corner $corner -path_delay $check -from [all_registers] -to [all_registers] \
+      -group_path_count 10 -endpoint_path_count 1 -fields $fields -digits 1 > $report_file
+    puts "wrote $report_file"
+  }
 }

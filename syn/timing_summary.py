@@ -52,10 +52,8 @@ def read_paths(report):
                 if instance not in current["instances"]:
                     current["instances"].append(instance)
     if not paths:
-        text = report.read_text()
-        if "No paths found" in text:
-            return []
-        fail(f"no path in {report}")
+        # no timed path: the clock or the constraints did not apply; never a pass
+        fail(f"no timed path in {report}")
     return paths
 
 
@@ -246,7 +244,7 @@ def main():
     for corner in CORNERS:
         for check in ("setup", "hold"):
             paths = read_paths(folder / f"{args.stage}_{check}_{corner}.rpt")
-            worst[(check, corner)] = paths[0]["slack"] if paths else None
+            worst[(check, corner)] = paths[0]["slack"]
             if check == "setup" and corner == "WC":
                 worst_paths = paths
     for check in ("setup", "hold"):
@@ -279,6 +277,11 @@ def main():
     lines.append("five worst register-to-register setup paths at WC:")
     for path in internal[:5]:
         lines.append(format_path(path, hierarchy))
+    for corner in CORNERS:
+        internal_hold = read_paths(folder / f"{args.stage}_hold_internal_{corner}.rpt")
+        lines.append(f"five worst register-to-register hold paths at {corner}:")
+        for path in internal_hold[:5]:
+            lines.append(format_path(path, hierarchy))
 
     summary = "\n".join(lines) + "\n"
     (folder / f"{args.stage}_summary.txt").write_text(summary)
@@ -286,7 +289,7 @@ def main():
 
     if args.signoff:
         negative = [f"{check} {corner}" for (check, corner), slack in worst.items()
-                    if slack is not None and slack < 0]
+                    if slack < 0]
         if negative:
             problems.append("negative slack: " + ", ".join(negative))
         if problems:
