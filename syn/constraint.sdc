@@ -2,15 +2,21 @@
 
 set clk_period 3100
 set io_delay [expr {$clk_period * 0.3}]
+# The neighbour's real minimum at a port: a flop on the same clock tree and no logic; 44 ps is
+# the fastest clock-to-Q at BC in these layouts (DFFHQx4), taken down to 40
+set neighbour_clk_to_q 40
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Minimum delays 0: a neighbour's flop may change a port right after the edge, so every unit
-# layout repairs hold on its input paths itself; a path between units is then hold-safe as long as
-# the top-level tree gives the units' clock ports one edge (Synthesis and layout, Hold between units)
+# Port delays count from the clock at one of the unit's own flops, as a neighbour's flop on the
+# same tree would launch (Synthesis and layout, Hold between units); OpenSTA keeps one reference
+# pin per port, so the 30% budget counts from it too
 set inputs [all_inputs -no_clocks]
-set_input_delay -max $io_delay -clock clk $inputs
-set_input_delay -min 0 -clock clk $inputs
+set clock_pins [all_registers -edge_triggered -clock_pins]
+set reference [expr {[llength $clock_pins] ? [list -reference_pin [lindex $clock_pins 0]] : {}}]
+set_input_delay -max $io_delay -clock clk {*}$reference $inputs
+set_input_delay -min $neighbour_clk_to_q -clock clk -add_delay {*}$reference $inputs
 set_output_delay -max $io_delay -clock clk [all_outputs]
+# downstream hold is the receiving unit's input check
 set_output_delay -min 0 -clock clk [all_outputs]
