@@ -138,8 +138,9 @@ ports 1, 0, 0, 0, 0.
 
 Each client has five channels, packed arrays indexed by client
 (``client_<ch>_<signal>``). Every channel is valid/ready: a beat moves when
-both are high; payload is stable while valid. Channels are independent;
-there is no ordering between them except as stated below.
+both are high; valid, once high, stays high with its payload until the beat
+moves. Channels are independent; there is no ordering between them except as
+stated below.
 
 3.1 Signals
 ~~~~~~~~~~~
@@ -212,7 +213,7 @@ Source and sink.
 - Every A gets exactly one D: Grant or GrantData (acquires, reserved opcodes),
   AtomicAck (Atomic), possibly denied, with the A's source.
 - Grant and GrantData carry ``sink = {bank, grant-ack entry}``; the client
-  returns it once on E. Other D messages carry no handle in the entry bits.
+  returns it once on E. AtomicAck and denied answers carry sink 0.
 - ReleaseAck has no source (C has none). Its sink holds ``{bank, 0}``, and
   ReleaseAcks from one bank to one client come in the order of that client's
   Releases to that bank, so a client matches them per bank in FIFO order.
@@ -221,6 +222,8 @@ Source and sink.
 ~~~~~~~~~~
 
 ================  =============================================================
+param             ``amo_op_e``: 0 SWAP, 1 ADD, 2 AND, 3 OR, 4 XOR, 5 MIN, 6 MAX,
+                  7 MINU, 8 MAXU
 operand           .W: ``data[31:0]`` (``data[63:32]`` ignored); .D: ``data[63:0]``
 address           byte address of the operand; .W: ``addr[1:0] = 0``; .D: ``addr[2:0] = 0``
 operation         RISC-V AMO on the little-endian word at the address; MIN/MAX signed,
@@ -257,6 +260,8 @@ C7. C data beats carry ``corrupt`` for poisoned data it holds, so poison
     survives a writeback.
 C8. Clean lines (S, E) may be dropped silently; E to M is silent. M data
     leaves only by ProbeAckData or ReleaseData.
+C9. Once a C data message has started, its next beats wait on nothing the
+    L2 does.
 
 L2 (home) rules:
 
@@ -281,7 +286,8 @@ Why no wait cycle can form:
 - D always drains (C2).
 - B drains while C drains (C3), and C drains (H1).
 - E drains: a bank sinks one every cycle.
-- C drains: banks take it at top priority and its data goes into the array.
+- C drains: banks take it at top priority, a data message's later beats
+  follow (C9), and its data goes into the array.
   A Release also needs a D-pool slot for its ReleaseAck (H1): the pool's
   messages take their beats from the arrays within a few cycles and drain
   (C2), and a freed slot goes to the waiting Release first, so that wait is
