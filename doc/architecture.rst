@@ -393,11 +393,11 @@ that find waiters park behind them. A miss whose every candidate way is
 locked parks on the set and replays when a holder of the set frees.
 
 Fairness. A candidate is skipped when other A-class work issues while its own
-slots are busy; after two skips it is urgent, and while any candidate is urgent
-S0 issues only urgent candidates (no other A, DMA, CMO, prefetch or scrub) until
-it has issued. C and MSHR work keep their priority, so a periodic sub-bank
-pattern (two clients on one tag sub-bank, a third on another) cannot starve a
-client.
+slots are busy; after two skips it is urgent, and while any candidate is
+urgent S0 issues only urgent candidates (no other A, DMA, CMO, prefetch or
+idle-slot scrub) until it has issued. C, MSHR work and forced scrub slots keep
+their priority, so a periodic sub-bank pattern (two clients on one tag
+sub-bank, a third on another) cannot starve a client.
 
 Scrub (``pyl2_pipe_scrub``, one per bank):
 
@@ -409,8 +409,9 @@ Scrub (``pyl2_pipe_scrub``, one per bank):
   the sub-banks, while SCRUB_EN; its reads log DATA_CE or DATA_UE with the
   line from the row.
 - A scrub op takes idle S0 slots (no A candidate wants to go), or, with
-  SCRUB_EN and SCRUB_INTERVAL n > 0, one slot above the A candidates every n
-  cycles. It reads the tag row (no row write) and books the RMW data slots.
+  SCRUB_EN and SCRUB_INTERVAL n > 0, one slot above the A candidates after n
+  cycles without one. It reads the tag row (no row write) and books the RMW
+  data slots.
 - At S2 it issues DATA_SCRUB only to a valid way with good parity that no
   lock holder (``set_locked_ways``) or op ahead holds; otherwise its slots are
   handed back. A walk op moves on (that way is skipped on this pass); a queued
@@ -738,10 +739,11 @@ FILL pass's sharers cover every requester granted or still to be granted.
   ===================  =========================================================
 
   R and B leave in burst order over all IDs, which keeps same-ID order; a
-  slow line (a miss) therefore also delays later bursts of other IDs. Two
-  operations of one line (two bursts, or a WRAP that comes back to its first
-  line) reach the bank in issue order and are served in order by the line
-  lock.
+  slow line (a miss) therefore also delays later bursts of other IDs.
+  Operations of one line from two bursts reach the bank in issue order and
+  are served in order by the line lock. A WRAP that comes back to its first
+  line makes one operation of it: the adapter holds that line's buffer aside
+  for the return.
 - pyl2_cmo: line operations each take an MSHR and the line lock, probe
   holders (ProbeS for clean, ProbeI otherwise) and write back dirty data
   unless invalidating; whole-cache walks run in all banks in parallel at CMO

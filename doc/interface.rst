@@ -526,7 +526,7 @@ offset  name                acc    reset        content
 0x00C   CONFIG1             RO     build        KIB, MSHRS, DATA_BITS/8
 0x010   CTRL                RW     0            enables
 0x014   PF_THRESHOLD        RW     4            [5:0] prefetch MSHR threshold
-0x018   SCRUB_INTERVAL      RW     0x1000       [15:0] cycles between forced scrub slots
+0x018   SCRUB_INTERVAL      RW     0x1000       [15:0] cycles without a scrub slot before a forced one
 0x020   IRQ_STATUS          W1C    0            interrupt causes
 0x024   IRQ_ENABLE          RW     0            same bits as IRQ_STATUS
 0x040   CMO_CMD             RW     0            op and scope; a write starts the command
@@ -569,8 +569,9 @@ CTRL            [0]      RW     PF_EN: prefetcher on
 CTRL            [1]      RW     SCRUB_EN: background scrub on
 PF_THRESHOLD    [5:0]    RW     a prefetch takes an MSHR only while more than this many
                                 are free (a value >= MSHRS stops prefetching)
-SCRUB_INTERVAL  [15:0]   RW     with SCRUB_EN, scrub also takes one pipe slot every this
-                                many cycles under load; 0: idle slots only
+SCRUB_INTERVAL  [15:0]   RW     n: with SCRUB_EN, after n cycles without a scrub slot,
+                                scrub takes the next one above the A candidates; 0: idle
+                                slots only
 IRQ_*           [0]      W1C    CE: a correctable error was logged
 IRQ_*           [1]      W1C    UE: an uncorrectable data, poison, parity or memory
                                 error was logged
@@ -582,20 +583,24 @@ CMO_CMD         [1:0]    RW     OP: 0 clean, 1 invalidate (discard), 2 flush,
                                 3 reserved (the command ends with ERROR)
 CMO_CMD         [3:2]    RW     SCOPE: 0 by address, 1 by set/way, 2 whole cache,
                                 3 reserved (the command ends with ERROR)
-CMO_SETWAY      [14:0]   RW     SET (bits >= SET_W are ignored)
+CMO_SETWAY      [14:0]   RW     SET (bits >= SET_W are kept and read back, and ignored)
 CMO_SETWAY      [19:16]  RW     WAY
-CMO_SETWAY      [26:24]  RW     BANK (bits >= BANK_BITS are ignored)
+CMO_SETWAY      [26:24]  RW     BANK (bits >= BANK_BITS are kept and read back, and
+                                ignored)
 CMO_STATUS      [0]      RO     BUSY
 CMO_STATUS      [1]      W1C    DONE: the last command finished without error
 CMO_STATUS      [2]      W1C    ERROR: the last command finished with an error
 ERR_*_INFO      [3:0]    RO     KIND: ``err_kind_e`` of the logged error
-ERR_*_INFO      [7:4]    RO     CLIENT (client port of the request, where one applies)
+ERR_*_INFO      [7:4]    RO     CLIENT (client port of the request, where one applies; for
+                                POISON_IN from a C message, its sender)
 ERR_*_INFO      [10:8]   RO     BANK (of the request's line, also for a client-port error)
 ERR_*_INFO      [13:12]  RO     SOURCE: 0 bank, 1 fabric (client ports), 2 memory port,
                                 3 DMA port
-ERR_*_INFO      [19:16]  RO     WAY
+ERR_*_INFO      [19:16]  RO     WAY: the way of the line's hit or operation; 0 on a miss,
+                                a tag parity error found by a miss included
 ERR_*_INFO      [30]     RO     MORE: further errors of this class came after it
-ERR_*_INFO      [31]     W1C    VALID; writing 1 clears the whole log
+ERR_*_INFO      [31]     W1C    VALID; writing 1 clears INFO, SET and ADDR; COUNT is
+                                cleared only by its own write
 ERR_*_SET       [14:0]   RO     SET
 ERR_INJECT      [0]      RW     ARM: the next data-array write of one beat in BANK is
                                 stored with an error; reads 1 until that write, then 0
@@ -604,7 +609,8 @@ ERR_INJECT      [1]      RW     DOUBLE: 0 flips data bit 0, 1 flips data bits 0 
 ERR_INJECT      [2]      RW     TAG: 1 aims the injection at the tag array instead: the next
                                 tag-row write in BANK stores WAY's parity bit inverted
                                 (DOUBLE is ignored)
-ERR_INJECT      [10:8]   RW     BANK (bits >= BANK_BITS are ignored)
+ERR_INJECT      [10:8]   RW     BANK (bits >= BANK_BITS are kept and read back, and
+                                ignored)
 ERR_INJECT      [19:16]  RW     WAY, for TAG (a way >= WAYS: the write disarms, nothing flips)
 PART_MASK[c]    [15:0]   RW     ways client c may allocate into; bits >= WAYS read 0;
                                 reset: all existing ways, ``(1 << WAYS) - 1``
@@ -622,19 +628,20 @@ later victim choices only; lines already placed stay.
 
 Prefetcher. With PF_EN, each bank prefetches into L2 at the stride of a
 client's demand misses to that bank, inside the 4 KiB page of the last miss.
-At the ports a prefetch is a miss with no client: one memory read burst, and
-its victim evicted as for a demand miss (ProbeI to the victim's holders, a
-writeback if Dirty); the line is installed Clean with no L1 holder and no D
-message. A prefetch takes an MSHR only while more than PF_THRESHOLD are free,
-and none is sent for a line present or in flight. Strides are those a bank
-sees: a client's sequential stream is sequential in every bank, but with more
-than one bank the address hash scatters other strides so that a bank rarely
-sees a constant one. An acquire of a line being
-prefetched adopts that fill (section 3.6, secondary misses). Clearing PF_EN stops new
-prefetches; those already sent complete. PF_ISSUED counts prefetch read
-bursts; PF_USEFUL counts the first client Acquire or Atomic served from a
-line a prefetch installed (also counted in HITS); a line evicted before such
-a hit is never counted.
+At the ports a prefetch is a miss on behalf of the client that trained the
+stream (its partition mask, its name in an error log), with no D message: one
+memory read burst, and its victim evicted as for a demand miss (ProbeI to the
+victim's holders, a writeback if Dirty); the line is installed Clean with no
+L1 holder. A prefetch takes an MSHR only while more than PF_THRESHOLD are
+free, and none is sent for a line present or in flight. Strides are those a
+bank sees: a client's sequential stream is sequential in every bank, but with
+more than one bank the address hash scatters other strides so that a bank
+rarely sees a constant one. An acquire of a line being prefetched adopts that
+fill (section 3.6, secondary misses). Clearing PF_EN stops new prefetches;
+those already sent complete. PF_ISSUED counts prefetch read bursts; PF_USEFUL
+counts the first client Acquire or Atomic served from a line a prefetch
+installed (also counted in HITS); a line evicted before such a hit is never
+counted.
 
 Error logs. The CE log takes ``ERR_DATA_CE``; the UE log takes every other
 kind (including ``ERR_PROTOCOL``). While VALID is 0 the next error fills the
@@ -642,7 +649,7 @@ log and sets VALID; while VALID is 1 further errors set MORE and count. Of
 several errors in one cycle the log keeps the one from the lowest source
 (bank 0 first, then higher banks, fabric, memory, DMA) and the count adds
 them all. Fields that do not apply to a kind read 0 (a protocol error on E
-has no address; a memory error on a line without a chosen way has way 0).
+has no address; a memory error has way 0).
 COUNT saturates at ``0xFFFFFFFF``; a clearing write drops the old count, and
 errors of the same cycle still count. An error reaches its log, count and
 IRQ_STATUS bit at most 16 cycles after the affected response leaves the
@@ -660,12 +667,14 @@ i   name        counts
 3   PROBES      B messages sent (one per target client)
 4   PF_ISSUED   prefetch line reads sent to memory
 5   PF_USEFUL   first demand hit on a line brought in by a prefetch
-6   DMA_READS   DMA line read operations
-7   DMA_WRITES  DMA line write operations
+6   DMA_READS   one per line a DMA read burst touches
+7   DMA_WRITES  one per line a DMA write burst touches
 ==  ==========  ==========================================================
 
 A request merged into another's fill (section 3.6) reads no memory and counts
-in HITS; one adopting a prefetch's fill counts in HITS and PF_USEFUL.
+in HITS; one adopting a prefetch's fill counts in HITS and PF_USEFUL. In
+DMA_READS and DMA_WRITES a WRAP that comes back to its first line counts it
+once.
 
 Error injection. A write with ARM = 1 arms (or re-arms with new fields) the
 bank; ARM = 0 disarms. Any write into the data array counts: a fill, release
@@ -697,20 +706,23 @@ flush        every holder gets ProbeI             Dirty line written back, then 
 By address: the one line, if present. By set/way: the line in (BANK, SET, WAY)
 if valid; WAY >= WAYS ends the command with ERROR and no effect. Whole cache:
 every line valid when the command starts, all banks in parallel, under
-traffic; lines allocated behind the walk are not covered. A command finishes
-when all its line operations are done and every writeback that was in the
-writeback buffer when its last line operation finished (its own, and victims
-of demand misses, which may hold lines the walk found already gone) has its
-memory B; a BRESP error or a tag parity error ends it with ERROR. A line
-granted to a client before the command starts counts as present and valid at
-its start, even while L2 is still writing it into its way.
+traffic; lines allocated behind the walk are not covered, and a line allocated
+into a way the walk has still to reach may be operated on too (an invalidate
+discards its dirty data). A command finishes when all its line operations are
+done and every writeback that was in the writeback buffer when its last line
+operation finished (its own, and victims of demand misses, which may hold
+lines the walk found already gone) has its memory B; a BRESP error or a tag
+parity error ends it with ERROR. A line granted to a client before the command
+starts counts as present and valid at its start, even while L2 is still
+writing it into its way.
 
 DONE and ERROR stay set until cleared (W1C); a tag parity error found by a
 line operation does not stop the command. A whole-cache walk reads each set
 once, then operates on the ways that need it (valid for invalidate and flush,
-Dirty or held by an owner for clean), on ways held by a transaction in flight
-and on ways with a tag parity error. It keeps at most MSHRS/2 operations per
-bank in flight, so demand traffic keeps running. Its pipe slots per bank:
+Dirty or held by an owner for clean) and on ways held by a transaction in
+flight; a way with a tag parity error is reported and left as it is. It keeps
+at most MSHRS/2 operations per bank in flight, so demand traffic keeps
+running. Its pipe slots per bank:
 
 =======================================  =====
 per                                      slots
@@ -755,7 +767,11 @@ RRESP error on a fill       errored beats sent ``corrupt`` and  --              
 BRESP error                 writeback: nothing (data lost);     --               UE: 5 MEM_WRITE   UE
                             DMA write miss: B SLVERR
 tag/dir parity error        request denied (Grant, AtomicAck,   --               UE: 3 TAG_PARITY  UE
-                            DMA SLVERR); row left as is
+                            DMA SLVERR); row left as is, by
+                            maintenance operations too; where
+                            the bad way holds the set's only
+                            valid line, the set refuses every
+                            miss until reset
 client protocol error       see below                           --               UE: 6 PROTOCOL    PROTOCOL
 DMA protocol error          refused burst: SLVERR, no access;   --               UE: 6, source 3   PROTOCOL
                             W beat count: B SLVERR (section 4)
@@ -789,14 +805,16 @@ Scrub. Each bank queues up to four beats in which a read (demand, victim,
 AMO, DMA) found a correctable error. Whatever CTRL.SCRUB_EN holds, a queued
 beat is read again and, if it still has a correctable error, written back
 corrected; the reread logs nothing new. A correctable error found while the
-queue is full is not queued. With SCRUB_EN the bank also walks its array, beat
-by beat over every valid way of every set, and rewrites each beat with a
-correctable error; an error found by the walk is logged like any other (an
-uncorrectable beat is logged and left as it is). Ways under a transaction are
-skipped on that pass. A rewrite is cancelled when another write of the same
-beat comes between its read and its write, so newer release, probe or fill
-data always survives. Scrub takes idle pipe slots and, with SCRUB_INTERVAL
-n > 0, also one slot every n cycles under load.
+queue is full is not queued. With SCRUB_EN the bank also walks its array.
+The walk visits every (set, way, beat), set fastest, one pipe slot each,
+invalid ways too: a pass is SETS x WAYS x BEATS slots. It reads the beats of
+valid ways and rewrites each beat with a correctable error; an error found by
+the walk is logged like any other (an uncorrectable beat is logged and left
+as it is). Ways under a transaction are skipped on that pass. A rewrite is
+cancelled when another write of the same beat comes between its read and its
+write, so newer release, probe or fill data always survives. Scrub takes idle
+pipe slots and, with SCRUB_INTERVAL n > 0, forced ones under load (section 6,
+SCRUB_INTERVAL).
 
 
 9. Reset and initialisation

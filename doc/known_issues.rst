@@ -600,13 +600,12 @@ Implementation and test weaknesses
   not say whether a line operation that reads a poisoned beat without
   returning it logs DATA_UE (a DMA write merging into the line, a DMA read of
   other bytes, the grant served right after the ProbeAckData that brought the
-  poison), nor whether CLIENT of a ProbeAckData's POISON_IN is the sender or
-  the client whose request made the probe. The RTL logs one DATA_UE in each
-  case and names the sender (``c_corrupt_beat_logs``); the tests accept at
-  most one such DATA_UE and either client. A ReleaseData with two or three
-  corrupt beats logs one POISON_IN, a read of two or three poisoned beats one
-  DATA_UE per beat (``mem_rlast_early`` on odd and pnr); the specification
-  allows both.
+  poison). The RTL logs one DATA_UE in each case (``c_corrupt_beat_logs``);
+  the tests accept at most one such DATA_UE, and as CLIENT of a ProbeAckData's
+  POISON_IN the requester as well as the sender that the specification names.
+  A ReleaseData with two or three corrupt beats logs one POISON_IN, a read of
+  two or three poisoned beats one DATA_UE per beat (``mem_rlast_early`` on odd
+  and pnr); the specification allows both.
 - ``dma-wlast``: a W burst whose beat count is not AWLEN+1 gets B SLVERR
   and a DMA protocol error (interface specification, DMA port). AXI4 W
   carries no ID, so a missing WLAST takes the next bursts' beats as its
@@ -676,10 +675,6 @@ Implementation and test weaknesses
   it) and the two never-held rules catch it in simulation only; the
   never-held rules have no deliberate bug of their own, and no proof binds
   the fill-queue checker.
-- ``prefetch-client``: a prefetch uses the partition mask of the client that
-  trained its stream and names that client in a prefetch fill's error log,
-  while the interface calls a prefetch a miss with no client (design review
-  P3).
 - ``inclusion-held-probe``: the testbench's periodic inclusion check (every
   1,024 cycles, lines quiet for 400) skips every line of a set for 400 cycles
   after a probe answer that a test held back in that set leaves (and while it
