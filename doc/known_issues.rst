@@ -248,8 +248,8 @@ Missed targets and unfinished checks
   +1183.0 ps (syn/, Results). The worst paths are still the memory R hand-off,
   ``mem_rid_i`` to the MSHR file's ``alloc_id_o`` and ``state_q`` (45 to 47
   levels); three runs: -382.2 ps on 604ff53, -177.3 ps on 1c06dd7 after the
-  fill queue's last-beat flop, +149.5 ps after the split of the MSHR file's
-  next-allocation logic. Netlist timing has pin loads only, no wires and an
+  fill queue's last-beat flop, +149.5 ps on c2321a4 after the split of the
+  MSHR file's next-allocation logic. Netlist timing has pin loads only, no wires and an
   ideal clock, so a layout adds to it. Worst hold slack BC -35.6 ps is the
   netlist before any clock tree or hold repair (flop to a fakeregfile's write
   data against its 50 ps hold time), as in every netlist run; the unit
@@ -260,34 +260,33 @@ Missed targets and unfinished checks
   run on e097ddd (the turns and round robin) was stopped in synthesis after
   1 hour 50 minutes, still in ABC at a load of 20 to 30, to leave the machine
   to CI; it gave no figure.
-- ``pnr``: the pnr build (367,253 cells on 604ff53; not synthesized
-  since) is laid out unit by unit, and
-  mshr (123,759 cells) and fabric with the I/O adapter (143,125) in parts
-  cut at module boundaries; the fill queue and the adapter's read and write
-  sides are single modules past 40,000 cells at every legal size and are
-  laid out at 4 of 12 entries and 8 of 16 line buffers (a parameter each,
-  product default the full size; Synthesis and layout, Layout parts).
-  ``pyl2_mshr``'s own logic (the S2 merge check, report decodes, wake events,
-  188 error flops) and ``pyl2_dma``'s error merge (70 flops) are in no part.
-  Pass on this RTL (``make pnr-check PNR_UNIT=<unit>``; 0 router DRC
-  violations, 0 unrouted nets, positive slack at WC and BC): cmo, pf, csr,
-  tagdir, evict, mem and the fabric part dma_issue (figures in the README's
-  layout table). evict needed a 15 ps hold repair margin with the macro
-  pairs (-7.6 ps at BC with 5 ps). mem passed on the RTL before its R beat
-  count per ID (``pyl2_mem_rd``) and passes again on e76e774, its RTL
-  unchanged since (20,457 cells, setup WC +398.3 / BC +796.4 ps, hold +59.7 /
-  +4.4 ps, 0 DRC violations, 0 unrouted nets; detailed routing stopped once
-  for CI memory and resumed). Failing or
-  not finished:
+- ``pnr``: the pnr build (379,776 cells on c2321a4, the gate-level run's
+  synthesis) is laid out unit by unit, and mshr (123,759 cells on 604ff53) and
+  fabric with the I/O adapter (143,125) in parts cut at module boundaries; the
+  fill queue and the adapter's read and write sides are single modules past
+  40,000 cells at every legal size and are laid out at 4 of 12 entries and 8
+  of 16 line buffers (a parameter each, product default the full size;
+  Synthesis and layout, Layout parts). ``pyl2_mshr``'s own logic (the S2 merge
+  check, report decodes, wake events, 188 error flops) and ``pyl2_dma``'s
+  error merge (70 flops) are in no part. Pass on this RTL (``make pnr-check
+  PNR_UNIT=<unit>``; 0 router DRC violations, 0 unrouted nets, positive slack
+  at WC and BC), each run on a commit with this RTL's sources of the unit (the
+  README's layout table names it and gives the figures): cmo, pf, csr, tagdir,
+  evict, mem (detailed routing stopped once for memory and resumed) and the
+  fabric part dma_issue. evict needed a 15 ps hold repair margin with the
+  macro pairs (-7.6 ps at BC with 5 ps, on ec168d9). Failing or not finished:
 
-  - pipe (whole, 26,994 cells on 1c06dd7, before the set/way park change of
-    ``pyl2_pipe_decide``; core at 18 % for its port bits):
-    with the port-to-port paths cut (``pipe-port-paths``), setup repair in
-    CTS left one port failing by 1.4 ps (``tagdir_rd_set_o[4]``; before,
-    381 output ports by 18 to 39 ps), and global route repaired it: estimated
-    worst setup slack +0.1 ps at WC, hold +5.1 ps after 4,154 hold buffers.
-    Detailed routing was stopped after eight minutes to leave the memory to
-    ``make synth`` and ``.ci/run``, so the pipe is not routed.
+  - pipe (whole, core at 18 % for its port bits), on 89e664a, its RTL since:
+    26,877 cells; setup repair in CTS left -1.8 ps at ``tagdir_rd_set_o[7]``,
+    and global route, after repair, -0.3 ps at WC (estimated;
+    ``tagdir_rd_set_o[3]``, 8 ports), with 4,182 hold buffers from CTS; no
+    detailed-routing result is recorded. On 1c06dd7, before the set/way park
+    change of ``pyl2_pipe_decide`` (26,994 cells), CTS left -1.4 ps at
+    ``tagdir_rd_set_o[4]`` and global route repaired it (estimated +0.1 ps at
+    WC, hold +5.1 ps after 4,154 hold buffers); its detailed routing was
+    stopped after eight minutes for memory. Before the port-to-port paths were
+    cut (``pipe-port-paths``, 604ff53) CTS left 381 output ports failing by 18
+    to 39 ps.
   - data (third attempt, RTL unchanged since): with 20 um macro channels at
     60 % global route converged (10 um at 75 % had not), and detailed
     routing reached 11.1 GB in its first iteration; stopped for memory (the
@@ -334,16 +333,14 @@ Missed targets and unfinished checks
   them came after that run and have not been simulated at gate level (a run
   on 1f5d2a4 was stopped in its synthesis to leave the machine to CI).
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
-  c2321a4, before the grant-ack turns and the fill queue's round robin
-  (``synth``); ``make pnr`` passes for cmo, pf, csr, tagdir, evict, mem
-  and dma_issue, the pipe reached
-  global route on an earlier RTL, and data and the other parts of mshr and
-  fabric are not routed (``pnr``); the gate-level test passed on c2321a4
-  (``gatesim``); completion of every acquire is proved only under
-  assumptions (``formal-progress``) and the protocol model's full
-  configuration has not run to completion (``protocol-model``); a tag parity
-  error can be erased unlogged by a row write of another way
-  (``tag-parity-rewrite``).
+  c2321a4, before later RTL changes (``synth``); ``make pnr`` passes for cmo,
+  pf, csr, tagdir, evict, mem and dma_issue, the pipe's global route ends at
+  -0.3 ps at WC on this RTL (89e664a), and data and the other parts of mshr
+  and fabric are not routed (``pnr``); the gate-level test passed on c2321a4
+  (``gatesim``); completion of every acquire is proved only under assumptions
+  (``formal-progress``) and the protocol model's full configuration has not
+  run to completion (``protocol-model``); a tag parity error can be erased
+  unlogged by a row write of another way (``tag-parity-rewrite``).
 
 Implementation and test weaknesses
 ----------------------------------

@@ -79,24 +79,25 @@ the requirements (`pyl2_fabric`, `pyl2_pipe`, `pyl2_tagdir`, `pyl2_data`,
 
 CI (`.ci/run`) runs lint and elab, the unit benches (`make units`), the
 protocol model, `make formal`, `make mutants`, and `make coverage
-UNIT_FOLDERS=none` in place of `make test` (the same top-level tests, verdicts
-and known-failure matching, on builds that also count coverage); coverage
-starts once elab is done, the rest side by side; it prints each stage's wall
-and CPU time. Release 1.0 is not claimed (known issue `release`). `make
-synth` meets setup on c2321a4 (WC +149.5 ps; `synth`); the grant-ack turns
-and the fill queue's round robin came after it. `make pnr` passes for cmo,
-pf, csr, tagdir, evict, mem and the fabric part dma_issue on this RTL; the pipe reached global route on 1c06dd7, and data and the other
-parts of mshr and fabric are not routed (`pnr`). The gate-level test (`make
-pnr-gatesim`) passed on c2321a4 (`gatesim`). Completion of every acquire is
-proved only under assumptions that the two proofs do not discharge for each
-other (`formal-progress`), and the protocol model's full configuration has
-not run to the end (`protocol-model`). Reviews of the RTL as built found a
-retried hit starved by fill entries for grant-ack entries, B delivery's bank
-priority frozen under a full B queue and a ReleaseData's data lost one
-stage behind a prefetch miss that takes its line as victim, all fixed with
-tests (design review, last four sections); a tag parity error erased by a
-row write of another way is open (`tag-parity-rewrite`). The known-issues
-list (doc/) is the list.
+UNIT_FOLDERS=none` in place of `make test` (the same top-level tests,
+verdicts and known-failure matching, on builds that also count coverage);
+coverage starts once elab is done, the rest side by side; it prints each
+stage's wall and CPU time. Release 1.0 is not claimed (known issue
+`release`). `make synth` meets setup on c2321a4 (WC +149.5 ps); the RTL
+changes after it are not timed (`synth`). `make pnr` passes for cmo, pf,
+csr, tagdir, evict, mem and the fabric part dma_issue on this RTL; the
+pipe's global route ends at -0.3 ps WC on this RTL (89e664a), and data and
+the other parts of mshr and fabric are not routed (`pnr`). The gate-level
+test (`make pnr-gatesim`) passed on c2321a4 (`gatesim`). Completion of every
+acquire is proved only under assumptions that the two proofs do not
+discharge for each other (`formal-progress`), and the protocol model's full
+configuration has not run to the end (`protocol-model`). Reviews of the RTL
+as built found a retried hit starved by fill entries for grant-ack entries,
+B delivery's bank priority frozen under a full B queue and a ReleaseData's
+data lost one stage behind a prefetch miss that takes its line as victim,
+all fixed with tests (design review, last four sections); a tag parity error
+erased by a row write of another way is open (`tag-parity-rewrite`). The
+known-issues list (doc/) is the list.
 
 ## Configurations
 
@@ -129,23 +130,22 @@ its tests.
 ## Measured results
 
 Performance figures are printed by the benchmarks of `make test` (default
-build unless noted). CI runs the same tests under `make coverage`; rows
-that name no run are from `make coverage` in the `.ci/run` of e2ab5c4,
-whose tests are those of this README and whose RTL is this one but for
-10216b9 (the MSHR file's next-allocation split: the MSHR offered to S0 and
-prefetch admission change, so traces differ); nothing has been measured on
-10216b9 yet.
+build unless noted); CI runs the same tests under `make coverage`. Figures
+are from `make coverage` in the `.ci/run` of e2ab5c4 unless their row names
+another RTL or run. The RTL changed after e2ab5c4 in the MSHR file (10216b9,
+c983785), the grant-ack table and fill queue (b865746, c983785), the
+writeback buffer (c2321a4), B delivery (9e8802f) and the lock cam (0b36470).
 
 | figure | target | result |
 |---|---|---|
-| idle load hit, first beat after the accepted acquire (`make test`, `bench_hit_latency`) | <= 12 cycles | 10 cycles (9 before the D lanes) |
-| uniform random hits, 8 clients (`make test`, `bench_hit_bw`) | >= 96 B/cycle | 112.7 B/cycle |
-| streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 85.62%; mean MSHR hold phases (the benchmark's notes, last read on the RTL of ec168d9, known issue `miss-phases-unread`): S0 to S2 2.00, S2 to AR 1.17, AR to first R 66.81, first to last R 1.00, last R to free 1.00, free to next S0 2.75 cycles; no read waited for a fill credit |
-| streaming read misses as above, PF_EN on (`make test`, `bench_miss_bw`, second window) | reported | 85.91% |
+| idle load hit, first beat after the accepted acquire (`make test`, `bench_hit_latency`) | <= 12 cycles | 10 cycles on 5a7819a |
+| uniform random hits, 8 clients (`make test`, `bench_hit_bw`) | >= 96 B/cycle | 111.6 B/cycle on 5a7819a |
+| streaming read misses, 8 clients, 64-cycle memory, PF_EN off (`make test`, `bench_miss_bw`) | >= 85% of the two ports | 85.6% on 5a7819a; mean MSHR hold phases (the benchmark's notes, last read on the RTL of ec168d9, known issue `miss-phases-unread`): S0 to S2 2.00, S2 to AR 1.17, AR to first R 66.81, first to last R 1.00, last R to free 1.00, free to next S0 2.75 cycles; no read waited for a fill credit |
+| streaming read misses as above, PF_EN on (`make test`, `bench_miss_bw`, second window) | reported | 83.6 to 85.3% at the ports on 5a7819a |
 | eight clients reading one stream at once (`make test`, `bench_merge_stream`) | reported (reads per line must be 1.00) | 1.00 memory reads per distinct line; mean A to first D 134.60 cycles for primaries, 134.92 for merged secondaries |
 | demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | 65.96 cycles for 352 demands that met their prefetch in flight, against 73.22 for 32 plain misses |
 | prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
-| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client waits over 2,000 cycles for D (the test's bound; it passed before the lanes too, known issue `d-lanes`) | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 566 (max) |
+| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client waits over 2,000 cycles for D (the test's bound); this holds for clients that share no line with it and send no Release to its banks; with a shared line or a Release, rule H1 lets the bank's C wait for that client's D (known issue `c-waits-on-dpool`) | worst wait of the other clients 221 cycles (default), 132 (min), 1,198 (crowd), 566 (max) |
 | max build elaboration (`make elab`, yosys's figures in the `.ci/run` of 3f05cb3) | reported | 888 s (556 s CPU) and 11.52 GB peak (solo 438 s, 332 s and 8.17 GB, run after max; the other builds under 3 GB); with the elab sequence before this RTL's 2,880 s (1,017 s) and 10.32 GB in a two-core run |
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 318 cycles |
 | worst wait, crowd build | reported | 1,739 cycles (`bench_worst_wait_report`) |
@@ -155,9 +155,9 @@ prefetch admission change, so traces differ); nothing has been measured on
 | line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.5% of lines (702 of 713), 98.2% of branches (1,168 of 1,190), 16 of 16 cover points (the eight-core `.ci/run` of 91560a8, eight of the nine builds: solo stopped at verilation, fixed since); 98.9% and 98.5% with all nine on 6ce61ce |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 91560a8, clean clone, empty HOME, beside small test builds: 45.8 minutes wall and 227.5 CPU minutes without the solo build (stopped at verilation, fixed since; its builds and runs 25.6 CPU minutes by hand): lint 4.6, elab 15.6, units 31.8, protocol 2.7, formal 15.8, mutants 24.2, test and coverage 132.8; 784 top-level runs passed, 6 known |
-| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on c2321a4: worst setup slack WC +149.5 ps, BC +1183.0 ps; register to register WC +637.9 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps (known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the next-allocation registers (45 to 47 levels); 1,897,985 cells with 440 macros, 1,145,226.3 um^2; a clean clone beside a layout and test builds, 1 hour 36 minutes, about 10 GB peak in timing; earlier runs -382.2 ps (604ff53) and -177.3 ps (1c06dd7); cells and area per unit in "Synthesis and layout", section Results (syn/); the grant-ack turns and the fill queue's round robin came after |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict and the fabric part dma_issue pass on this RTL (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below), and mem on e76e774 (its RTL unchanged since); pipe passed global route on 1c06dd7, before the set/way park change of `pyl2_pipe_decide` (estimated setup +0.1 ps, hold +5.1 ps; before the port-path fixes it failed in CTS), detailed routing not run to the end; data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
-| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on c2321a4 (known issue `gatesim`: the grant-ack turns and the fill queue's round robin came after): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 379,776 cells, 55 macros; 74 minutes wall with its synthesis beside other runs; reset and one miss only) |
+| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on c2321a4: worst setup slack WC +149.5 ps, BC +1183.0 ps; register to register WC +637.9 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps (known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the next-allocation registers (45 to 47 levels); 1,897,985 cells with 440 macros, 1,145,226.3 um^2; a clean clone beside a layout and test builds, 1 hour 36 minutes, about 10 GB peak in timing; earlier runs -382.2 ps (604ff53) and -177.3 ps (1c06dd7); cells and area per unit in "Synthesis and layout", section Results (syn/); the RTL changes after c2321a4 are not timed |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict, mem and the fabric part dma_issue pass on this RTL, each on the commit the table below names (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners); pipe on 89e664a (its RTL since): global route -0.3 ps at WC after repair (estimated), no detailed-routing result recorded; on 1c06dd7, before the set/way park change of `pyl2_pipe_decide`, global route passed (estimated setup +0.1 ps, hold +5.1 ps); data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
+| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on c2321a4 (known issue `gatesim`; the RTL changes after c2321a4 not run at gate level): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 379,776 cells, 55 macros; 74 minutes wall with its synthesis beside other runs; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
@@ -175,7 +175,7 @@ and layout" (syn/) says why unit by unit):
 | evict | c2321a4 | 7,826 with 3 macros | 1,269 | +608.2 / +923.4 | +79.5 / +4.2 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
 | dma_issue | 655aa76 | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
 | data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
-| pipe | 89e664a | 26,877 | 3,996 |  |  |  |  | not finished: on 89e664a's pipe RTL (that of this README), CTS left -1.8 ps at `tagdir_rd_set_o[7]`, global route -0.3 ps at WC after repair (`tagdir_rd_set_o[3]`, 8 ports) with 4,182 hold buffers from CTS; detailed routing was running when this README was written; on 1c06dd7 global route passed (est. +0.1 ps) (`make pnr-check PNR_UNIT=pipe`) |
+| pipe | 89e664a | 26,877 | 3,996 |  |  |  |  | not finished: CTS left -1.8 ps at `tagdir_rd_set_o[7]`, global route -0.3 ps at WC after repair (estimated; `tagdir_rd_set_o[3]`, 8 ports) with 4,182 hold buffers from CTS; no detailed-routing result recorded; on 1c06dd7, before the set/way park, global route passed (estimated +0.1 ps) (`make pnr-check PNR_UNIT=pipe`) |
 | fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
 | fillq (4 of 12 entries) | 604ff53 | 30,129 | 3,504 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
 | dma_read (8 of 16 buffers) | 604ff53 | 29,046 | 4,056 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
