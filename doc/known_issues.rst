@@ -549,7 +549,7 @@ Implementation and test weaknesses
   (``pyl2_mshr_file``, ``pyl2_mshr_work``, ``pyl2_mshr_wake``, ``pyl2_mem``,
   ``pyl2_mem_rd``, ``pyl2_id_pool``, ``pyl2_fillq``, ``pyl2_gack``,
   ``pyl2_evict``) and the walks by row (``pyl2_cmo``): L1. M1 and M7 are
-  fixed; P2, M2, M4 and P6 were fixed in the documents; the others are listed
+  fixed; P2, P3, M2, M4 and P6 were fixed in the documents; the others are listed
   here. L1 (a clean hit that found no grant-ack entry lost every entry freed
   while a fill entry asked) is fixed: a free entry is kept from fill entries
   for a woken retry replay (MSHR bench ``gack_retry_vs_fill``); what is left
