@@ -143,8 +143,8 @@ unit tests (``dv/unit/<unit>``) and protocol runs (``dv/protocol``).
        (architecture, section 3); S0 takes the first A candidate with free
        sub-bank slots; the hit test's L1s drop clean lines silently and
        measure after warm-up.
-     - top: ``bench_hit_bw`` (``make test``, default build): 112.7 B/cycle,
-       target 96
+     - top: ``bench_hit_bw`` (``make test``, default build): 111.6 B/cycle
+       on 5a7819a, target 96
    * - R12
      - Worst wait: 256 sources on 4 MSHRs in the crowd build wait about 4,650
        cycles; min with two writeback entries and a long random memory
@@ -563,14 +563,12 @@ RTL with the rule they check removed, and failed there.
        log of a prefetch's fill (``pyl2_fillq.sv`` 572), where the
        specification's "fields that do not apply read 0" asks for 0.
      - minor
-     - Proposed, not taken: the specification says a prefetch allocates
-       among the ways of the client whose misses trained its stream, that an
-       adopter keeps the line where the prefetch put it, and that a
-       prefetch's error log names that client (known issue
-       ``prefetch-client``).
-     - no test: the specification gives a prefetch no mask, so a test
-       written from it has no expected way; the log's CLIENT field (0 by
-       the specification) is not tested
+     - Taken in the specification: a prefetch is a miss on behalf of the
+       client that trained its stream (its partition mask, its name in an
+       error log); lines already placed stay (interface specification,
+       Registers, Prefetcher and Partition masks).
+     - no test: the way a prefetch takes under the trainer's mask and the
+       log's CLIENT field are not tested
    * - P4
      - Victim policy. A prefetch takes its victim as a demand miss does
        (``pyl2_pipe_decide.sv`` 528-547): a line an L1 holds, even

@@ -129,7 +129,7 @@
 #define PYL2_ERR_INFO_WAY_SHIFT    16
 #define PYL2_ERR_INFO_WAY_MASK     0x000F0000u
 #define PYL2_ERR_INFO_MORE         0x40000000u /* further errors after the logged one */
-#define PYL2_ERR_INFO_VALID        0x80000000u /* W1C: clears the whole log */
+#define PYL2_ERR_INFO_VALID        0x80000000u /* W1C: clears INFO, SET and ADDR; not COUNT */
 
 /* ERR_*_INFO.SOURCE */
 #define PYL2_ERR_SOURCE_BANK   0u
