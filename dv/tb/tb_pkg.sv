@@ -682,8 +682,8 @@ package tb_pkg;
   function automatic void ref_mem_write(input u64 line, input line_data_t d, input logic [7:0] poison_beats,
                                         input logic [63:0] byte_mask);
     string why = "no version";
+    void'(gold_get(line));  // a line the golden memory has not seen yet keeps memory's value before this write
     if (byte_mask != '1) return;  // DMA write miss: checked through its reads
-    void'(gold_get(line));
     foreach (hist[line][h]) begin
       why = compare_line(hist[line][h], d, poison_beats, '1);
       if (why == "") return;
