@@ -706,6 +706,13 @@ RTL with the rule they check removed, and failed there.
 
 Checked without a finding (by reading where no test is named):
 
+- A DMA read and a DMA write miss of one line in flight together (the read's
+  AR before the write's B): the bank orders them on the line lock in the
+  order S0 takes them; a read taken first reads memory and the write goes to
+  memory after the read's MSHR frees, so the read returns the old value, as
+  the interface specification allows (DMA port). Run: ``dma_random``, solo,
+  seed 88658 (it failed while the golden memory lacked the old version: a
+  DMA write miss now records the line before memory changes).
 - The allocation request taken at S1 (known issue ``pipe-port-paths``): an
   MSHR's request in M_PIPE is first read at S2 (outcome, lock releases, CMO
   ends), except by the wake unit's S1 set match, which takes the incoming

@@ -20,22 +20,6 @@ Failing tests
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
 
-- ``test:dma_random@solo``: seed 88658 of the test list fails on this tree
-  (cycle 228: a DMA read of one line returns bytes of no version the
-  golden memory holds, 12 errors); seeds 5 and 10 fail too, by hand. It
-  passed on cb964b4 and on 5ae4695 (12 seeds by hand) and fails from
-  3f67aec on; the commits between change no RTL (the grant-ack life
-  checker, ``c_stream_wait`` with its C sampling call in ``tb_top``), and
-  the run's cycle count changes with them (2,301 to 2,232), so the traffic
-  differs. With the grant-ack hold for retry replays forced off the run
-  still fails; with ``tb_top``'s call of ``c_stream_sample`` taken out (a
-  copy, by hand) seed 88658 passes again in 2,301 cycles. The call only
-  reads the C pins, so it changes the order in which Verilator evaluates the
-  testbench's clocked blocks: either the testbench has an order race, or the
-  new timing exposes an RTL fault on the DMA read path; not yet found.
-  Found in the ``.ci/run`` of 91560a8, where the one-client build first
-  compiled this round's tests.
-
 Missed targets and unfinished checks
 ------------------------------------
 

@@ -380,7 +380,10 @@ that a demand waits behind its line's prefetch (both seen only through
 memory-read counts and golden data). DMA reads are checked per line operation (a read's
 run of beats in one line): every beat of it must fit one version of the line,
 one that was the latest at some time since the AR; which version (the
-operation's serialization point) is not known at the ports. With this check
+operation's serialization point) is not known at the ports. The golden
+memory takes a line's value from memory at its first use, or just before a
+DMA write miss changes memory, whichever is first, so a read ordered before
+that write is checked against the old value. With this check
 the DMA tests (and ``wb_forward_after_b``, ``wb_two_entries_same_line``,
 ``err_dma_bad``) pass on all seven builds.
 
