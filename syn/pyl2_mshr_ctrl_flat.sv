@@ -209,6 +209,7 @@ module pyl2_mshr_ctrl_flat
   logic alloc_s1_valid;
   mshr_id_t alloc_s1_id;
   line_t [MSHRS-1:0] wake_line;
+  logic [MSHRS-1:0][MSHRS-1:0] mshr_arrived;  // waiter order at the line
 
   pyl2_mshr_file u_file (
       .clk_i(clk_i),
@@ -273,6 +274,7 @@ module pyl2_mshr_ctrl_flat
       .vprobing_o(mshr_vprobing),
       .probe_op_o(mshr_probe_op),
       .older_o(mshr_older_o),
+      .arrived_o(mshr_arrived),
       .ev_done_valid_o(ev_valid[0]),
       .ev_done_line_o(ev_line[0]),
       .ev_victim_valid_o(ev_valid[1]),
@@ -298,7 +300,7 @@ module pyl2_mshr_ctrl_flat
       .mshr_probing_i(mshr_probing_o),
       .mshr_vprobing_i(mshr_vprobing),
       .mshr_probe_op_i(mshr_probe_op),
-      .older_i(mshr_older_o),
+      .arrived_i(mshr_arrived),
       .mshr_lead_i(mshr_lead_o),
       .fill_live_i(fill_live_i),
       .fill_merge_ok_i(fill_merge_ok_i),
@@ -335,7 +337,7 @@ module pyl2_mshr_ctrl_flat
       .park_line_i(park_line),
       .park_set_i(park_set),
       .retry_i(retry),
-      .older_i(mshr_older_o),
+      .arrived_i(mshr_arrived),
       .wake_o(wake),
       .set_hit_o(set_hit),
       .gack_freed_o(gack_freed_any)

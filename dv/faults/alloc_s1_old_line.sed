@@ -3,4 +3,4 @@
 # run: unit mshr min
 # expect: free_near_alloc_s1
 # known: alloc-s1-bypass, no wake lost
-337s/if (alloc_s1_valid) wake_line\[alloc_s1_id\] = pipe.alloc_req.line;/if (alloc_s1_valid) wake_line[alloc_s1_id] = mshr_line[alloc_s1_id];/
+339s/if (alloc_s1_valid) wake_line\[alloc_s1_id\] = pipe.alloc_req.line;/if (alloc_s1_valid) wake_line[alloc_s1_id] = mshr_line[alloc_s1_id];/

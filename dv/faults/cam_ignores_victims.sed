@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_mshr_lock.sv
 # run: top min acquire_during_eviction
 # expect: u_mshr_sva.one_mshr_per_line:
-136s/blockers = blockers | (vic_eq & mshr_vheld_i & ~self);/blockers = blockers;/
+144s/blockers = blockers | (vic_eq & mshr_vheld_i & ~self);/blockers = blockers;/

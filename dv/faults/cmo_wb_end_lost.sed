@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_mshr_file.sv
 # run: top min cmo_all
 # expect: op_ends_in_bound
-670s/assign cmo_done_o\[1\] = vdone_valid_i && (state_q\[vdone_mshr_i\] == M_CMO_WB);/assign cmo_done_o[1] = 1'b0;/
+704s/assign cmo_done_o\[1\] = vdone_valid_i && (state_q\[vdone_mshr_i\] == M_CMO_WB);/assign cmo_done_o[1] = 1'b0;/

@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_mshr_file.sv
 # run: top min merge_two
 # expect: joins_only_under_an_s_lead
-547s/cap_q\[i\] <= MESI_S;/cap_q[i] <= cap_q[i];/
+549s/cap_q\[i\] <= MESI_S;/cap_q[i] <= cap_q[i];/

@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_mshr_file.sv
 # run: top min merge_two
 # expect: joined_mshr_owed_one_grant
-548s/join_members_q\[i\]\[outcome_i.mshr\] <= 1'b1;/join_members_q[i][outcome_i.mshr] <= 1'b0;/
+550s/join_members_q\[i\]\[outcome_i.mshr\] <= 1'b1;/join_members_q[i][outcome_i.mshr] <= 1'b0;/

@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_mshr_file.sv
 # run: top min merge_two
 # expect: one_memory_read_per_line
-284s/assign new_read = out_valid_i && (outcome_i.kind == OUT_MISS) && !outcome_i.wb_hit;/assign new_read = out_valid_i \&\& ((outcome_i.kind == OUT_MISS) || (outcome_i.kind == OUT_JOIN)) \&\& !outcome_i.wb_hit;/
+286s/assign new_read = out_valid_i && (outcome_i.kind == OUT_MISS) && !outcome_i.wb_hit;/assign new_read = out_valid_i \&\& ((outcome_i.kind == OUT_MISS) || (outcome_i.kind == OUT_JOIN)) \&\& !outcome_i.wb_hit;/

@@ -2,4 +2,4 @@
 # file: rtl/mshr/pyl2_mshr_file.sv
 # run: unit mshr min
 # expect: retry_woken_until_outcome
-400s/retry_woken_q\[i\] <= 1'b0;/retry_woken_q[i] <= retry_woken_q[i];/
+402s/retry_woken_q\[i\] <= 1'b0;/retry_woken_q[i] <= retry_woken_q[i];/

@@ -1,5 +1,5 @@
-# Deliberate test bug: a freed line wakes its youngest waiter instead of the oldest.
+# Deliberate test bug: a freed line wakes the waiter that arrived last at the line instead of the first.
 # file: rtl/mshr/pyl2_mshr_wake.sv
 # run: top odd rand_hot
 # expect: line_waiters_in_arrival_order
-50s/older_than\[i\]\[j\] = older_i\[j\]\[i\];/older_than[i][j] = older_i[i][j];/
+51s/arrived_before\[i\]\[j\] = arrived_i\[j\]\[i\];/arrived_before[i][j] = arrived_i[i][j];/

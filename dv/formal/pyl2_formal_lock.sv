@@ -99,7 +99,7 @@ module pyl2_formal_lock
   logic        [MSHRS-1:0]            mshr_probing;
   logic        [MSHRS-1:0]            mshr_vprobing;
   b_opcode_e   [MSHRS-1:0]            mshr_probe_op;
-  logic        [MSHRS-1:0][MSHRS-1:0] mshr_older;
+  logic        [MSHRS-1:0][MSHRS-1:0] mshr_arrived;
   logic        [MSHRS-1:0]            replay_ready;
   logic        [MSHRS-1:0]            victim_ready;
   logic        [MSHRS-1:0]            replay_load;
@@ -192,7 +192,8 @@ module pyl2_formal_lock
       .probing_o(mshr_probing),
       .vprobing_o(mshr_vprobing),
       .probe_op_o(mshr_probe_op),
-      .older_o(mshr_older),
+      .older_o(),
+      .arrived_o(mshr_arrived),
       .ev_done_valid_o(),
       .ev_done_line_o(),
       .ev_victim_valid_o(),
@@ -243,7 +244,7 @@ module pyl2_formal_lock
       .mshr_probing_i(mshr_probing),
       .mshr_vprobing_i(mshr_vprobing),
       .mshr_probe_op_i(mshr_probe_op),
-      .older_i(mshr_older),
+      .arrived_i(mshr_arrived),
       .mshr_lead_i('0),
       .fill_live_i(fill_live),
       .fill_merge_ok_i(fill_merge_ok),

@@ -57,6 +57,7 @@ module pyl2_mshr
   logic      [MSHRS-1:0]            mshr_vprobing;
   b_opcode_e [MSHRS-1:0]            mshr_probe_op;
   logic      [MSHRS-1:0][MSHRS-1:0] mshr_older;
+  logic      [MSHRS-1:0][MSHRS-1:0] mshr_arrived;  // waiter order at the line
   logic      [MSHRS-1:0]            mshr_grant;
   logic      [MSHRS-1:0]            mshr_fill_replay;
   logic      [MSHRS-1:0]            mshr_prefetch;
@@ -273,6 +274,7 @@ module pyl2_mshr
       .vprobing_o(mshr_vprobing),
       .probe_op_o(mshr_probe_op),
       .older_o(mshr_older),
+      .arrived_o(mshr_arrived),
       .ev_done_valid_o(ev_valid[0]),
       .ev_done_line_o(ev_line[0]),
       .ev_victim_valid_o(ev_valid[1]),
@@ -311,7 +313,7 @@ module pyl2_mshr
       .mshr_probing_i(mshr_probing),
       .mshr_vprobing_i(mshr_vprobing),
       .mshr_probe_op_i(mshr_probe_op),
-      .older_i(mshr_older),
+      .arrived_i(mshr_arrived),
       .mshr_lead_i(mshr_lead),
       .fill_live_i(fill_live),
       .fill_merge_ok_i(fill_merge_ok),
@@ -349,7 +351,7 @@ module pyl2_mshr
       .park_line_i(park_line),
       .park_set_i(park_set),
       .retry_i(retry),
-      .older_i(mshr_older),
+      .arrived_i(mshr_arrived),
       .wake_o(wake),
       .set_hit_o(set_hit),
       .gack_freed_o(gack_freed_any)

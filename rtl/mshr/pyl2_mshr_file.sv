@@ -1,6 +1,6 @@
 // MSHR file of one bank: MSHRS entries reserved at S0, sequenced by their S2 outcome (park,
 // retry, probe then replay, miss with AR and victim eviction, CMO writeback, join or adopt of
-// a miss in flight), with an allocation age matrix for waiter order and the memory read queue.
+// a miss in flight), with allocation and line-arrival age matrices and the memory read queue.
 
 module pyl2_mshr_file
   import pyl2_pkg::*;
@@ -92,6 +92,7 @@ module pyl2_mshr_file
     output logic [MSHRS-1:0] vprobing_o,
     output b_opcode_e [MSHRS-1:0] probe_op_o,  // opcode of the request line's probes
     output logic [MSHRS-1:0][MSHRS-1:0] older_o,
+    output logic [MSHRS-1:0][MSHRS-1:0] arrived_o,  // [i][j]: i took its place at its line first
 
     // lock releases: an MSHR freed at OUT_DONE with no grant-ack entry taking over
     // (or giving up a locked way),
@@ -143,6 +144,7 @@ module pyl2_mshr_file
   logic          [MSHRS-1:0][MSHRS-1:0] join_members_q;
   client_mask_t  [MSHRS-1:0]            join_clients_q;
   logic          [MSHRS-1:0][MSHRS-1:0] older_q;
+  logic          [MSHRS-1:0][MSHRS-1:0] arrived_q;
   req_t          [MSHRS-1:0]            req_q;
   line_t         [MSHRS-1:0]            vline_q;
   way_t          [MSHRS-1:0]            way_q;
@@ -602,6 +604,37 @@ module pyl2_mshr_file
   end
   assign missed_o = missed_q;
 
+  // Arrival at the line: an outcome that makes its MSHR a holder or waiter of a line puts it
+  // behind every MSHR in line then, unless it was already in line for that line (a woken waiter
+  // or a holder that replays and holds or parks again keeps its place). Only MSHRs in line for
+  // one line are compared, so the row and column of an entry out of line need no clearing.
+  logic out_takes_place;
+  logic out_keeps_place;
+  assign out_takes_place = out_valid_i && ((outcome_i.kind == OUT_PARK) ||
+                                           (outcome_i.kind == OUT_PARK_SET) ||
+                                           (outcome_i.kind == OUT_RETRY) ||
+                                           (outcome_i.kind == OUT_PROBE) ||
+                                           (outcome_i.kind == OUT_MISS) ||
+                                           (outcome_i.kind == OUT_CMO_WB) ||
+                                           (outcome_i.kind == OUT_DMA_WRITE));
+  assign out_keeps_place = (holds_q[outcome_i.mshr] || waits_q[outcome_i.mshr]) &&
+      (outcome_i.line == out_req.line);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+    end else if (out_takes_place && !out_keeps_place) begin
+      for (int i = 0; i < MSHRS; i++) begin
+        if (out_onehot[i]) begin
+          for (int j = 0; j < MSHRS; j++) begin
+            arrived_q[j][i] <= (j != i);
+            arrived_q[i][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // outputs
   // ---------------------------------------------------------------------------
@@ -641,6 +674,7 @@ module pyl2_mshr_file
   assign waylock_o = waylock_q;
   assign waits_o = waits_q;
   assign older_o = older_q;
+  assign arrived_o = arrived_q;
 
   // a set/way CMO that waited on its way's line and leaves that line's waiters without
   // holding it passes the wakeup on to the next waiter

@@ -28,7 +28,7 @@ module pyl2_mshr_lock
     input logic [MSHRS-1:0] mshr_probing_i,  // probes out for its request line
     input logic [MSHRS-1:0] mshr_vprobing_i,  // probes out for its victim line
     input b_opcode_e [MSHRS-1:0] mshr_probe_op_i,  // request-line probes; a victim's are ProbeI
-    input logic [MSHRS-1:0][MSHRS-1:0] older_i,  // [i][j]: i was allocated before j
+    input logic [MSHRS-1:0][MSHRS-1:0] arrived_i,  // [i][j]: i took its place at its line first
     input logic [MSHRS-1:0] mshr_lead_i,  // a miss that can still take secondaries
 
     // fill entries
@@ -58,7 +58,8 @@ module pyl2_mshr_lock
   logic [MSHRS-1:0] set_eq;
   logic [MSHRS-1:0] vic_eq;
   logic [MSHRS-1:0] self;
-  logic [MSHRS-1:0] older_than_self;
+  logic [MSHRS-1:0] ahead_of_self;
+  logic self_in_line;
   logic [FILLQ-1:0] fill_eq;
   logic [FILLQ-1:0] fill_set_eq;
   logic [GACK_ENTRIES-1:0] gack_eq;
@@ -67,6 +68,8 @@ module pyl2_mshr_lock
   set_t cam_set;
 
   assign cam_set = set_of(cam_line_i);
+  // a replay that holds or waits on its line keeps its place there; any other op arrives now
+  assign self_in_line = mshr_holds_i[cam_mshr_i] || mshr_waits_i[cam_mshr_i];
 
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
@@ -74,7 +77,7 @@ module pyl2_mshr_lock
       set_eq[i] = (set_of(mshr_line_i[i]) == cam_set);  // a victim shares its request's set
       vic_eq[i] = (mshr_vline_i[i] == cam_line_i);
       self[i] = cam_is_replay_i && (cam_mshr_i == mshr_id_t'(i));
-      older_than_self[i] = older_i[i][cam_mshr_i];
+      ahead_of_self[i] = !self_in_line || arrived_i[i][cam_mshr_i];
     end
     for (int f = 0; f < FILLQ; f++) begin
       fill_eq[f] = fill_live_i[f] && (fill_line_i[f] == cam_line_i);
@@ -113,11 +116,11 @@ module pyl2_mshr_lock
     bypass_ways = '0;
     bypass_probe = out_valid_i && (outcome_i.kind == OUT_MISS) && outcome_i.victim_valid &&
         (outcome_i.probe_mask != '0) && (outcome_i.victim_line == cam_line_i);
+    // A waiter that parks now takes a place behind every replay in line, unless it keeps an
+    // earlier place on this line, which its MSHR state already shows
     if (!out_self && (outcome_i.line == cam_line_i)) begin
       if (out_holds) bypass_locked = 1'b1;
-      if (out_waits && (!cam_is_replay_i || older_i[outcome_i.mshr][cam_mshr_i])) begin
-        bypass_locked = 1'b1;
-      end
+      if (out_waits && (!cam_is_replay_i || !self_in_line)) bypass_locked = 1'b1;
     end
     if (out_holds && outcome_i.victim_valid && (outcome_i.victim_line == cam_line_i)) begin
       bypass_locked = 1'b1;
@@ -136,7 +139,7 @@ module pyl2_mshr_lock
     logic [MSHRS-1:0] blockers;
     logic [MSHRS-1:0] probers;
     blockers = cam_is_replay_i ?
-        ((req_eq & mshr_holds_i) | (req_eq & mshr_waits_i & older_than_self)) & ~self :
+        ((req_eq & mshr_holds_i) | (req_eq & mshr_waits_i & ahead_of_self)) & ~self :
         (req_eq & (mshr_holds_i | mshr_waits_i));
     blockers = blockers | (vic_eq & mshr_vheld_i & ~self);
     probers = (req_eq & mshr_probing_i) | (vic_eq & mshr_vprobing_i);

@@ -1,6 +1,6 @@
 // Waiter wakeup of one bank. Lock holders that free report their line; one cycle
-// later each report wakes the oldest waiter parked on that line, every waiter
-// parked on that set, and (for a freed grant-ack entry) the oldest retry waiter.
+// later each report wakes the first to arrive of the waiters parked on that line, every
+// waiter parked on that set, and (for a freed grant-ack entry) the first retry waiter.
 // MSHRs still in the pipe are flagged so that a park decided there replays at once.
 
 module pyl2_mshr_wake
@@ -19,7 +19,7 @@ module pyl2_mshr_wake
     input logic [MSHRS-1:0] park_line_i,
     input logic [MSHRS-1:0] park_set_i,
     input logic [MSHRS-1:0] retry_i,
-    input logic [MSHRS-1:0][MSHRS-1:0] older_i,  // [i][j]: i was allocated before j
+    input logic [MSHRS-1:0][MSHRS-1:0] arrived_i,  // [i][j]: i took its place at its line first
 
     output logic [MSHRS-1:0] wake_o,       // parked waiters to replay
     output logic [MSHRS-1:0] set_hit_o,    // a holder of the MSHR's set freed
@@ -43,15 +43,16 @@ module pyl2_mshr_wake
     ev_line_q <= ev_line_i;
   end
 
-  // older_than[i][j]: j was allocated before i (older_i transposed once for every pick)
-  logic [MSHRS-1:0][MSHRS-1:0] older_than;
+  // arrived_before[i][j]: j took its place before i (arrived_i transposed once for every pick);
+  // waiters are in line, so every two of them are ordered
+  logic [MSHRS-1:0][MSHRS-1:0] arrived_before;
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      for (int j = 0; j < MSHRS; j++) older_than[i][j] = older_i[j][i];
+      for (int j = 0; j < MSHRS; j++) arrived_before[i][j] = arrived_i[j][i];
     end
   end
 
-  // the oldest of a set of MSHRs: no other member allocated before it
+  // the first of a set of MSHRs: no other member arrived before it
   function automatic logic [MSHRS-1:0] oldest_of(input logic [MSHRS-1:0] members,
                                                  input logic [MSHRS-1:0][MSHRS-1:0] earlier);
     logic [MSHRS-1:0] pick;
@@ -69,11 +70,11 @@ module pyl2_mshr_wake
         set_hit[i]  = ev_valid_q[e] && (set_of(mshr_line_i[i]) == set_of(ev_line_q[e]));
         line_hit[i] = ev_valid_q[e] && (mshr_line_i[i] == ev_line_q[e]);
       end
-      wake_o = wake_o | oldest_of(line_hit & park_line_i, older_than) | (set_hit & park_set_i);
+      wake_o = wake_o | oldest_of(line_hit & park_line_i, arrived_before) | (set_hit & park_set_i);
       set_hit_o = set_hit_o | set_hit;
     end
     gack_freed_o = gack_freed_q;
-    if (gack_freed_o) wake_o = wake_o | oldest_of(retry_i, older_than);
+    if (gack_freed_o) wake_o = wake_o | oldest_of(retry_i, arrived_before);
   end
 
 endmodule
