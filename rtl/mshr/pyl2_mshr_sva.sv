@@ -20,6 +20,8 @@ module pyl2_mshr_sva
     input logic                 alloc_valid,
     input logic                 out_valid,
     input mshr_id_t             out_mshr,
+    input outcome_e             out_kind,
+    input line_t                out_line,
 
     // work port
     input logic  work_valid,
@@ -39,13 +41,12 @@ module pyl2_mshr_sva
     input err_rpt_t                       e_err,          // the E error report, a cycle after the E
 
     // waiter wakeup
-    input logic     [MSHRS-1:0]            wake,
-    input logic     [MSHRS-1:0]            park_line,
-    input logic     [MSHRS-1:0][MSHRS-1:0] mshr_older,      // [i][j]: i allocated before j
-    input logic     [MSHRS-1:0]            set_hit,         // a holder of the MSHR's set freed
-    input logic                            alloc_s1_valid,  // an allocation in its S1 cycle
-    input mshr_id_t                        alloc_s1_id,
-    input line_t                           alloc_s1_line,   // its request, written at S1's end
+    input logic     [MSHRS-1:0] wake,
+    input logic     [MSHRS-1:0] park_line,
+    input logic     [MSHRS-1:0] set_hit,         // a holder of the MSHR's set freed
+    input logic                 alloc_s1_valid,  // an allocation in its S1 cycle
+    input mshr_id_t             alloc_s1_id,
+    input line_t                alloc_s1_line,   // its request, written at S1's end
 
     // fill-queue D slots
     input logic   [FILLQ-1:0] fill_d_valid,
@@ -180,20 +181,57 @@ module pyl2_mshr_sva
 
   // ---------------------------------------------------------------------------
   // line waiters are served in arrival order: a waiter parked on a line wakes only
-  // when no older waiter of that line stays parked
+  // when no waiter of that line that arrived there before it stays parked. An MSHR
+  // arrives at a line with the outcome that makes it a holder or waiter of the line,
+  // and keeps that arrival over later outcomes that keep it there; allocation and
+  // any other outcome take it out of line. Arrival is kept here as a cycle count.
   // ---------------------------------------------------------------------------
+  longint unsigned now;
+  longint unsigned arrival[MSHRS];
+  logic [MSHRS-1:0] in_line;
+  line_t in_line_of[MSHRS];
+  logic out_in_line;
+
+  assign out_in_line = (out_kind == OUT_PARK) || (out_kind == OUT_PARK_SET) ||
+      (out_kind == OUT_RETRY) || (out_kind == OUT_PROBE) || (out_kind == OUT_MISS) ||
+      (out_kind == OUT_CMO_WB) || (out_kind == OUT_DMA_WRITE);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      now <= 0;
+      in_line <= '0;
+    end else begin
+      now <= now + 1;
+      if (out_valid) begin
+        if (out_in_line) begin
+          if (!(in_line[out_mshr] && (in_line_of[out_mshr] == out_line))) arrival[out_mshr] <= now;
+          in_line[out_mshr] <= 1'b1;
+          in_line_of[out_mshr] <= out_line;
+        end else if (!((out_kind == OUT_RELINE) && (in_line_of[out_mshr] == out_line))) begin
+          in_line[out_mshr] <= 1'b0;  // a relined op on the same line stays first among its waiters
+        end
+      end
+      if (alloc_valid) in_line[alloc_id] <= 1'b0;
+    end
+  end
+
   logic wake_overtakes;
   always_comb begin
     wake_overtakes = 1'b0;
     for (int i = 0; i < MSHRS; i++) begin
       for (int j = 0; j < MSHRS; j++) begin
         if ((i != j) && wake[i] && park_line[i] && park_line[j] && !wake[j] &&
-            (mshr_line[j] == mshr_line[i]) && mshr_older[j][i]) begin
+            (mshr_line[j] == mshr_line[i]) && in_line[i] && in_line[j] &&
+            (arrival[j] < arrival[i])) begin
           wake_overtakes = 1'b1;
         end
       end
     end
   end
+
+  // every parked line waiter has arrived at its line
+  parked_waiter_in_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (park_line & ~in_line) == '0);
 
   line_waiters_in_arrival_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wake_overtakes);
@@ -389,6 +427,8 @@ bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .alloc_valid(pipe.alloc_valid),
     .out_valid(pipe.out_valid),
     .out_mshr(pipe.outcome.mshr),
+    .out_kind(pipe.outcome.kind),
+    .out_line(pipe.outcome.line),
     .work_valid(pipe.work_valid),
     .work_ready(pipe.work_ready),
     .work(pipe.work),
@@ -404,7 +444,6 @@ bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .e_err(err_o[0]),
     .wake(wake),
     .park_line(park_line),
-    .mshr_older(mshr_older),
     .set_hit(set_hit),
     .alloc_s1_valid(alloc_s1_valid),
     .alloc_s1_id(alloc_s1_id),
