@@ -2401,6 +2401,247 @@ module tb_mshr;
     works.delete();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // waiter order by arrival at the line (interface specification, H4), not by allocation
+  // ---------------------------------------------------------------------------
+  function automatic outcome_t out_of(input mshr_id_t id, input outcome_e kind, input line_t line,
+                                      input way_t way = '0);
+    outcome_t o;
+    o = '0;
+    o.mshr = id;
+    o.kind = kind;
+    o.line = line;
+    o.way = way;
+    return o;
+  endfunction
+
+  function automatic req_t setway_req(input req_kind_e kind, input int set, input way_t way);
+    req_t r;
+    r = make_req(kind, 0, 0, line_in_set(set, 0));  // by set/way: the line carries the set
+    r.cmo_by_way = 1'b1;
+    r.way = way;
+    return r;
+  endfunction
+
+  // takes the next replay of MSHR id from the work port
+  task automatic wait_replay_of(input mshr_id_t id, input int limit, output work_t found,
+                                output bit ok);
+    ok = 1'b0;
+    for (int n = 0; n < limit && !ok; n++) begin
+      foreach (works[w]) begin
+        if (works[w].kind == WORK_REPLAY && works[w].mshr == id) begin
+          found = works[w];
+          works.delete(w);
+          ok = 1'b1;
+          break;
+        end
+      end
+      if (!ok) tick();
+    end
+  endtask
+
+  function automatic bit replay_waiting(input mshr_id_t id);
+    foreach (works[w]) if (works[w].kind == WORK_REPLAY && works[w].mshr == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a set waiter is woken by an op of its set that ends: a clean by address of an absent line
+  task automatic end_op_in_set(input line_t line);
+    mshr_id_t id;
+    cam_result_t cr;
+    gack_id_t gack;
+    alloc(make_req(REQ_CMO_CLEAN, 0, 0, line), id);
+    cam(line, 1'b0, id, cr);
+    outcome(out_of(id, OUT_DONE, line), 1'b0, '0, gack);
+  endtask
+
+  // An Atomic misses into way 0 while a set/way flush of that way, allocated before it, waits
+  // on the set. Between the Atomic's FILL pass and its read-modify-write replay the flush
+  // replays and parks on the Atomic's line (the way is held and valid). The flush arrived at the
+  // line last: the Atomic's replay must find the line free of it (architecture, AMO: its MSHR
+  // holds its line and way through the fill), so the line is read from memory once, and the
+  // flush replays after the Atomic is done.
+  task automatic test_setway_behind_atomic();
+    mshr_id_t holder_id;
+    mshr_id_t cmo_id;
+    mshr_id_t amo_id;
+    mshr_id_t other_id;
+    cam_result_t cr;
+    gack_id_t gack;
+    gack_id_t holder_gack;
+    work_t w;
+    bit ok;
+    bit cmo_first;
+    line_t amo_line;
+    line_t old_line;
+    int unsigned reads0;
+    amo_line = line_in_set(19, 60);
+    old_line = line_in_set(19, 61);
+    // a hit's open grant holds way 0 of the set
+    alloc(make_req(REQ_ACQUIRE_S, 0, 4, old_line), holder_id);
+    cam(old_line, 1'b0, holder_id, cr);
+    outcome(out_of(holder_id, OUT_DONE, old_line, 0), 1'b1, 0, holder_gack);
+    // the flush finds its way held (scripted as the pipe's answer for a way held by a
+    // holder that may bring a line): it waits on the set
+    alloc(setway_req(REQ_CMO_FLUSH, 19, 0), cmo_id);
+    cam(line_in_set(19, 0), 1'b0, cmo_id, cr);
+    check(cr.set_locked_ways[0], "setway/atomic: way 0 held by the open grant");
+    outcome(out_of(cmo_id, OUT_PARK_WAY, line_in_set(19, 0)), 1'b0, '0, gack);
+    // the grant's E frees way 0; the Atomic, allocated after the flush, takes it first
+    alloc(make_req(REQ_ATOMIC, 0, 9, amo_line), amo_id);
+    send_e(0, holder_gack);
+    tick(3);
+    cam(amo_line, 1'b0, amo_id, cr);
+    check(!cr.line_locked && !cr.set_locked_ways[0], "setway/atomic: line and way 0 free");
+    reads0 = reads_seen;
+    outcome(miss_out(amo_id, amo_line, 0, MESI_M), 1'b0, '0, gack);  // clean victim dropped
+    // the flush, woken by the E, meets the miss in its way and waits on the set again
+    wait_replay_of(cmo_id, 50, w, ok);
+    check(ok, "setway/atomic: flush replays after the E");
+    cam(line_in_set(19, 0), 1'b1, cmo_id, cr);
+    check(cr.set_locked_ways[0], "setway/atomic: way 0 held by the Atomic's miss");
+    outcome(out_of(cmo_id, OUT_PARK_WAY, line_in_set(19, 0)), 1'b0, '0, gack);
+    // another op of the set (a clean by address of an absent line) ends as the FILL pass
+    // starts: the flush replays after the pass and before the Atomic's read-modify-write
+    alloc(make_req(REQ_CMO_CLEAN, 0, 0, line_in_set(19, 62)), other_id);
+    cam(line_in_set(19, 62), 1'b0, other_id, cr);
+    wait_for_work(WORK_FILL, 100, w, ok);
+    check(ok && w.line == amo_line && w.way == 0, "setway/atomic: FILL pass into way 0");
+    outcome(out_of(other_id, OUT_DONE, line_in_set(19, 62)), 1'b0, '0, gack);
+    wait_replay_of(cmo_id, 50, w, ok);
+    check(ok, "setway/atomic: flush replays after the FILL pass");
+    cmo_first = !replay_waiting(amo_id);
+    check(cmo_first, "setway/atomic: case formed (flush replays before the Atomic's)");
+    cam(line_in_set(19, 0), 1'b1, cmo_id, cr);
+    check(cr.set_locked_ways[0], "setway/atomic: way 0 still held by the Atomic");
+    outcome(out_of(cmo_id, OUT_PARK, amo_line), 1'b0, '0, gack);  // held valid way: its line
+    wait_replay_of(amo_id, 100, w, ok);
+    check(ok && w.req.kind == REQ_ATOMIC, "setway/atomic: Atomic replays after its fill");
+    cam(amo_line, 1'b1, amo_id, cr);
+    check(!cr.line_locked, "setway/atomic: the Atomic's replay goes ahead of the flush");
+    check(cr.line_waiters, "setway/atomic: the flush waits on the line");
+    tick(2);
+    check(!replay_waiting(cmo_id), "setway/atomic: flush still waits");
+    // the read-modify-write: AtomicAck from the pipe, the MSHR frees and wakes the flush
+    outcome(out_of(amo_id, OUT_DONE, amo_line, 0), 1'b0, '0, gack);
+    check(reads_seen == reads0 + 1, $sformatf(
+          "setway/atomic: %0d memory reads of the line, one", reads_seen - reads0));
+    wait_replay_of(cmo_id, 50, w, ok);
+    check(ok, "setway/atomic: flush replays once the Atomic is done");
+    cam(amo_line, 1'b1, cmo_id, cr);
+    check(!cr.line_locked && !cr.set_locked_ways[0],
+          "setway/atomic: flush finds line and way free");
+    outcome(out_of(cmo_id, OUT_DONE, amo_line, 0), 1'b0, '0, gack);
+    wait_idle("setway/atomic");
+  endtask
+
+  // An AcquireM hit that sent its probes holds its line; a set/way clean of its way, allocated
+  // before it, replays meanwhile and parks on the line. The AcquireM's replay after the last
+  // ProbeAck must find the line free of the clean (no second round of probes).
+  task automatic test_setway_behind_probe();
+    mshr_id_t cmo_id;
+    mshr_id_t acq_id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    outcome_t o;
+    client_t owner;
+    line  = line_in_set(21, 70);
+    owner = client_t'(CLIENTS - 1);
+    // the clean waits on the set, as behind a holder of its way
+    alloc(setway_req(REQ_CMO_CLEAN, 21, 1), cmo_id);
+    cam(line_in_set(21, 0), 1'b0, cmo_id, cr);
+    outcome(out_of(cmo_id, OUT_PARK_WAY, line_in_set(21, 0)), 1'b0, '0, gack);
+    alloc(make_req(REQ_ACQUIRE_M, 0, 5, line), acq_id);
+    cam(line, 1'b0, acq_id, cr);
+    check(!cr.line_locked, "setway/probe: line free");
+    o = out_of(acq_id, OUT_PROBE, line, 1);
+    o.probe_op = B_PROBE_I;
+    o.probe_mask = client_mask_t'(1) << owner;
+    outcome(o, 1'b0, '0, gack);
+    end_op_in_set(line_in_set(21, 71));
+    wait_replay_of(cmo_id, 50, w, ok);
+    check(ok, "setway/probe: clean replays");
+    cam(line_in_set(21, 0), 1'b1, cmo_id, cr);
+    check(cr.set_locked_ways[1], "setway/probe: way 1 held by the AcquireM");
+    outcome(out_of(cmo_id, OUT_PARK, line), 1'b0, '0, gack);
+    probe_ack(acq_id, owner);
+    wait_replay_of(acq_id, 50, w, ok);
+    check(ok, "setway/probe: AcquireM replays after the ProbeAck");
+    cam(line, 1'b1, acq_id, cr);
+    check(!cr.line_locked, "setway/probe: the AcquireM's replay goes ahead of the clean");
+    outcome(out_of(acq_id, OUT_DONE, line, 1), 1'b1, 0, gack);
+    tick(2);
+    send_e(0, gack);
+    wait_replay_of(cmo_id, 50, w, ok);
+    check(ok, "setway/probe: clean replays once the grant is acknowledged");
+    cam(line, 1'b1, cmo_id, cr);
+    check(!cr.line_locked, "setway/probe: clean finds the line free");
+    outcome(out_of(cmo_id, OUT_DONE, line, 1), 1'b0, '0, gack);
+    wait_idle("setway/probe");
+  endtask
+
+  // Line waiters wake in the order they parked on the line: a set/way op allocated first that
+  // goes on by address (OUT_RELINE) and parks on the line after an AcquireS that parked there
+  // is woken after it
+  task automatic test_wake_by_arrival();
+    mshr_id_t relined_id;
+    mshr_id_t holder_id;
+    mshr_id_t waiter_id;
+    cam_result_t cr;
+    gack_id_t gack;
+    work_t w;
+    bit ok;
+    line_t line;
+    outcome_t o;
+    client_t owner;
+    line  = line_in_set(23, 80);
+    owner = client_t'(CLIENTS - 1);
+    alloc(setway_req(REQ_CMO_FLUSH, 23, 2), relined_id);
+    cam(line_in_set(23, 0), 1'b0, relined_id, cr);
+    outcome(out_of(relined_id, OUT_RELINE, line, 2), 1'b0, '0, gack);
+    // an AcquireM hit probes the owner and holds the line; an AcquireS parks behind it
+    alloc(make_req(REQ_ACQUIRE_M, 0, 6, line), holder_id);
+    cam(line, 1'b0, holder_id, cr);
+    o = out_of(holder_id, OUT_PROBE, line, 2);
+    o.probe_op = B_PROBE_I;
+    o.probe_mask = client_mask_t'(1) << owner;
+    outcome(o, 1'b0, '0, gack);
+    alloc(make_req(REQ_ACQUIRE_S, 0, 7, line), waiter_id);
+    cam(line, 1'b0, waiter_id, cr);
+    check(cr.line_locked, "wake by arrival: AcquireS finds the line held");
+    outcome(out_of(waiter_id, OUT_PARK, line), 1'b0, '0, gack);
+    // the relined op replays by address and parks behind both
+    wait_replay_of(relined_id, 50, w, ok);
+    check(ok && w.req.line == line && !w.req.cmo_by_way, "wake by arrival: relined op replays");
+    cam(line, 1'b1, relined_id, cr);
+    check(cr.line_locked, "wake by arrival: relined op finds the line held and waited on");
+    outcome(out_of(relined_id, OUT_PARK, line), 1'b0, '0, gack);
+    probe_ack(holder_id, owner);
+    wait_replay_of(holder_id, 50, w, ok);
+    check(ok, "wake by arrival: AcquireM replays after the ProbeAck");
+    cam(line, 1'b1, holder_id, cr);
+    outcome(out_of(holder_id, OUT_DONE, line, 2), 1'b1, 0, gack);
+    tick(2);
+    send_e(0, gack);
+    wait_replay_of(waiter_id, 50, w, ok);
+    check(ok, "wake by arrival: the AcquireS, first to park, is woken first");
+    check(!replay_waiting(relined_id), "wake by arrival: the relined op still waits");
+    cam(line, 1'b1, waiter_id, cr);
+    check(!cr.line_locked, "wake by arrival: the AcquireS finds the line free");
+    outcome(out_of(waiter_id, OUT_DONE, line, 2), 1'b1, 0, gack);
+    tick(2);
+    send_e(0, gack);
+    wait_replay_of(relined_id, 50, w, ok);
+    check(ok, "wake by arrival: the relined op is woken next");
+    cam(line, 1'b1, relined_id, cr);
+    check(!cr.line_locked, "wake by arrival: the relined op finds the line free");
+    outcome(out_of(relined_id, OUT_DONE, line, 2), 1'b0, '0, gack);
+    wait_idle("wake by arrival");
+  endtask
+
   task automatic test_free_near_alloc_s1();
     bit set_offsets [int];
     bit line_offsets[int];
@@ -2500,6 +2741,15 @@ module tb_mshr;
     end_test();
     start_test("free_near_alloc_s1");
     test_free_near_alloc_s1();
+    end_test();
+    start_test("setway_behind_atomic");
+    test_setway_behind_atomic();
+    end_test();
+    start_test("setway_behind_probe");
+    test_setway_behind_probe();
+    end_test();
+    start_test("wake_by_arrival");
+    test_wake_by_arrival();
     end_test();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
