@@ -12,6 +12,8 @@ module pyl2_mshr_file_sva
     input logic     [MSHRS-1:0][ STATE_W-1:0] state,
     input logic     [MSHRS-1:0][VSTATE_W-1:0] vstate,
     input logic     [MSHRS-1:0]               holds,
+    input logic     [MSHRS-1:0]               waits,
+    input logic     [MSHRS-1:0][   MSHRS-1:0] arrived,
     input logic                               alloc_s1_valid,
     input mshr_id_t                           alloc_s1_id
 );
@@ -41,6 +43,14 @@ module pyl2_mshr_file_sva
     victim_only_while_evicting :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (vstate[i] == V_NONE) || (state[i] == M_MISS) || (state[i] == M_CMO_WB));
+    // of two MSHRs in line (holders or waiters) exactly one took its place first
+    for (genvar j = 0; j < MSHRS; j++) begin : g_other
+      if (j != i) begin : g_pair
+        arrival_order_total :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !((holds[i] || waits[i]) && (holds[j] || waits[j])) || (arrived[i][j] != arrived[j][i]));
+      end
+    end
   end
 
 endmodule
@@ -51,6 +61,8 @@ bind pyl2_mshr_file pyl2_mshr_file_sva u_mshr_file_sva (
     .state(state_q),
     .vstate(vstate_q),
     .holds(holds_q),
+    .waits(waits_q),
+    .arrived(arrived_q),
     .alloc_s1_valid(alloc_s1_q),
     .alloc_s1_id(alloc_s1_id_q)
 );
