@@ -1,52 +1,79 @@
 // A set/way flush or clean meeting the way an Atomic's miss is filling (interface specification,
 // registers: counters, MISSES once each; client ports, H4 arrival order; maintenance commands),
-// as a directed sweep of the command's time around the fill, and as random traffic on one set.
+// as directed sweeps of the command's time around the fill, and as random traffic on one set.
 
-localparam int AP_FILL_LATENCY = 200;  // memory read latency while an Atomic's fill is held
-localparam int AP_EARLY[2] = '{-150, -80};  // after the fill: offsets that park on the way long before it
-localparam int AP_FILL_FROM = -16, AP_FILL_TO = 40, AP_FILL_STEP = 4;  // cycles from the fill's first R beat
-localparam int AP_PUSH_FROM = -8, AP_PUSH_TO = 8;  // cycles from the Atomic's push
-localparam int AP_BEHIND_FROM = -10, AP_BEHIND_TO = 50;  // cycles from the first request's first R beat
-localparam int AP_FIRST_CMD = 50;  // cycles from the first request's AR to CMO_CMD
+localparam int AP_FILL_LATENCY = 200;  // memory read latency while a fill is held
+localparam int AP_EARLY[2] = '{-150, -80};  // after the fill: offsets long before it
+localparam int AP_FILL_FROM = -16, AP_FILL_TO = 48, AP_FILL_STEP = 8;  // cycles from the fill's first R beat
+localparam int AP_PUSH_FROM = -4, AP_PUSH_TO = 4, AP_PUSH_STEP = 2;  // cycles from the Atomic's push
+localparam int AP_BEHIND_FROM = -10, AP_BEHIND_TO = 50, AP_BEHIND_STEP = 4;  // from the first fill's R beat
+localparam int AP_WAKE_FROM = 0, AP_WAKE_TO = 30;
+localparam int AP_FIRST_CMD = 50;  // cycles from the first AcquireS's AR to CMO_CMD
+localparam int AP_WAKE_PUSH = 4;  // cycles from the first fill's R beat to the Atomic's push
+localparam int AP_WAKE_LATENCY = 100;  // memory latency of the waking AcquireS
+localparam int AP_TAKE_AFTER = 14;  // cycles from the Atomic's R beat to a clean run's taking AcquireS
 localparam int AP_CMO_TIMEOUT = 100000;
 
 typedef enum {
-  AP_AFTER_FILL,  // CMO_CMD offset cycles after the Atomic's first R beat (nominal)
-  AP_AFTER_PUSH,  // CMO_CMD offset cycles after the Atomic is handed to the client model
-  AP_BEHIND_AMO,  // an Atomic of another line misses into the way first; CMO_CMD while its fill
-                  // waits, and the Atomic pushed offset cycles after that fill's first R beat
-  AP_BEHIND_ACQ,  // the same with an AcquireS as the first request
-  AP_BESIDE  // the same with an AcquireS into another way of the set as the first request
+  AP_AFTER_FILL,  // CMO_CMD `offset` cycles after the Atomic's first R beat (nominal)
+  AP_AFTER_PUSH,  // CMO_CMD `offset` cycles after the Atomic is handed to the client model
+  AP_BEHIND,  // an AcquireS misses into the way first; CMO_CMD while its fill waits (the command
+              // parks on the way); the Atomic pushed `offset` cycles after that fill's R beat
+  AP_WAKE  // as AP_BEHIND with the Atomic pushed AP_WAKE_PUSH cycles after the first fill, so it
+           // takes the way ahead of the parked command, and an AcquireS into another way whose
+           // fill lands about offset - 7 cycles before the Atomic's: its FILL pass wakes the command
+           // just before the Atomic's FILL; a clean run then has a third AcquireS take the way
 } ap_mode_e;
 
-int ap_before_a, ap_before_fill, ap_window, ap_after_ack;  // where CMO_CMD fell against the Atomic
+int ap_before_fill, ap_window, ap_after_ack;  // where CMO_CMD fell against the Atomic
 int ap_operated, ap_skipped;  // the command wrote the line back, or left it (way not valid at its start)
-int ap_behind_on_line;  // runs with a first request whose command waited through the Atomic's fill
+int ap_wake_on_line;  // AP_WAKE runs whose command waited through the Atomic's fill and wrote it back
+
+// A line's memory traffic since t0 against what is expected, as one error
+function void ap_expect_mem(input string what, input string name, input u64 line, input longint t0, input int reads,
+                            input int writes);
+  if (mem_count(MEV_AR, line, t0) != reads || mem_count(MEV_AW, line, t0) != writes)
+    tb_error($sformatf("%s: %s line %h read from memory %0d times and written %0d times, expected %0d and %0d", what,
+                       name, line, mem_count(MEV_AR, line, t0), mem_count(MEV_AW, line, t0), reads, writes));
+endfunction
+
+function apb_req_t ap_apb_write(input logic [11:0] addr, input logic [31:0] v);
+  apb_req_t q;
+  q.write = 1'b1;
+  q.addr = addr;
+  q.wdata = v;
+  q.strb = 4'hF;
+  q.opid = ++next_op_id;
+  results[q.opid] = '0;
+  apb_q.push_back(q);
+  return q;
+endfunction
 
 // One run: client 0's Atomic ADD misses into `way` of (bank, set), its fill held for
-// AP_FILL_LATENCY, and CMO_CMD set/way `op` of that way is written as `mode` says.
+// AP_FILL_LATENCY, and CMO_CMD set/way `op` of that way is written as `mode` says. No other
+// client sends anything, so the counters and memory traffic are exact.
 task ap_run(input int op, input int bank, input int set, input int way, input ap_mode_e mode, input int offset,
             input int run);
   u64 line = line_in_set(bank, set, 40), first_line = line_in_set(bank, set, 41);
+  u64 wake_line = line_in_set(bank, set, 42), take_line = line_in_set(bank, set, 43);
   int off = 8 * (run % 8);
   int other_way = (way + 1) % NWAYS;
-  logic first_amo = mode == AP_BEHIND_AMO;
-  logic has_first = mode == AP_BEHIND_AMO || mode == AP_BEHIND_ACQ || mode == AP_BESIDE;
+  logic has_first = mode == AP_BEHIND || mode == AP_WAKE;
+  logic wake = mode == AP_WAKE;
+  logic take = mode == AP_WAKE && op == CMO_CLEAN;
+  int requests = 1 + int'(has_first) + int'(wake) + int'(take);  // misses, one each
   logic [63:0] operand = 64'h0101_0000_0000_0000 + u64'(run) * 64'h1_0001;
-  line_data_t old_data = mem_read(line), new_data, first_old = mem_read(first_line), first_new;
-  logic [63:0] old_word, new_word;
+  line_data_t old_data = mem_read(line), new_data;
+  logic [63:0] old_word;
   logic [31:0] hits0, misses0, hits1, misses1, status, irq_status;
-  longint t0, ar_at, r_at, cmd_at, ack_at, a_at, amo_push_at, cmd_queue_at, first_ar;
-  int id, first_id, cmd_id, mask_id, reads, writes;
+  longint t0, ar_at, r_at, cmd_at, ack_at, a_at, amo_push_at, cmd_queue_at, wake_push_at, take_push_at;
+  int id, first_id, wake_id, take_id, cmd_id, mask_id, reads, writes, reread_reads;
   logic operated;
-  op_t o, first_o;
-  apb_req_t q, mq;
-  string what;
+  op_t o;
+  string what, how;
   old_word = word_at(old_data, off, 8);
-  new_word = old_word + operand;
-  new_data = put_bytes(old_data, off, 8, new_word);
-  first_new = first_amo ? put_bytes(first_old, off, 8, word_at(first_old, off, 8) + ~operand) : first_old;
-  write_mask(0, 32'(1) << ((mode == AP_BESIDE) ? other_way : way));
+  new_data = put_bytes(old_data, off, 8, old_word + operand);
+  write_mask(0, 32'(1) << way);
   apb_write_ok(REG_CMO_STATUS, CMO_DONE | CMO_ERROR, "CMO_STATUS clear");
   apb_write_ok(REG_IRQ_STATUS, IRQ_BIT_CMO_DONE | IRQ_BIT_CMO_ERR, "IRQ_STATUS clear");
   apb_write_ok(REG_CMO_SETWAY, setway_of(bank, set, way), "CMO_SETWAY");
@@ -54,62 +81,65 @@ task ap_run(input int op, input int bank, input int set, input int way, input ap
   counter_read(CNT_MISSES, misses0);
   o = mk_op(OP_AMO, line, off, 8, operand);
   o.amo_op = AMO_ADD;
-  first_o = mk_op(first_amo ? OP_AMO : OP_LOAD, first_line, off, 8, ~operand);
-  first_o.amo_op = AMO_ADD;
-  q.write = 1'b1;
-  q.addr = REG_CMO_CMD;
-  q.wdata = 32'((SCOPE_SETWAY << 2) | op);
-  q.strb = 4'hF;
-  mq = q;
-  mq.addr = 12'(12'h100);
-  mq.wdata = 32'(1) << way;
   t0 = cycle;
-  first_id = has_first ? op_push(0, first_o) : 0;
-  // the APB write takes effect about three edges after it is queued
-  amo_push_at = (mode == AP_AFTER_PUSH && offset < 0) ? t0 - longint'(offset) : has_first ? -1 : t0;
+  first_id = has_first ? push(0, OP_LOAD, first_line) : 0;
+  // APB writes take effect about three edges after they are queued
+  amo_push_at = has_first ? -1 : (mode == AP_AFTER_PUSH && offset < 0) ? t0 - longint'(offset) : t0;
   cmd_queue_at = (mode == AP_AFTER_PUSH) ? amo_push_at + longint'(offset) - 3 : -1;
+  wake_push_at = -1;
+  take_push_at = -1;
   id = -1;
   cmd_id = -1;
   mask_id = -1;
-  while (id < 0 || cmd_id < 0) begin
-    first_ar = has_first ? mem_first(MEV_AR, first_line, t0) : -1;
+  wake_id = wake ? -1 : 0;
+  take_id = take ? -1 : 0;
+  while (id < 0 || cmd_id < 0 || wake_id < 0 || take_id < 0 || mem_lat_min != AP_FILL_LATENCY) begin
+    longint first_ar = has_first ? mem_first(MEV_AR, first_line, t0) : -1;
+    longint line_ar = (id >= 0) ? mem_first(MEV_AR, line, t0) : -1;
     if (first_ar >= 0) begin
       cmd_queue_at = first_ar + AP_FIRST_CMD - 3;
-      amo_push_at = first_ar + AP_FILL_LATENCY + longint'(offset);
-      if (mode == AP_BESIDE && mask_id < 0) begin  // the Atomic's victim is `way` again
-        mq.opid = ++next_op_id;
-        results[mq.opid] = '0;
-        apb_q.push_back(mq);
-        mask_id = mq.opid;
+      amo_push_at = first_ar + AP_FILL_LATENCY + longint'(wake ? AP_WAKE_PUSH : offset);
+    end
+    if (mode == AP_AFTER_FILL && line_ar >= 0) cmd_queue_at = line_ar + AP_FILL_LATENCY + longint'(offset) - 3;
+    if (id < 0 && amo_push_at >= 0 && cycle >= amo_push_at) id = op_push(0, o);
+    if (cmd_id < 0 && cmd_queue_at >= 0 && cycle >= cmd_queue_at) cmd_id = ap_apb_write(REG_CMO_CMD,
+                                                                                          32'((SCOPE_SETWAY << 2) | op)).opid;
+    if (wake && line_ar >= 0 && mask_id < 0) begin  // the waking AcquireS goes into another way
+      mask_id = ap_apb_write(12'h100, 32'(1) << other_way).opid;
+      wake_push_at = line_ar + AP_FILL_LATENCY - AP_WAKE_LATENCY - longint'(offset);
+    end
+    if (wake_id < 0 && wake_push_at >= 0 && cycle >= wake_push_at && results[mask_id].done) begin
+      mem_lat_min = AP_WAKE_LATENCY;
+      mem_lat_max = AP_WAKE_LATENCY;
+      wake_id = push(0, OP_LOAD, wake_line);
+    end
+    if (wake_id > 0 && mem_first(MEV_AR, wake_line, t0) >= 0 && mem_lat_min != AP_FILL_LATENCY) begin
+      mem_lat_min = AP_FILL_LATENCY;
+      mem_lat_max = AP_FILL_LATENCY;
+      if (take) begin  // the taking AcquireS goes into the Atomic's way
+        mask_id = ap_apb_write(12'h100, 32'(1) << way).opid;
+        take_push_at = line_ar + AP_FILL_LATENCY + AP_TAKE_AFTER;
       end
     end
-    if (id < 0 && amo_push_at >= 0 && cycle >= amo_push_at) id = op_push(0, o);
-    if (mode == AP_AFTER_FILL && id >= 0 && mem_first(MEV_AR, line, t0) >= 0)
-      cmd_queue_at = mem_first(MEV_AR, line, t0) + AP_FILL_LATENCY + longint'(offset) - 3;
-    if (cmd_id < 0 && cmd_queue_at >= 0 && cycle >= cmd_queue_at) begin
-      q.opid = ++next_op_id;
-      results[q.opid] = '0;
-      apb_q.push_back(q);
-      cmd_id = q.opid;
-    end
-    if (cycle - t0 > 2000) begin
-      tb_error($sformatf("run %0d: no Atomic or command started in 2000 cycles", run));
+    if (take_id < 0 && take_push_at >= 0 && cycle >= take_push_at && results[mask_id].done)
+      take_id = push(0, OP_LOAD, take_line);
+    if (cycle - t0 > 3000) begin
+      tb_error($sformatf("run %0d: the requests and the command not all started in 3000 cycles", run));
+      mem_lat_min = AP_FILL_LATENCY;
+      mem_lat_max = AP_FILL_LATENCY;
       return;
     end
-    if (id < 0 || cmd_id < 0) tick(1);
+    if (id < 0 || cmd_id < 0 || wake_id < 0 || take_id < 0 || mem_lat_min != AP_FILL_LATENCY) tick(1);
   end
   wait_op(cmd_id, 1000);
   cmd_at = results[cmd_id].done_cycle;
   if (results[cmd_id].value[32]) tb_error($sformatf("run %0d: CMO_CMD write got PSLVERR with no command busy", run));
   wait_op(id, AP_CMO_TIMEOUT);
-  if (first_id != 0) wait_op(first_id, AP_CMO_TIMEOUT);
   cmo_wait(status, AP_CMO_TIMEOUT);
   if (mem_writes_open.exists(line))
     tb_error($sformatf("run %0d: DONE seen at %0d while the memory write of line %h has no B yet", run, cmo_done_at, line));
   apb_read_ok(REG_IRQ_STATUS, irq_status, "IRQ_STATUS");
   wait_all_idle();
-  // a first Atomic's Dirty line leaves the way for the second: wait for its writeback
-  while (first_amo && mem_count(MEV_AW, first_line, t0) == 0 && cycle - t0 < 5000) tick(1);
   tick(20);
   counter_read(CNT_HITS, hits1);
   counter_read(CNT_MISSES, misses1);
@@ -119,110 +149,112 @@ task ap_run(input int op, input int bank, input int set, input int way, input ap
   r_at = (reads == 1 && fill_r_at.exists(line) && fill_r_at[line] >= 0) ? fill_r_at[line] : ar_at + AP_FILL_LATENCY;
   ack_at = results[id].done_cycle;
   a_at = results[id].issue_cycle;
-  what = $sformatf("%s run %0d (bank %0d set %0d way %0d line %h; %s %0d: A at %0d, AR at %0d, R at %0d, CMO_CMD at %0d, AtomicAck at %0d)",
-                   (op == CMO_FLUSH) ? "flush" : "clean", run, bank, set, way, line,
-                   (mode == AP_AFTER_FILL) ? "CMO_CMD after the fill's first R beat by" :
-                   (mode == AP_AFTER_PUSH) ? "CMO_CMD after the Atomic's push by" :
-                   (mode == AP_BEHIND_AMO) ? "behind an Atomic into the way, pushed after its first R beat by" :
-                   (mode == AP_BEHIND_ACQ) ? "behind an AcquireS into the way, pushed after its first R beat by" :
-                   "beside an AcquireS into another way, pushed after its first R beat by",
-                   offset, a_at, ar_at, r_at, cmd_at, ack_at);
-  if (cmd_at <= a_at) ap_before_a++;
-  else if (cmd_at < r_at) ap_before_fill++;
+  case (mode)
+    AP_AFTER_FILL: how = $sformatf("CMO_CMD %0d cycles after the fill's first R beat", offset);
+    AP_AFTER_PUSH: how = $sformatf("CMO_CMD %0d cycles after the Atomic's push", offset);
+    AP_BEHIND: how = $sformatf("command parked behind an AcquireS, Atomic pushed %0d cycles after its fill", offset);
+    default:
+      how = $sformatf("command parked, the Atomic took the way ahead of it, another way's fill R beat at %0d",
+                      fill_r_at.exists(wake_line) ? fill_r_at[wake_line] : -1);
+  endcase
+  what = $sformatf("%s run %0d (bank %0d set %0d way %0d line %h, %s: Atomic A at %0d, AR at %0d, R at %0d, CMO_CMD at %0d, AtomicAck at %0d)",
+                   (op == CMO_FLUSH) ? "flush" : "clean", run, bank, set, way, line, how, a_at, ar_at, r_at, cmd_at, ack_at);
+  if (cmd_at < r_at) ap_before_fill++;
   else if (cmd_at < ack_at) ap_window++;
   else ap_after_ack++;
-  if (debug) $display("%0d AP %s reads %0d writes %0d misses +%0d hits +%0d; first: A %0d AR %0d done %0d AW %0d; L AW %0d; DONE %0d", cycle, what, reads, writes,
-                      misses1 - misses0, hits1 - hits0, (first_id != 0) ? results[first_id].issue_cycle : 0,
-                      mem_first(MEV_AR, first_line, t0), (first_id != 0) ? results[first_id].done_cycle : 0,
-                      mem_first(MEV_AW, first_line, t0), mem_first(MEV_AW, line, t0), cmo_done_at);
-  if (has_first) begin
-    // the first request: one read; a first Atomic's old value, and its Dirty line leaves the way
-    // once (flushed, cleaned or evicted for the second); an AcquireS leaves memory as it was
-    if (mem_count(MEV_AR, first_line, t0) != 1)
-      tb_error($sformatf("%s: first line %h read from memory %0d times, expected once", what, first_line,
-                         mem_count(MEV_AR, first_line, t0)));
-    if (!results[first_id].done || results[first_id].denied ||
-        (first_amo && results[first_id].value != word_at(first_old, off, 8)))
-      tb_error($sformatf("%s: first request done %0d denied %0d old value %h, expected %h", what,
-                         results[first_id].done, results[first_id].denied, results[first_id].value,
-                         word_at(first_old, off, 8)));
-    if (mem_count(MEV_AW, first_line, t0) != (first_amo ? 1 : 0) || mem_read(first_line) !== first_new)
-      tb_error($sformatf("%s: first line %h written to memory %0d times, memory %s its latest value", what, first_line,
-                         mem_count(MEV_AW, first_line, t0), (mem_read(first_line) === first_new) ? "holds" : "lacks"));
-    if (writes != 0) ap_behind_on_line++;
-    misses0 += 1;
-  end
-  // one fetch, one miss, the Atomic's old value from memory
+  if (debug) $display("%0d AP %s reads %0d writes %0d misses +%0d hits +%0d; DONE at %0d, L AW at %0d", cycle, what, reads,
+                      writes, misses1 - misses0, hits1 - hits0, cmo_done_at, mem_first(MEV_AW, line, t0));
+  // one fetch and one miss per request, the Atomic's old value from memory
   if (reads != 1) tb_error($sformatf("%s: line read from memory %0d times, expected once", what, reads));
-  if (misses1 - misses0 != 1 || hits1 - hits0 != 0)
-    tb_error($sformatf("%s: MISSES +%0d HITS +%0d, expected MISSES +1 HITS +0", what, misses1 - misses0, hits1 - hits0));
+  if (misses1 - misses0 != 32'(requests) || hits1 - hits0 != 0)
+    tb_error($sformatf("%s: MISSES +%0d HITS +%0d, expected MISSES +%0d HITS +0", what, misses1 - misses0, hits1 - hits0,
+                       requests));
   if (!results[id].done || results[id].denied || results[id].d_opcode != D_ATOMIC_ACK)
     tb_error($sformatf("%s: no AtomicAck (done %0d denied %0d)", what, results[id].done, results[id].denied));
   else if (results[id].value != old_word)
     tb_error($sformatf("%s: AtomicAck old value %h, expected %h", what, results[id].value, old_word));
   if (status[2:1] != 2'b01 || !irq_status[3] || irq_status[4])
     tb_error($sformatf("%s: CMO_STATUS %h IRQ_STATUS %h, expected DONE and CMO_DONE only", what, status, irq_status));
+  if (has_first) ap_expect_mem(what, "first AcquireS's", first_line, t0, 1, 0);
+  if (wake) ap_expect_mem(what, "waking AcquireS's", wake_line, t0, 1, 0);
+  if (take) ap_expect_mem(what, "taking AcquireS's", take_line, t0, 1, 0);
+  begin
+    int acquires[3] = '{first_id, wake_id, take_id};
+    foreach (acquires[i])
+      if (acquires[i] > 0 && (!results[acquires[i]].done || results[acquires[i]].denied))
+        tb_error($sformatf("%s: an AcquireS of the run was not granted", what));
+  end
   // The way was invalid until the fill, so a command started before it may leave the line; one
   // started after the AtomicAck meets it valid and Dirty. Either way it follows the Atomic (H4).
+  // A taking AcquireS evicts the line, Dirty, if the command left it so.
   operated = writes != 0;
   if (writes > 1) tb_error($sformatf("%s: %0d memory writes of the line, expected at most one", what, writes));
   if (operated) begin
     ap_operated++;
-    if (mem_read(line) !== new_data) tb_error($sformatf("%s: memory holds %h after the command, expected %h", what,
-                                                        mem_read(line), new_data));
+    if (wake) ap_wake_on_line++;
+    if (mem_read(line) !== new_data)
+      tb_error($sformatf("%s: memory holds %h after the command, expected %h", what, mem_read(line), new_data));
   end else begin
     ap_skipped++;
     if (cmd_at >= ack_at) tb_error($sformatf("%s: the command did not write back the Dirty line", what));
+    if (take) tb_error($sformatf("%s: the taking AcquireS's victim, the Dirty line, was not written back", what));
     if (mem_read(line) !== old_data) tb_error($sformatf("%s: memory changed with no write of the line", what));
   end
-  if (gold_get(line).data !== new_data) tb_error($sformatf("%s: golden memory holds %h, expected %h", what,
-                                                           gold_get(line).data, new_data));
-  // the line's value after the command: a flush that wrote it back removed it, else it is present
+  if (gold_get(line).data !== new_data)
+    tb_error($sformatf("%s: golden memory holds %h, expected %h", what, gold_get(line).data, new_data));
+  // the line's value after the command: a flush that wrote it back removed it, as does a taking
+  // AcquireS (the reread may then come from the writeback buffer), else it is present
   begin
     longint t1 = cycle;
     int cid = push(0, OP_CHECK, line);
     wait_op(cid, AP_CMO_TIMEOUT);
-    if (mem_count(MEV_AR, line, t1) != ((op == CMO_FLUSH && operated) ? 1 : 0))
-      tb_error($sformatf("%s: reread of the line read memory %0d times, expected %0d", what, mem_count(MEV_AR, line, t1),
-                         (op == CMO_FLUSH && operated) ? 1 : 0));
+    reread_reads = mem_count(MEV_AR, line, t1);
+    if (take ? reread_reads > 1 : reread_reads != ((op == CMO_FLUSH && operated) ? 1 : 0))
+      tb_error($sformatf("%s: reread of the line read memory %0d times, expected %s", what, reread_reads,
+                         take ? "at most once" : (op == CMO_FLUSH && operated) ? "once" : "never"));
   end
   wait_all_idle();
 endtask
 
 // One operation over the sweeps; every run in a set of its own
 task ap_sweep(input int op, input int way, inout int run);
+  int offsets[$];
+  ap_mode_e modes[$];
   foreach (AP_EARLY[i]) begin
-    ap_run(op, (NBANKS - 1 - run / NSETS) % NBANKS, run % NSETS, way, AP_AFTER_FILL, AP_EARLY[i], run);
-    run++;
+    offsets.push_back(AP_EARLY[i]);
+    modes.push_back(AP_AFTER_FILL);
   end
   for (int k = AP_FILL_FROM; k <= AP_FILL_TO; k += AP_FILL_STEP) begin
-    ap_run(op, (NBANKS - 1 - run / NSETS) % NBANKS, run % NSETS, way, AP_AFTER_FILL, k, run);
-    run++;
+    offsets.push_back(k);
+    modes.push_back(AP_AFTER_FILL);
   end
-  for (int k = AP_PUSH_FROM; k <= AP_PUSH_TO; k++) begin
-    ap_run(op, (NBANKS - 1 - run / NSETS) % NBANKS, run % NSETS, way, AP_AFTER_PUSH, k, run);
-    run++;
+  for (int k = AP_PUSH_FROM; k <= AP_PUSH_TO; k += AP_PUSH_STEP) begin
+    offsets.push_back(k);
+    modes.push_back(AP_AFTER_PUSH);
   end
-  for (int m = AP_BEHIND_AMO; m <= AP_BESIDE; m++) begin
-    int offsets[$] = (m == AP_BESIDE) ? '{-140, -100, -60} : '{};
-    for (int k = AP_BEHIND_FROM; k <= AP_BEHIND_TO; k += 2) offsets.push_back(k);
-    foreach (offsets[i]) begin
-      ap_run(op, (NBANKS - 1 - run / NSETS) % NBANKS, run % NSETS, way, ap_mode_e'(m), offsets[i], run);
-      run++;
-    end
+  for (int k = AP_BEHIND_FROM; k <= AP_BEHIND_TO; k += AP_BEHIND_STEP) begin
+    offsets.push_back(k);
+    modes.push_back(AP_BEHIND);
+  end
+  for (int k = AP_WAKE_FROM; k <= AP_WAKE_TO; k++) begin
+    offsets.push_back(k);
+    modes.push_back(AP_WAKE);
+  end
+  foreach (offsets[i]) begin
+    ap_run(op, (NBANKS - 1 - run / NSETS) % NBANKS, run % NSETS, way, modes[i], offsets[i], run);
+    run++;
   end
 endtask
 
 task t_amo_setway_park();
   int way = (NWAYS > 2) ? 2 : 1;
   int run = 0;
-  ap_before_a = 0;
   ap_before_fill = 0;
   ap_window = 0;
   ap_after_ack = 0;
   ap_operated = 0;
   ap_skipped = 0;
-  ap_behind_on_line = 0;
+  ap_wake_on_line = 0;
   l1_capacity = 64;
   mem_lat_min = AP_FILL_LATENCY;
   mem_lat_max = AP_FILL_LATENCY;
@@ -231,11 +263,13 @@ task t_amo_setway_park();
   write_mask(0, 32'((1 << NWAYS) - 1));
   mem_lat_min = 10;
   mem_lat_max = 60;
-  if (ap_before_fill == 0 || ap_window == 0)
-    tb_error($sformatf("case not formed: %0d CMO_CMD writes between the Atomic's A and its fill data, %0d between the fill data and the AtomicAck",
-                       ap_before_fill, ap_window));
-  details = {details, $sformatf("runs=%0d cmd_before_a=%0d before_fill=%0d before_ack=%0d after_ack=%0d written_back=%0d left=%0d behind_on_line=%0d ",
-                                run, ap_before_a, ap_before_fill, ap_window, ap_after_ack, ap_operated, ap_skipped, ap_behind_on_line)};
+  // formed: commands written between the fill's data and the AtomicAck, and commands that
+  // waited through the Atomic's fill and then wrote its line back
+  if (ap_window == 0 || ap_wake_on_line == 0)
+    tb_error($sformatf("case not formed: %0d CMO_CMD writes between the fill's data and the AtomicAck, %0d commands woken by the other fill that wrote the Atomic's line back",
+                       ap_window, ap_wake_on_line));
+  details = {details, $sformatf("runs=%0d cmd_before_fill=%0d before_ack=%0d after_ack=%0d written_back=%0d left=%0d woken_on_line=%0d ",
+                                run, ap_before_fill, ap_window, ap_after_ack, ap_operated, ap_skipped, ap_wake_on_line)};
   end_check();
 endtask
 
@@ -308,6 +342,7 @@ task t_amo_setway_random();
     if ($urandom_range(1)) begin
       logic [31:0] mask = $urandom_range((1 << NWAYS) - 1);  // 0: victims among all ways
       write_mask(0, mask);
+      if (debug) $display("%0d AR PART_MASK %h", cycle, mask);
       masks++;
       ar_feed();
     end
@@ -326,6 +361,7 @@ task t_amo_setway_random();
       csr_read(REG_CMO_STATUS, status, err);
     end
     if (status[0]) tb_error($sformatf("%s: still BUSY after %0d cycles", what, AP_CMO_TIMEOUT));
+    if (debug) $display("%0d AR %s done", cycle, what);
     apb_read_ok(REG_IRQ_STATUS, irq_status, "IRQ_STATUS");
     if (status[2:1] != 2'b01 || !irq_status[3] || irq_status[4])
       tb_error($sformatf("%s: CMO_STATUS %h IRQ_STATUS %h, expected DONE and CMO_DONE only", what, status, irq_status));
@@ -361,8 +397,9 @@ task t_amo_setway_random();
       reads_of[owner] = reads_of.exists(owner) ? reads_of[owner] + 1 : 1;
       if (reads_of[owner] == 1) requests_read++;
       else
-        tb_error($sformatf("request of line %h (A at %0d, D at %0d) read memory %0d times, the last at cycle %0d",
-                           ev.line, results[owner].issue_cycle, results[owner].done_cycle, reads_of[owner], ev.at));
+        tb_error($sformatf("%s of line %h (A at %0d, D at %0d) read memory %0d times, the last at cycle %0d",
+                           (results[owner].d_opcode == D_ATOMIC_ACK) ? "Atomic" : "acquire", ev.line,
+                           results[owner].issue_cycle, results[owner].done_cycle, reads_of[owner], ev.at));
     end
   end
   if (misses1 - misses0 < 32'(requests_read))
