@@ -102,8 +102,8 @@ task ap_run(input int op, input int bank, input int set, input int way, input ap
     end
     if (mode == AP_AFTER_FILL && line_ar >= 0) cmd_queue_at = line_ar + AP_FILL_LATENCY + longint'(offset) - 3;
     if (id < 0 && amo_push_at >= 0 && cycle >= amo_push_at) id = op_push(0, o);
-    if (cmd_id < 0 && cmd_queue_at >= 0 && cycle >= cmd_queue_at) cmd_id = ap_apb_write(REG_CMO_CMD,
-                                                                                          32'((SCOPE_SETWAY << 2) | op)).opid;
+    if (cmd_id < 0 && cmd_queue_at >= 0 && cycle >= cmd_queue_at)
+      cmd_id = ap_apb_write(REG_CMO_CMD, 32'((SCOPE_SETWAY << 2) | op)).opid;
     if (wake && line_ar >= 0 && mask_id < 0) begin  // the waking AcquireS goes into another way
       mask_id = ap_apb_write(12'h100, 32'(1) << other_way).opid;
       wake_push_at = line_ar + AP_FILL_LATENCY - AP_WAKE_LATENCY - longint'(offset);
@@ -137,7 +137,8 @@ task ap_run(input int op, input int bank, input int set, input int way, input ap
   wait_op(id, AP_CMO_TIMEOUT);
   cmo_wait(status, AP_CMO_TIMEOUT);
   if (mem_writes_open.exists(line))
-    tb_error($sformatf("run %0d: DONE seen at %0d while the memory write of line %h has no B yet", run, cmo_done_at, line));
+    tb_error($sformatf("run %0d: DONE seen at %0d while the memory write of line %h has no B yet", run, cmo_done_at,
+                       line));
   apb_read_ok(REG_IRQ_STATUS, irq_status, "IRQ_STATUS");
   wait_all_idle();
   tick(20);
@@ -157,18 +158,21 @@ task ap_run(input int op, input int bank, input int set, input int way, input ap
       how = $sformatf("command parked, the Atomic took the way ahead of it, another way's fill R beat at %0d",
                       fill_r_at.exists(wake_line) ? fill_r_at[wake_line] : -1);
   endcase
-  what = $sformatf("%s run %0d (bank %0d set %0d way %0d line %h, %s: Atomic A at %0d, AR at %0d, R at %0d, CMO_CMD at %0d, AtomicAck at %0d)",
-                   (op == CMO_FLUSH) ? "flush" : "clean", run, bank, set, way, line, how, a_at, ar_at, r_at, cmd_at, ack_at);
+  what = $sformatf("%s run %0d (bank %0d set %0d way %0d line %h, %s: ", (op == CMO_FLUSH) ? "flush" : "clean", run,
+                   bank, set, way, line, how);
+  what = {what, $sformatf("Atomic A at %0d, AR at %0d, R at %0d, CMO_CMD at %0d, AtomicAck at %0d)", a_at, ar_at, r_at,
+                          cmd_at, ack_at)};
   if (cmd_at < r_at) ap_before_fill++;
   else if (cmd_at < ack_at) ap_window++;
   else ap_after_ack++;
-  if (debug) $display("%0d AP %s reads %0d writes %0d misses +%0d hits +%0d; DONE at %0d, L AW at %0d", cycle, what, reads,
-                      writes, misses1 - misses0, hits1 - hits0, cmo_done_at, mem_first(MEV_AW, line, t0));
+  if (debug)
+    $display("%0d AMO_PARK %s reads %0d writes %0d misses +%0d hits +%0d; DONE at %0d, line written at %0d", cycle, what,
+             reads, writes, misses1 - misses0, hits1 - hits0, cmo_done_at, mem_first(MEV_AW, line, t0));
   // one fetch and one miss per request, the Atomic's old value from memory
   if (reads != 1) tb_error($sformatf("%s: line read from memory %0d times, expected once", what, reads));
   if (misses1 - misses0 != 32'(requests) || hits1 - hits0 != 0)
-    tb_error($sformatf("%s: MISSES +%0d HITS +%0d, expected MISSES +%0d HITS +0", what, misses1 - misses0, hits1 - hits0,
-                       requests));
+    tb_error($sformatf("%s: MISSES +%0d HITS +%0d, expected MISSES +%0d HITS +0", what, misses1 - misses0,
+                       hits1 - hits0, requests));
   if (!results[id].done || results[id].denied || results[id].d_opcode != D_ATOMIC_ACK)
     tb_error($sformatf("%s: no AtomicAck (done %0d denied %0d)", what, results[id].done, results[id].denied));
   else if (results[id].value != old_word)
@@ -266,10 +270,11 @@ task t_amo_setway_park();
   // formed: commands written between the fill's data and the AtomicAck, and commands that
   // waited through the Atomic's fill and then wrote its line back
   if (ap_window == 0 || ap_wake_on_line == 0)
-    tb_error($sformatf("case not formed: %0d CMO_CMD writes between the fill's data and the AtomicAck, %0d commands woken by the other fill that wrote the Atomic's line back",
-                       ap_window, ap_wake_on_line));
-  details = {details, $sformatf("runs=%0d cmd_before_fill=%0d before_ack=%0d after_ack=%0d written_back=%0d left=%0d woken_on_line=%0d ",
-                                run, ap_before_fill, ap_window, ap_after_ack, ap_operated, ap_skipped, ap_wake_on_line)};
+    tb_error($sformatf({"case not formed: %0d CMO_CMD writes between the fill's data and the AtomicAck, %0d commands ",
+                        "woken by the other fill that wrote the Atomic's line back"}, ap_window, ap_wake_on_line));
+  details = {details, $sformatf("runs=%0d cmd_before_fill=%0d before_ack=%0d after_ack=%0d ", run, ap_before_fill,
+                                ap_window, ap_after_ack),
+             $sformatf("written_back=%0d left=%0d woken_on_line=%0d ", ap_operated, ap_skipped, ap_wake_on_line)};
   end_check();
 endtask
 
@@ -342,7 +347,7 @@ task t_amo_setway_random();
     if ($urandom_range(1)) begin
       logic [31:0] mask = $urandom_range((1 << NWAYS) - 1);  // 0: victims among all ways
       write_mask(0, mask);
-      if (debug) $display("%0d AR PART_MASK %h", cycle, mask);
+      if (debug) $display("%0d AMO_RANDOM PART_MASK %h", cycle, mask);
       masks++;
       ar_feed();
     end
@@ -361,7 +366,7 @@ task t_amo_setway_random();
       csr_read(REG_CMO_STATUS, status, err);
     end
     if (status[0]) tb_error($sformatf("%s: still BUSY after %0d cycles", what, AP_CMO_TIMEOUT));
-    if (debug) $display("%0d AR %s done", cycle, what);
+    if (debug) $display("%0d AMO_RANDOM %s done", cycle, what);
     apb_read_ok(REG_IRQ_STATUS, irq_status, "IRQ_STATUS");
     if (status[2:1] != 2'b01 || !irq_status[3] || irq_status[4])
       tb_error($sformatf("%s: CMO_STATUS %h IRQ_STATUS %h, expected DONE and CMO_DONE only", what, status, irq_status));
