@@ -137,7 +137,7 @@ module pyl2_pipe
 
   // Scrub source: queue of corrected beats, walk, forced-slot counter
   logic scrub_valid;
-  logic scrub_due;
+  scrub_sched_t scrub_sched;
   scrub_pos_t scrub_pos;
   logic scrub_take;
   logic scrub_retry;
@@ -158,7 +158,7 @@ module pyl2_pipe
       .push_way_i(scrub_push_way),
       .push_beat_i(scrub_push_beat),
       .valid_o(scrub_valid),
-      .due_o(scrub_due),
+      .sched_o(scrub_sched),
       .pos_o(scrub_pos),
       .take_i(scrub_take),
       .s2_queue_i(op_s2.valid && (op_s2.kind == OPK_SCRUB) && !op_s2.scrub.walk),
@@ -213,7 +213,7 @@ module pyl2_pipe
       .pf_req_i(pf_req_i),
       .pf_take_o(pf_take_o),
       .scrub_valid_i(scrub_valid),
-      .scrub_due_i(scrub_due),
+      .scrub_sched_i(scrub_sched),
       .scrub_pos_i(scrub_pos),
       .scrub_take_o(scrub_take),
       .dslot_avail_i(dslot_avail),

@@ -11,6 +11,18 @@ package pyl2_pipe_pkg;
   parameter int unsigned BOOK_LEN = 2 + BEATS + RMW_LAT;
   parameter int unsigned SCRUB_QUEUE = 4;  // beats waiting for a scrub reread
   parameter int unsigned SCRUB_QID_W = $clog2(SCRUB_QUEUE);
+  // S0 reserves a forced scrub slot's tag and data needs this many cycles ahead (a DMA line
+  // merge's sub-bank booking ends BEATS + RMW_LAT - 1 cycles after a scrub's would start)
+  parameter int unsigned SCRUB_LEAD = BOOK_LEN - 3;
+  parameter int unsigned SCRUB_FAR = BOOK_LEN;  // a distance beyond every reservation
+  typedef logic [$clog2(SCRUB_FAR + 1)-1:0] scrub_until_t;
+
+  // Forced scrub slot schedule, registered in the scrub source
+  typedef struct packed {
+    logic due;  // a forced slot is owed: S0 puts scrub above A
+    scrub_until_t to_due;  // cycles until due (0: due), saturated at SCRUB_FAR
+    scrub_until_t to_next;  // ... until the forced slot after it, at the earliest
+  } scrub_sched_t;
 
   typedef logic [CIN_ID_W-1:0] cin_id_t;
   typedef logic [DPOOL_ID_W-1:0] dpool_id_t;

@@ -1,7 +1,6 @@
 // S0: pick one op (C > MSHR work > round-robin over A candidates and the CMO port > prefetch >
 // scrub, with a forced scrub slot above A once per interval), only where its tag sub-bank, data
-// port cycles, data
-// sub-bank and D slot are free; book them.
+// port cycles, data sub-bank and D slot are free; book them.
 // No structural replays: nothing leaves S0 that can meet a busy resource.
 
 module pyl2_pipe_s0_arb
@@ -24,8 +23,8 @@ module pyl2_pipe_s0_arb
     input work_t work_i,
     output logic work_ready_o,
     input logic fill_hold_i,  // a Release may still merge into a fill entry
-    input logic victim_dirty_i,
-    input  logic     hand_back_i,  // the acquire in S2 misses: its later beats are free now  // the work's MSHR may have a Dirty victim
+    input logic victim_dirty_i,  // the work's MSHR may have a Dirty victim
+    input logic hand_back_i,  // the acquire in S2 misses: its later beats are free now
     input logic can_alloc_i,
     input logic can_alloc_pf_i,  // free MSHRs exceed the prefetch threshold
     input mshr_id_t alloc_id_i,
@@ -43,10 +42,10 @@ module pyl2_pipe_s0_arb
     output logic pf_take_o,
 
     // Scrub: lowest priority, or above A when a forced slot is due
-    input  logic       scrub_valid_i,
-    input  logic       scrub_due_i,
-    input  scrub_pos_t scrub_pos_i,
-    output logic       scrub_take_o,
+    input  logic         scrub_valid_i,
+    input  scrub_sched_t scrub_sched_i,
+    input  scrub_pos_t   scrub_pos_i,
+    output logic         scrub_take_o,
 
     // D pool booking
     input  logic      dslot_avail_i,
@@ -146,7 +145,8 @@ module pyl2_pipe_s0_arb
     // DMA: a read hit sends its beats to the adapter, a write hit merges them; no D slot
     if (kind == REQ_DMA_READ) needs.line_data = 1'b1;
     needs.line_rmw = (kind == REQ_DMA_WRITE);
-    needs.dslot = !is_cmo(kind) && (kind != REQ_DMA_READ) && (kind != REQ_DMA_WRITE);  // a CMO answers no client
+    needs.dslot = !is_cmo(kind) && (kind != REQ_DMA_READ) &&
+        (kind != REQ_DMA_WRITE);  // a CMO answers no client
     needs.subbank = subbank_of_line(line);
     return needs;
   endfunction
@@ -278,7 +278,8 @@ module pyl2_pipe_s0_arb
   req_t [CANDS-1:0] cand_req;
   needs_t [CANDS-1:0] a_needs;
   logic [CANDS-1:0] a_want;  // offered, of a kind S0 takes, and an MSHR is free
-  logic [CANDS-1:0] a_free;  // ... and its slots are free
+  logic [CANDS-1:0] a_slots_free;  // ... its slots are free
+  logic [CANDS-1:0] a_free;  // ... and kept from no forced scrub slot
   logic [CANDS-1:0] a_ok;
   logic [CANDS-1:0] a_grant;
   logic [$clog2(CANDS)-1:0] a_grant_index;
@@ -288,19 +289,66 @@ module pyl2_pipe_s0_arb
   assign cand_valid = {cmo_valid_i, acand.valid};
   assign cand_req   = {cmo_req_i, acand.req};
 
+  // ---------------------------------------------------------------------------
+  // Forced scrub slot: from SCRUB_LEAD cycles before it is due, A and prefetch ops book nothing
+  // it will need. A scrub op at S0 in d cycles reads its tag sub-bank then (an op issued now
+  // writes its row at S3) and books the port at d + 2 and its data sub-bank from d + 2 to
+  // d + 2 + RMW_LAT; ops whose bookings end before d + 2, or lie in other sub-banks, may go.
+  // Kept for the next slot (d = to_due, the sub-bank of scrub_pos_i, which the scrub source
+  // holds until taken) and the one after it (d = to_next, any sub-bank: its position is not
+  // known yet). A due slot may wait for C or MSHR work, so tag writes are kept off for all
+  // of d <= 3, and no A or prefetch op issues while it is due. All from registered state.
+  // ---------------------------------------------------------------------------
+  logic [SUBBANK_W-1:0] scrub_subbank;
+  logic [SUBBANKS-1:0] scrub_subbank_mask;
+  logic hold_line;  // BEATS port cycles from offset 2, any sub-bank (the port covers d + 2)
+  logic [SUBBANKS-1:0] hold_rmw;  // one RMW access, by sub-bank
+  logic [SUBBANKS-1:0] hold_line_rmw;  // a DMA line merge, by sub-bank
+  logic [SUBBANKS-1:0] hold_tag;  // a tag read that may write its row at S3, by sub-bank
+
+  function automatic logic scrub_within(input scrub_until_t distance, input int unsigned limit);
+    return 32'(distance) <= limit;
+  endfunction
+
+  assign scrub_subbank = subbank_of(scrub_pos_i.set);
+  always_comb begin
+    scrub_subbank_mask = '0;
+    scrub_subbank_mask[scrub_subbank] = 1'b1;
+    hold_line = scrub_within(scrub_sched_i.to_due, BEATS - 1);
+    hold_rmw = (scrub_within(scrub_sched_i.to_due, RMW_LAT) ? scrub_subbank_mask : '0) |
+        (scrub_within(scrub_sched_i.to_next, RMW_LAT) ? '1 : '0);
+    hold_line_rmw = (scrub_within(scrub_sched_i.to_due, SCRUB_LEAD) ? scrub_subbank_mask : '0) |
+        (scrub_within(scrub_sched_i.to_due, BEATS - 1) ||
+         scrub_within(scrub_sched_i.to_next, SCRUB_LEAD) ? '1 : '0);
+    hold_tag = (scrub_within(scrub_sched_i.to_due, 3) ? scrub_subbank_mask : '0) |
+        (scrub_within(scrub_sched_i.to_next, 3) ? '1 : '0);
+  end
+
+  // The scrub op needs no D slot, and its reservation covers both start offsets of line data
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic scrub_holds(
+      input needs_t needs, input logic line_held, input logic [SUBBANKS-1:0] rmw_held,
+      input logic [SUBBANKS-1:0] line_rmw_held, input logic [SUBBANKS-1:0] tag_held);
+    return (needs.line_data && line_held) || (needs.rmw && rmw_held[needs.subbank]) ||
+        (needs.line_rmw && line_rmw_held[needs.subbank]) || (needs.tag && tag_held[needs.subbank]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     for (int i = 0; i < CANDS; i++) begin
       a_needs[i] = req_needs(cand_req[i].kind, cand_req[i].line);
       a_want[i] = init_done_i && cand_valid[i] && req_supported(cand_req[i].kind) && can_alloc_i;
-      a_free[i] = clear_of(work_reserve, a_needs[i]) && resources_free(
+      a_slots_free[i] = clear_of(work_reserve, a_needs[i]) && resources_free(
           a_needs[i], port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i);
+      a_free[i] = a_slots_free[i] &&
+          !scrub_holds(a_needs[i], hold_line, hold_rmw, hold_line_rmw, hold_tag);
     end
   end
 
-  // Fairness: a candidate skipped SKIP_LIMIT times (its slots were busy while other
-  // A-class work issued) becomes urgent; while one is urgent only urgent candidates
-  // issue, so a periodic sub-bank pattern cannot starve it. C and MSHR work keep
-  // their priority.
+  // Fairness: a candidate skipped SKIP_LIMIT times (its slots were busy while another A
+  // candidate or a prefetch issued) becomes urgent; while one is urgent only urgent
+  // candidates issue, so a periodic sub-bank pattern cannot starve it. C and MSHR work keep
+  // their priority; the forced scrub slot and what it holds back are not skips.
   localparam int unsigned SKIP_LIMIT = 2;
   localparam int unsigned SKIP_W = $clog2(SKIP_LIMIT + 1);
   logic [CANDS-1:0][SKIP_W-1:0] skip_count;
@@ -312,11 +360,16 @@ module pyl2_pipe_s0_arb
     for (int i = 0; i < CANDS; i++) a_urgent[i] = (skip_count[i] == SKIP_W'(SKIP_LIMIT));
   end
   assign any_urgent = (a_urgent & a_want) != '0;
-  // Scrub: one RMW-slot beat; idle slots (no A candidate wants to go), or above A when due
+  // Scrub: one RMW-slot beat; idle slots (no A candidate wants to go), or above A when due.
+  // Near a forced slot an idle slot goes to scrub only once no A or prefetch op has issued
+  // for SCRUB_LEAD cycles: the take restarts the interval, and ops that issued against the
+  // old one may hold what the next forced slot needs.
   needs_t scrub_needs;
-  logic   scrub_free;
-  logic   scrub_due_pick;
-  logic   scrub_pick;
+  logic scrub_free;
+  logic scrub_due_pick;
+  logic scrub_pick;
+  logic scrub_idle_ok;
+  logic [SCRUB_LEAD-1:0] a_class_recent;  // bit k: an A or prefetch op issued k + 1 cycles ago
 
   always_comb begin
     scrub_needs = '0;
@@ -324,12 +377,13 @@ module pyl2_pipe_s0_arb
     scrub_needs.rmw = 1'b1;
     scrub_needs.subbank = subbank_of(scrub_pos_i.set);
   end
-  assign scrub_free = init_done_i && scrub_valid_i && !any_urgent && clear_of(
+  assign scrub_free = init_done_i && scrub_valid_i && clear_of(
       work_reserve, scrub_needs
   ) && resources_free(
       scrub_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
-  assign scrub_due_pick = !c_ok && !work_ok && scrub_due_i && scrub_free;
+  assign scrub_due_pick = !c_ok && !work_ok && scrub_sched_i.due && scrub_free;
+  assign scrub_idle_ok = !scrub_within(scrub_sched_i.to_due, SCRUB_LEAD) || (a_class_recent == '0);
 
   // Prefetch: a tag read and an MSHR (kept back while free MSHRs are at the threshold);
   // never while an A candidate is urgent
@@ -348,28 +402,31 @@ module pyl2_pipe_s0_arb
       work_reserve, pf_needs
   ) && resources_free(
       pf_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
-  );
+  ) && !hold_tag[pf_needs.subbank];
 
+  // A due scrub goes above A whatever is urgent; A and prefetch wait while it is due
   assign a_ok = a_want & a_free & (any_urgent ? a_urgent : '1);
-  assign a_pick = !c_ok && !work_ok && !scrub_due_pick && (a_ok != '0);
-  assign pf_pick = !c_ok && !work_ok && !scrub_due_pick && !a_pick && pf_free;
+  assign a_pick = !c_ok && !work_ok && !scrub_sched_i.due && (a_ok != '0);
+  assign pf_pick = !c_ok && !work_ok && !scrub_sched_i.due && !a_pick && pf_free;
   assign scrub_pick = scrub_due_pick ||
-      (!c_ok && !work_ok && (a_want == '0) && !pf_pick && scrub_free);
-  assign a_class_issue = a_pick || pf_pick || scrub_pick;
+      (!c_ok && !work_ok && (a_want == '0) && !pf_pick && scrub_free && scrub_idle_ok);
+  assign a_class_issue = a_pick || pf_pick;
   assign pf_take_o = pf_pick;
   assign scrub_take_o = scrub_pick;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       skip_count <= '0;
+      a_class_recent <= '0;
     end else begin
       for (int i = 0; i < CANDS; i++) begin
         if (a_pick && a_grant[i]) begin
           skip_count[i] <= '0;
-        end else if (a_class_issue && a_want[i] && !a_free[i] && !a_urgent[i]) begin
+        end else if (a_class_issue && a_want[i] && !a_slots_free[i] && !a_urgent[i]) begin
           skip_count[i] <= skip_count[i] + 1'b1;
         end
       end
+      a_class_recent <= {a_class_recent[SCRUB_LEAD-2:0], a_class_issue};
     end
   end
 

@@ -1,5 +1,6 @@
 // Scrub source of one bank: a queue of beats whose reads were corrected, a walker over
-// (set, way, beat) under SCRUB_EN, and the SCRUB_INTERVAL counter for forced S0 slots.
+// (set, way, beat) under SCRUB_EN, and the SCRUB_INTERVAL counter for forced S0 slots,
+// with the registered distance to them that S0 reserves by.
 
 module pyl2_pipe_scrub
   import pyl2_pkg::*;
@@ -18,10 +19,10 @@ module pyl2_pipe_scrub
     input beat_t push_beat_i,
 
     // S0 candidate
-    output logic       valid_o,
-    output logic       due_o,    // a forced slot is owed: S0 puts scrub above A candidates
-    output scrub_pos_t pos_o,
-    input  logic       take_i,
+    output logic         valid_o,
+    output scrub_sched_t sched_o,  // forced slot: due, and how far off
+    output scrub_pos_t   pos_o,    // held while the forced slot is near
+    input  logic         take_i,
 
     // S2 result of a queued reread: done (issued, or the way is empty) or retry later
     input logic                   s2_queue_i,
@@ -32,6 +33,8 @@ module pyl2_pipe_scrub
 );
   localparam int unsigned WAY_LAST = WAYS - 1;
   localparam int unsigned BEAT_LAST = BEATS - 1;
+
+  scrub_until_t until_q;  // cycles until the forced slot, registered
 
   // ---------------------------------------------------------------------------
   // Queue: unordered entries; one queued reread in flight at a time
@@ -50,8 +53,14 @@ module pyl2_pipe_scrub
   logic [SCRUB_QUEUE-1:0] free_mask;
   logic push_ok;
   logic [SCRUB_QID_W-1:0] push_id;
-  logic queue_pick;
+  logic queue_pick;  // registered choice of the candidate: a queued beat, else the walk
   logic [SCRUB_QID_W-1:0] pick_id;
+  logic [SCRUB_QUEUE-1:0] entry_valid_d;
+  logic [SCRUB_QID_W-1:0] next_d;
+  logic in_flight_d;
+  logic queue_live;  // the choice next cycle, from the next queue state
+  logic [SCRUB_QID_W-1:0] live_id;
+  logic hold_pick;
 
   always_comb begin
     free_mask = ~entry_valid_q;
@@ -60,29 +69,45 @@ module pyl2_pipe_scrub
     for (int i = SCRUB_QUEUE - 1; i >= 0; i--) begin
       if (free_mask[i]) push_id = SCRUB_QID_W'(i);
     end
-    // First valid entry at or after next_q
-    queue_pick = !in_flight_q && (entry_valid_q != '0);
-    pick_id = '0;
+    entry_valid_d = entry_valid_q;
+    next_d = next_q;
+    in_flight_d = in_flight_q;
+    if (take_i && queue_pick) in_flight_d = 1'b1;
+    if (s2_queue_i) begin
+      in_flight_d = 1'b0;
+      next_d = s2_qid_i + 1'b1;
+      if (!s2_retry_i) entry_valid_d[s2_qid_i] = 1'b0;
+    end
+    if (push_ok) entry_valid_d[push_id] = 1'b1;
+    // First valid entry at or after next_d
+    queue_live = !in_flight_d && (entry_valid_d != '0);
+    live_id = '0;
     for (int k = SCRUB_QUEUE - 1; k >= 0; k--) begin
-      if (entry_valid_q[SCRUB_QID_W'(next_q+SCRUB_QID_W'(k))]) begin
-        pick_id = SCRUB_QID_W'(next_q + SCRUB_QID_W'(k));
+      if (entry_valid_d[SCRUB_QID_W'(next_d+SCRUB_QID_W'(k))]) begin
+        live_id = SCRUB_QID_W'(next_d + SCRUB_QID_W'(k));
       end
     end
   end
+
+  // Near a forced slot S0 has reserved for this candidate's sub-bank: keep it until taken
+  // (an entry so held is not in flight, so it stays valid)
+  assign hold_pick = !take_i && (until_q <= scrub_until_t'(SCRUB_LEAD));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
       next_q <= '0;
       in_flight_q <= 1'b0;
+      queue_pick <= 1'b0;
+      pick_id <= '0;
     end else begin
-      if (take_i && queue_pick) in_flight_q <= 1'b1;
-      if (s2_queue_i) begin
-        in_flight_q <= 1'b0;
-        next_q <= s2_qid_i + 1'b1;
-        if (!s2_retry_i) entry_valid_q[s2_qid_i] <= 1'b0;
+      entry_valid_q <= entry_valid_d;
+      next_q <= next_d;
+      in_flight_q <= in_flight_d;
+      if (!hold_pick) begin
+        queue_pick <= queue_live;
+        pick_id <= live_id;
       end
-      if (push_ok) entry_valid_q[push_id] <= 1'b1;
     end
   end
 
@@ -120,28 +145,61 @@ module pyl2_pipe_scrub
   end
 
   // ---------------------------------------------------------------------------
-  // Forced slot every interval_i cycles while enabled
+  // Forced slot after interval_i cycles without a take, while enabled
   // ---------------------------------------------------------------------------
   logic [15:0] count_q;
+  logic [15:0] count_d;
   logic due_q;
+  logic due_d;
+  scrub_until_t until_next_q;
+  scrub_until_t until_d;
+  scrub_until_t until_next_d;
+  logic [17:0] left;  // cycles until due, from the next edge
+
+  function automatic scrub_until_t saturate(input logic [17:0] cycles);
+    return (cycles >= 18'(SCRUB_FAR)) ? scrub_until_t'(SCRUB_FAR) : scrub_until_t'(cycles);
+  endfunction
+
+  always_comb begin
+    count_d = count_q;
+    due_d   = due_q;
+    if (!enable_i || (interval_i == '0) || take_i) begin
+      count_d = '0;
+      due_d   = 1'b0;
+    end else if (!due_q) begin
+      if (count_q + 1'b1 >= interval_i) begin
+        count_d = '0;
+        due_d   = 1'b1;
+      end else begin
+        count_d = count_q + 1'b1;
+      end
+    end
+    // A lowered interval makes the slot due at the next count
+    left = (count_d < interval_i) ? 18'(interval_i) - 18'(count_d) : 18'd1;
+    if (!enable_i || (interval_i == '0)) begin
+      until_d = scrub_until_t'(SCRUB_FAR);
+      until_next_d = scrub_until_t'(SCRUB_FAR);
+    end else if (due_d) begin
+      until_d = '0;
+      // a due slot may wait for C or MSHR work: the next is at least interval_i + 1 away
+      until_next_d = saturate(18'(interval_i) + 18'd1);
+    end else begin
+      until_d = saturate(left);
+      until_next_d = saturate(left + 18'(interval_i) + 18'd1);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       count_q <= '0;
-      due_q   <= 1'b0;
-    end else if (!enable_i || (interval_i == '0)) begin
-      count_q <= '0;
-      due_q   <= 1'b0;
-    end else if (take_i) begin
-      count_q <= '0;
-      due_q   <= 1'b0;
-    end else if (!due_q) begin
-      if (count_q + 1'b1 >= interval_i) begin
-        count_q <= '0;
-        due_q   <= 1'b1;
-      end else begin
-        count_q <= count_q + 1'b1;
-      end
+      due_q <= 1'b0;
+      until_q <= scrub_until_t'(SCRUB_FAR);
+      until_next_q <= scrub_until_t'(SCRUB_FAR);
+    end else begin
+      count_q <= count_d;
+      due_q <= due_d;
+      until_q <= until_d;
+      until_next_q <= until_next_d;
     end
   end
 
@@ -149,7 +207,7 @@ module pyl2_pipe_scrub
   // Candidate: a queued beat first, else the walk
   // ---------------------------------------------------------------------------
   assign valid_o = queue_pick || enable_i;
-  assign due_o   = due_q && valid_o;
+  assign sched_o = '{due: due_q && valid_o, to_due: until_q, to_next: until_next_q};
 
   always_comb begin
     pos_o = '0;

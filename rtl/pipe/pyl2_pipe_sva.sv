@@ -1,6 +1,6 @@
 // Bound checker for pyl2_pipe: handshakes, C sunk within a bound, no double booking of
 // tag sub-banks, data cycles or D slots, D-pool beats, one outcome per MSHR-holding op,
-// contiguous C messages, scrub.
+// contiguous C messages, scrub and its forced slot rate.
 
 module pyl2_pipe_sva
   import pyl2_pkg::*;
@@ -79,7 +79,22 @@ module pyl2_pipe_sva
     input logic scrub_way_valid,
     input logic scrub_way_locked,
     input logic scrub_row_wr,
-    input logic scrub_out_valid
+    input logic scrub_out_valid,
+
+    // Scrub's forced slot
+    input logic scrub_enable,
+    input logic [15:0] scrub_interval,
+    input logic scrub_valid,
+    input logic scrub_due,
+    input logic scrub_take,
+    input set_t scrub_set,
+    input logic s0_valid,
+    input pyl2_pipe_pkg::op_src_e s0_src,
+    input logic s2_valid,
+    input pyl2_pipe_pkg::op_src_e s2_src,
+    input logic work_take,
+    input logic [SUBBANKS-1:0] higher_tag_reserve,  // C or MSHR work waits: S0 holds these
+    input logic higher_data_reserve
 );
   default clocking cb @(posedge clk_i);
   endclocking
@@ -260,6 +275,72 @@ module pyl2_pipe_sva
   assert property (scrub_s2 |-> !scrub_row_wr && !scrub_out_valid);
 
   // ---------------------------------------------------------------------------
+  // Forced scrub slot: with SCRUB_EN and SCRUB_INTERVAL n > 0, no n + 1 consecutive S0
+  // cycles pass without a scrub op, unless in the last of them C or MSHR work took S0,
+  // waited for it with a hold on the scrub's tag sub-bank or data, or had booked the
+  // scrub's slots earlier (as had an earlier scrub op), or scrub was not valid: A and
+  // prefetch load never delays it. Armed from the first scrub op after SCRUB_EN, the
+  // interval or init changes. A and prefetch ops wait while the slot is due.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SCRUB_GAP_W = 17;
+  logic [SCRUB_GAP_W-1:0] scrub_gap;  // S0 cycles since the last scrub op
+  logic scrub_armed;
+  logic [15:0] scrub_interval_q;
+  logic [BOOK_LEN-1:0] higher_port;  // data port and sub-banks booked by C, MSHR work, scrub
+  logic [SUBBANKS-1:0][BOOK_LEN-1:0] higher_subbank;
+  pyl2_pipe_pkg::op_src_e s3_src;
+  logic higher_pick;
+  logic [SUBBANK_W-1:0] scrub_subbank;
+  logic scrub_passed_over_by_higher;
+
+  assign higher_pick   = s0_valid && (s0_src != pyl2_pipe_pkg::SRC_A);
+  assign scrub_subbank = subbank_of(scrub_set);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scrub_gap <= '0;
+      scrub_armed <= 1'b0;
+      scrub_interval_q <= '0;
+      higher_port <= '0;
+      higher_subbank <= '0;
+    end else begin
+      scrub_interval_q <= scrub_interval;
+      if (!init_done || !scrub_enable || (scrub_interval == '0) ||
+          (scrub_interval != scrub_interval_q)) begin
+        scrub_armed <= 1'b0;
+        scrub_gap   <= '0;
+      end else if (scrub_take) begin
+        scrub_armed <= 1'b1;
+        scrub_gap   <= '0;
+      end else if (!(&scrub_gap)) begin
+        scrub_gap <= scrub_gap + 1'b1;
+      end
+      higher_port <= (higher_port | (higher_pick ? port_book : '0)) >> 1;
+      for (int s = 0; s < SUBBANKS; s++) begin
+        higher_subbank[s] <= (higher_subbank[s] | (higher_pick ? subbank_mine[s] : '0)) >> 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid) s3_src <= s2_src;
+  end
+
+  // The scrub op reads its tag row at S0, the port at 2 and its sub-bank from 2 to 2 + RMW_LAT
+  assign scrub_passed_over_by_higher = c_head_take || work_take ||
+      higher_tag_reserve[scrub_subbank] || higher_data_reserve || higher_port[2] ||
+      (higher_subbank[scrub_subbank][2+RMW_LAT:2] != '0) ||
+      (tag_wr_valid && (subbank_of(
+      tag_wr_set
+  ) == scrub_subbank) && (s3_src != pyl2_pipe_pkg::SRC_A));
+
+  scrub_forced_slot_in_interval :
+  assert property (scrub_armed && scrub_valid && (scrub_gap >= SCRUB_GAP_W'(scrub_interval)) |->
+                   scrub_take || scrub_passed_over_by_higher);
+  scrub_due_holds_back_a :
+  assert property (scrub_due |-> !(s0_valid && (s0_src == pyl2_pipe_pkg::SRC_A)));
+
+  // ---------------------------------------------------------------------------
   // One outcome per MSHR-holding op, two cycles after S0
   // ---------------------------------------------------------------------------
   logic replay_taken;
@@ -334,5 +415,18 @@ bind pyl2_pipe pyl2_pipe_sva u_pipe_sva (
     .scrub_way_locked(mshr.cam_result.set_locked_ways[op_s2.scrub.way] ||
                       u_decide.ahead_ways[op_s2.scrub.way]),
     .scrub_row_wr(row_wr),
-    .scrub_out_valid(mshr.out_valid)
+    .scrub_out_valid(mshr.out_valid),
+    .scrub_enable(cfg_i.scrub_enable),
+    .scrub_interval(cfg_i.scrub_interval),
+    .scrub_valid(scrub_valid),
+    .scrub_due(scrub_sched.due),
+    .scrub_take(scrub_take),
+    .scrub_set(scrub_pos.set),
+    .s0_valid(op_s0.valid),
+    .s0_src(op_s0.src),
+    .s2_valid(op_s2.valid),
+    .s2_src(op_s2.src),
+    .work_take(mshr.work_ready),
+    .higher_tag_reserve(u_s0.work_reserve.tag),
+    .higher_data_reserve(u_s0.work_reserve.data)
 );

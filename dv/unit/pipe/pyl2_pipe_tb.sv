@@ -1563,6 +1563,142 @@ module pyl2_pipe_tb;
     end_test("scrub_interval");
   endtask
 
+  // Forced rate under a saturating hit stream (interface specification, Registers,
+  // SCRUB_INTERVAL): with SCRUB_EN and n > 0, no more than n cycles pass without a scrub
+  // op at S0, so between two takes there are at most n + 1 cycles. No C or MSHR work runs.
+  // Every candidate slot streams hits; two share one tag sub-bank and a third has another
+  // (the fairness pattern), so candidates turn urgent.
+  bit rate_on;
+  bit rate_loaded;  // an A candidate was offered in every measured cycle
+  int unsigned rate_last;
+  int unsigned rate_worst;
+  int unsigned rate_takes;
+  // the streams' shared state (module scope: the forked senders see one copy)
+  bit rate_stop;
+  int unsigned rate_sent;
+  int unsigned rate_senders_done;
+
+  always_ff @(posedge clk) begin
+    if (rate_on) begin
+      if (acand.valid == '0) rate_loaded <= 1'b0;
+      if (u_pipe.scrub_take) begin
+        if (cycle - rate_last > rate_worst) rate_worst <= cycle - rate_last;
+        rate_last  <= cycle;
+        rate_takes <= rate_takes + 1;
+      end
+    end
+  end
+
+  task automatic test_scrub_forced_rate();
+    localparam int LINES = 8;
+    localparam int WINDOW = 400;
+    int intervals[3] = '{1, 2, 4};
+    int set_of_line[4] = '{0, 1, 2, 39};  // one set per sub-bank, unused by the other tests
+    int streams = ACAND;
+    line_t lines[LINES];
+    way_t way;
+    int unsigned answered = 0;
+    int unsigned t0;
+    start_test();
+    for (int i = 0; i < LINES; i++) begin
+      lines[i] = make_line(1000 + i, set_of_line[i%4]);
+      install(0, lines[i], dir_of(lines[i], L2_CLEAN, 1'b0, '1), 60 + i, way);
+    end
+    outcomes.delete();
+    d_msgs.delete();
+    mshr_busy = '0;
+    rate_stop = 1'b0;
+    rate_sent = 0;
+    rate_senders_done = 0;
+    for (int c = 0; c < streams; c++) begin
+      automatic int slot = c;
+      fork
+        for (int k = 0; !rate_stop; k++) begin
+          // lines i and i + 4 share set_of_line[i]
+          int pick = (slot * 3 + k) % LINES;
+          if (slot < 2) pick = 4 * (k % 2);
+          else if (slot == 2) pick = 1 + 4 * (k % 2);
+          send_a(slot, acquire(REQ_ACQUIRE_S, slot % CLIENTS, lines[pick]));
+          rate_sent++;
+        end
+        rate_senders_done++;
+      join_none
+    end
+    foreach (intervals[j]) begin
+      int n = intervals[j];
+      cfg.scrub_enable = 1'b1;
+      cfg.scrub_interval = 16'(n);
+      // the first slot after the interval is set may meet bookings made before it
+      t0 = cycle;
+      while (cycle - t0 < 3 * pyl2_pipe_pkg::BOOK_LEN) serve_stream(lines, answered);
+      rate_last = cycle;
+      rate_worst = 0;
+      rate_takes = 0;
+      rate_loaded = 1'b1;
+      rate_on = 1'b1;
+      t0 = cycle;
+      while (cycle - t0 < WINDOW) serve_stream(lines, answered);
+      rate_on = 1'b0;
+      if (cycle - rate_last > rate_worst) rate_worst = cycle - rate_last;
+      expect_true(rate_loaded, $sformatf("n = %0d: an A candidate waited in every cycle", n));
+      expect_true(rate_worst <= n + 1, $sformatf(
+                  "n = %0d: %0d cycles between two scrub ops under load, bound %0d", n, rate_worst,
+                  n + 1));
+      expect_true(rate_takes >= WINDOW / (n + 1), $sformatf(
+                  "n = %0d: %0d scrub ops in %0d loaded cycles", n, rate_takes, WINDOW));
+      $display("  forced scrub n = %0d: %0d ops in %0d cycles, widest gap %0d", n, rate_takes,
+               WINDOW, rate_worst);
+      // below BEATS + 1 the scrub's port cycles leave no room for a line read: let the stream
+      // drain between the intervals
+      cfg.scrub_enable = 1'b0;
+      t0 = cycle;
+      while (cycle - t0 < 50) serve_stream(lines, answered);
+    end
+    rate_stop = 1'b1;
+    cfg.scrub_interval = '0;
+    t0 = cycle;
+    while ((rate_senders_done < streams || answered < rate_sent) && cycle - t0 < 2000) begin
+      serve_stream(lines, answered);
+    end
+    disable fork;  // the senders have ended, or the check below fails
+    acand.valid = '0;
+    expect_true(rate_senders_done == streams, $sformatf("%0d of %0d streams ended",
+                rate_senders_done, streams));
+    expect_true(answered == rate_sent, $sformatf("hits answered: %0d of %0d", answered, rate_sent));
+    gacks.delete();
+    mshr_busy = '0;
+    wait_quiet();
+    end_test("scrub_forced_rate");
+  endtask
+
+  // One cycle of the hit stream's MSHR and D side: E at once, hit data checked
+  task automatic serve_stream(input line_t lines[8], inout int unsigned answered);
+    step();
+    gacks.delete();
+    while (outcomes.size() > 0) begin
+      outcome_t out = outcomes.pop_front();
+      void'(outcome_cycle.pop_front());
+      // a same-line hit right behind a grant parks (grant-ack lock); count it
+      if (out.kind != OUT_DONE) begin
+        expect_true(out.kind == OUT_PARK, $sformatf("stream outcome %s", out.kind.name()));
+        answered++;
+      end
+      mshr_busy[out.mshr] = 1'b0;
+    end
+    while (d_msgs.size() > 0) begin
+      d_msg_t msg = d_msgs.pop_front();
+      int idx = -1;
+      for (int i = 0; i < 8; i++) if (msg.data[0] == pattern(lines[i], 0, 60 + i)) idx = i;
+      expect_true(idx >= 0, "hit data matches an installed line");
+      if (idx >= 0) begin
+        for (int k = 1; k < BEATS; k++) begin
+          expect_true(msg.data[k] == pattern(lines[idx], k, 60 + idx), "hit data beat");
+        end
+      end
+      answered++;
+    end
+  endtask
+
   // DMA read hit: the beats and the done carry the adapter's tag. A DMA read parked on a
   // locked line only waits, so the holder's replay one or two stages behind it goes on
   // (with 128-bit data the replay's beats keep it three behind: that case needs 256 bits).
@@ -1941,6 +2077,7 @@ module pyl2_pipe_tb;
     test_merge();
     test_cmo_row();
     test_retry_way();
+    test_scrub_forced_rate();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
