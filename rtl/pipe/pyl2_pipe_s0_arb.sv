@@ -261,8 +261,9 @@ module pyl2_pipe_s0_arb
     end
   end
   logic work_held;
+  logic work_scrub_wait;  // one cycle, so its row write does not meet the forced scrub slot
   assign work_held = fill_hold_i && (work_i.kind == WORK_FILL);
-  assign work_ok = init_done_i && work_valid_i && !work_held && clear_of(
+  assign work_ok = init_done_i && work_valid_i && !work_held && !work_scrub_wait && clear_of(
       c_reserve, work_needs
   ) && resources_free(
       work_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
@@ -323,6 +324,13 @@ module pyl2_pipe_s0_arb
     hold_tag = (scrub_within(scrub_sched_i.to_due, 3) ? scrub_subbank_mask : '0) |
         (scrub_within(scrub_sched_i.to_next, 3) ? '1 : '0);
   end
+  // MSHR work keeps its place above scrub; only an op whose row write at S3 would take the tag
+  // sub-bank in the very cycle the slot is due waits a cycle (it then writes in the next)
+  assign work_scrub_wait = work_needs.tag && (work_needs.subbank == scrub_subbank) && scrub_within(
+      scrub_sched_i.to_due, 3
+  ) && !scrub_within(
+      scrub_sched_i.to_due, 2
+  );
 
   // The scrub op needs no D slot, and its reservation covers both start offsets of line data
   /* verilator lint_off UNUSEDSIGNAL */
