@@ -213,9 +213,11 @@ task ap_run(input int op, input int bank, input int set, input int way, input ap
     int cid = push(0, OP_CHECK, line);
     wait_op(cid, AP_CMO_TIMEOUT);
     reread_reads = mem_count(MEV_AR, line, t1);
-    if (take ? reread_reads > 1 : reread_reads != ((op == CMO_FLUSH && operated) ? 1 : 0))
-      tb_error($sformatf("%s: reread of the line read memory %0d times, expected %s", what, reread_reads,
-                         take ? "at most once" : (op == CMO_FLUSH && operated) ? "once" : "never"));
+    if (take && reread_reads > 1)
+      tb_error($sformatf("%s: reread of the line read memory %0d times, expected at most once", what, reread_reads));
+    if (!take && reread_reads != ((op == CMO_FLUSH && operated) ? 1 : 0))
+      tb_error($sformatf("%s: reread of the line read memory %0d times, expected %0d", what, reread_reads,
+                         (op == CMO_FLUSH && operated) ? 1 : 0));
   end
   wait_all_idle();
 endtask
@@ -401,10 +403,12 @@ task t_amo_setway_random();
     else begin
       reads_of[owner] = reads_of.exists(owner) ? reads_of[owner] + 1 : 1;
       if (reads_of[owner] == 1) requests_read++;
-      else
-        tb_error($sformatf("%s of line %h (A at %0d, D at %0d) read memory %0d times, the last at cycle %0d",
-                           (results[owner].d_opcode == D_ATOMIC_ACK) ? "Atomic" : "acquire", ev.line,
-                           results[owner].issue_cycle, results[owner].done_cycle, reads_of[owner], ev.at));
+      else begin
+        string kind = "acquire";
+        if (results[owner].d_opcode == D_ATOMIC_ACK) kind = "Atomic";
+        tb_error($sformatf("%s of line %h (A at %0d, D at %0d) read memory %0d times, the last at cycle %0d", kind,
+                           ev.line, results[owner].issue_cycle, results[owner].done_cycle, reads_of[owner], ev.at));
+      end
     end
   end
   if (misses1 - misses0 < 32'(requests_read))
