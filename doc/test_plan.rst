@@ -835,3 +835,40 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        a fixed-priority C arbiter, lowest or highest client first (a
        release waited 4,529 cycles), and of a client whose C is never
        taken; no RTL fault run (known issue ``c-stream-wait``)
+
+Waiter order at the line and scrub's forced slot
+------------------------------------------------
+
+Status from runs of each test on its builds (``python3 dv/run_tests.py
+--only``) and the unit benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - case
+     - test
+     - status
+   * - An Atomic's miss and a set/way flush, then clean, of its way: the
+       command parked behind an AcquireS's fill while the Atomic takes the
+       way ahead of it, and woken by a fill into another way just before the
+       Atomic's fill (31 offsets); a clean run adds an AcquireS that takes
+       the way while the Atomic waits. Per run: one memory read of the line,
+       MISSES +1 per request and HITS +0, the AtomicAck's old value, DONE
+       without ERROR, the written-back data in memory, the line reread golden
+     - ``amo_setway_park`` (126 runs)
+     - pass on solo, min and default; failed on the RTL that ranked waiters
+       by MSHR allocation when the other fill landed 0 to 10 cycles ahead
+       (line read twice, MISSES +1 more)
+   * - Client 0's AcquireS, AcquireM, stores, releases and Atomics to ten
+       lines of one set, under backpressure; a set/way flush or clean of a
+       random way about every 100 cycles, PART_MASK[0] changed before half
+       of them. HITS + MISSES equal the grants and AtomicAcks; every memory
+       read falls inside one request's A-to-D window, at most one per
+       request; MISSES at least the requests that read
+     - ``amo_setway_random`` (3 seeds, 100 commands)
+     - pass on solo; seeds 97213 and 5132 failed on the RTL before
+   * - Set/way operations parking on a held line, wakeup by arrival at the
+       line (MSHR unit bench)
+     - ``dv/unit/mshr`` (set/way park tests)
+     - pass on min, odd and default
