@@ -868,7 +868,13 @@ Status from runs of each test on its builds (``python3 dv/run_tests.py
        request; MISSES at least the requests that read
      - ``amo_setway_random`` (3 seeds, 100 commands)
      - pass on solo; seeds 97213 and 5132 failed on the RTL before
-   * - Set/way operations parking on a held line, wakeup by arrival at the
-       line (MSHR unit bench)
-     - ``dv/unit/mshr`` (set/way park tests)
-     - pass on min, odd and default
+   * - A set/way flush allocated before an Atomic parks on the Atomic's line
+       between its FILL pass and its read-modify-write replay: the replay
+       finds the line free, one memory read, the flush after the Atomic; the
+       same with an AcquireM hit that sent its probes; a set/way op
+       allocated first that parks after an AcquireS is woken after it
+       (MSHR unit bench)
+     - ``setway_behind_atomic``, ``setway_behind_probe``,
+       ``wake_by_arrival``
+     - pass on the MSHR bench's builds; the first two and
+       ``wake_by_arrival`` failed on the RTL before (min)
