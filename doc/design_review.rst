@@ -1088,3 +1088,42 @@ Checked without a finding (by reading; the SECDED table by a short script):
 
 Not done: ``pyl2_pipe_dpool`` was not read again (previous section); no
 top-level test and no planted fault for these findings.
+
+Waiter order and scrub's forced slot, as built
+----------------------------------------------
+
+Two faults found by runs of the RTL of 5a7819a against the interface
+specification (client ports, H4; Registers, SCRUB_INTERVAL and counters;
+Errors, Scrub), each with a test that fails on that RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - Solo build: an Atomic to line L misses (MISSES + 1, victim way 0, AR);
+       its FILL pass writes way 0; a set/way flush of way 0, parked on the
+       set since before, replays, finds the way held and valid and parks as
+       a waiter of L; the Atomic's read-modify-write replay meets that
+       waiter, older by MSHR allocation, and parks behind it, so way 0 is no
+       longer held; an AcquireS of another line of the set takes way 0 as
+       victim and L is dropped; the Atomic misses again. One Atomic counted
+       three times in MISSES and its line read three times. An AcquireM that
+       had sent its probes parked behind such an operation the same way and
+       probed again.
+     - major
+     - Waiters are ranked by arrival at the line, not by MSHR allocation: the
+       MSHR file keeps an arrival matrix written when an outcome makes an MSHR
+       a holder or waiter of a line it was not already in line for; the lock
+       cam ranks an in-line replay by it and puts any other op behind every
+       waiter; the wake unit wakes the first arrival. The fill queue keeps
+       allocation order for merged grants (a joined MSHR is never a waiter).
+     - top: ``amo_setway_park`` (solo, min, default), ``amo_setway_random``
+       (solo); mshr: ``setway_behind_atomic``, ``setway_behind_probe``,
+       ``wake_by_arrival``; checkers ``line_waiters_in_arrival_order``
+       (arrival at the line) and the MSHR file's total arrival order
