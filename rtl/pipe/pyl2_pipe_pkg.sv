@@ -15,6 +15,9 @@ package pyl2_pipe_pkg;
   // merge's sub-bank booking ends BEATS + RMW_LAT - 1 cycles after a scrub's would start)
   parameter int unsigned SCRUB_LEAD = BOOK_LEN - 3;
   parameter int unsigned SCRUB_FAR = BOOK_LEN;  // a distance beyond every reservation
+  // Smallest forced interval: S0's holds (pyl2_pipe_s0_arb) then leave every A-op kind a slot
+  // between two forced slots (a line read needs d >= BEATS, a DMA line merge 2d > SCRUB_LEAD)
+  parameter int unsigned SCRUB_MIN = (BEATS > SCRUB_LEAD / 2 + 1) ? BEATS : SCRUB_LEAD / 2 + 1;
   typedef logic [$clog2(SCRUB_FAR + 1)-1:0] scrub_until_t;
 
   // Forced scrub slot schedule, registered in the scrub source

@@ -9,8 +9,8 @@ module pyl2_pipe_scrub
     input logic clk_i,
     input logic rst_ni,
 
-    input logic        enable_i,   // CTRL.SCRUB_EN: walk, and forced slots
-    input logic [15:0] interval_i, // forced slot every this many cycles; 0: idle slots only
+    input logic enable_i,  // CTRL.SCRUB_EN: walk, and forced slots
+    input logic [15:0] interval_i,  // forced slot after max(this, SCRUB_MIN) cycles; 0: none
 
     // S5: a demand, victim or AMO read was corrected in this beat
     input logic  push_i,
@@ -145,8 +145,9 @@ module pyl2_pipe_scrub
   end
 
   // ---------------------------------------------------------------------------
-  // Forced slot after interval_i cycles without a take, while enabled
+  // Forced slot after max(interval_i, SCRUB_MIN) cycles without a take, while enabled
   // ---------------------------------------------------------------------------
+  logic [15:0] interval;  // from the register: a compare and a select
   logic [15:0] count_q;
   logic [15:0] count_d;
   logic due_q;
@@ -160,14 +161,17 @@ module pyl2_pipe_scrub
     return (cycles >= 18'(SCRUB_FAR)) ? scrub_until_t'(SCRUB_FAR) : scrub_until_t'(cycles);
   endfunction
 
+  assign interval = ((interval_i != '0) && (interval_i < 16'(SCRUB_MIN))) ? 16'(SCRUB_MIN) :
+      interval_i;
+
   always_comb begin
     count_d = count_q;
     due_d   = due_q;
-    if (!enable_i || (interval_i == '0) || take_i) begin
+    if (!enable_i || (interval == '0) || take_i) begin
       count_d = '0;
       due_d   = 1'b0;
     end else if (!due_q) begin
-      if (count_q + 1'b1 >= interval_i) begin
+      if (count_q + 1'b1 >= interval) begin
         count_d = '0;
         due_d   = 1'b1;
       end else begin
@@ -175,17 +179,17 @@ module pyl2_pipe_scrub
       end
     end
     // A lowered interval makes the slot due at the next count
-    left = (count_d < interval_i) ? 18'(interval_i) - 18'(count_d) : 18'd1;
-    if (!enable_i || (interval_i == '0)) begin
+    left = (count_d < interval) ? 18'(interval) - 18'(count_d) : 18'd1;
+    if (!enable_i || (interval == '0)) begin
       until_d = scrub_until_t'(SCRUB_FAR);
       until_next_d = scrub_until_t'(SCRUB_FAR);
     end else if (due_d) begin
       until_d = '0;
-      // a due slot may wait for C or MSHR work: the next is at least interval_i + 1 away
-      until_next_d = saturate(18'(interval_i) + 18'd1);
+      // a due slot may wait for C or MSHR work: the next is at least interval + 1 away
+      until_next_d = saturate(18'(interval) + 18'd1);
     end else begin
       until_d = saturate(left);
-      until_next_d = saturate(left + 18'(interval_i) + 18'd1);
+      until_next_d = saturate(left + 18'(interval) + 18'd1);
     end
   end
 

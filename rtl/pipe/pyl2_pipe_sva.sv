@@ -275,12 +275,14 @@ module pyl2_pipe_sva
   assert property (scrub_s2 |-> !scrub_row_wr && !scrub_out_valid);
 
   // ---------------------------------------------------------------------------
-  // Forced scrub slot: with SCRUB_EN and SCRUB_INTERVAL n > 0, no n + 1 consecutive S0
-  // cycles pass without a scrub op, unless in the last of them C or MSHR work took S0,
-  // waited for it with a hold on the scrub's tag sub-bank or data, or had booked the
+  // Forced scrub slot: with SCRUB_EN and SCRUB_INTERVAL n > 0, no max(n, SCRUB_MIN) + 1
+  // consecutive S0 cycles pass without a scrub op, unless in the last of them C or MSHR work
+  // took S0, waited for it with a hold on the scrub's tag sub-bank or data, or had booked the
   // scrub's slots earlier (as had an earlier scrub op), or scrub was not valid: A and
   // prefetch load never delays it. Armed from the first scrub op after SCRUB_EN, the
-  // interval or init changes. A and prefetch ops wait while the slot is due.
+  // interval or init changes. A and prefetch ops wait while the slot is due. (That A ops
+  // still issue between forced slots is the pipe bench's scrub_forced_rate: their wait also
+  // depends on the D return and free MSHRs, which this checker does not see.)
   // ---------------------------------------------------------------------------
   localparam int unsigned SCRUB_GAP_W = 17;
   logic [SCRUB_GAP_W-1:0] scrub_gap;  // S0 cycles since the last scrub op
@@ -292,6 +294,9 @@ module pyl2_pipe_sva
   logic higher_pick;
   logic [SUBBANK_W-1:0] scrub_subbank;
   logic scrub_passed_over_by_higher;
+  logic [15:0] scrub_bound;  // max(n, SCRUB_MIN)
+
+  assign scrub_bound   = (scrub_interval < 16'(SCRUB_MIN)) ? 16'(SCRUB_MIN) : scrub_interval;
 
   assign higher_pick   = s0_valid && (s0_src != pyl2_pipe_pkg::SRC_A);
   assign scrub_subbank = subbank_of(scrub_set);
@@ -335,7 +340,7 @@ module pyl2_pipe_sva
   ) == scrub_subbank) && (s3_src != pyl2_pipe_pkg::SRC_A));
 
   scrub_forced_slot_in_interval :
-  assert property (scrub_armed && scrub_valid && (scrub_gap >= SCRUB_GAP_W'(scrub_interval)) |->
+  assert property (scrub_armed && scrub_valid && (scrub_gap >= SCRUB_GAP_W'(scrub_bound)) |->
                    scrub_take || scrub_passed_over_by_higher);
   scrub_due_holds_back_a :
   assert property (scrub_due |-> !(s0_valid && (s0_src == pyl2_pipe_pkg::SRC_A)));

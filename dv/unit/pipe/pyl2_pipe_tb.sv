@@ -1564,8 +1564,9 @@ module pyl2_pipe_tb;
   endtask
 
   // Forced rate under a saturating hit stream (interface specification, Registers,
-  // SCRUB_INTERVAL): with SCRUB_EN and n > 0, no more than n cycles pass without a scrub
-  // op at S0, so between two takes there are at most n + 1 cycles. No C or MSHR work runs.
+  // SCRUB_INTERVAL): with SCRUB_EN and n > 0, no more than m = max(n, SCRUB_MIN) cycles pass
+  // without a scrub op at S0, so between two takes there are at most m + 1 cycles; and the
+  // hits still issue (RATE_A_WAIT below). No C or MSHR work runs.
   // Every candidate slot streams hits; two share one tag sub-bank and a third has another
   // (the fairness pattern), so candidates turn urgent.
   bit rate_on;
@@ -1577,6 +1578,11 @@ module pyl2_pipe_tb;
   bit rate_stop;
   int unsigned rate_sent;
   int unsigned rate_senders_done;
+  int unsigned rate_offered[ACAND];  // cycle the slot's current request was offered
+  int unsigned rate_a_worst;  // longest offer-to-take wait of a request taken in the window
+  int unsigned rate_a_takes;
+  // SCRUB_MIN of the interface specification: 3 cycles with 256-bit data, 4 with 128-bit
+  localparam int SCRUB_MIN_SPEC = (DATA_BITS == 256) ? 3 : 4;
 
   always_ff @(posedge clk) begin
     if (rate_on) begin
@@ -1589,10 +1595,19 @@ module pyl2_pipe_tb;
     end
   end
 
+  // A hit that wants to go issues within RATE_A_WAIT(m): each forced interval of m + 1 cycles
+  // leaves BEATS port cycles for a line read (m >= SCRUB_MIN), in a sub-bank other than the one
+  // the last scrub op holds, so one hit issues per interval at least and, over two intervals, one
+  // of any given sub-bank; round-robin and urgency put at most CANDS + SKIP_LIMIT issues ahead
+  // of a waiting hit; plus a booking window for what was booked before it was offered.
+  function automatic int unsigned rate_a_wait(input int m);
+    return (ACAND + 1 + FAIR_SKIP_LIMIT + 1) * 2 * (m + 1) + pyl2_pipe_pkg::BOOK_LEN;
+  endfunction
+
   task automatic test_scrub_forced_rate();
     localparam int LINES = 8;
     localparam int WINDOW = 400;
-    int intervals[3] = '{1, 2, 4};
+    int intervals[4] = '{1, 2, 4, SCRUB_MIN_SPEC};
     int set_of_line[4] = '{0, 1, 2, 39};  // one set per sub-bank, unused by the other tests
     int streams = ACAND;
     line_t lines[LINES];
@@ -1614,11 +1629,18 @@ module pyl2_pipe_tb;
       automatic int slot = c;
       fork
         for (int k = 0; !rate_stop; k++) begin
+          int unsigned waited;
           // lines i and i + 4 share set_of_line[i]
           int pick = (slot * 3 + k) % LINES;
           if (slot < 2) pick = 4 * (k % 2);
           else if (slot == 2) pick = 1 + 4 * (k % 2);
+          rate_offered[slot] = cycle;
           send_a(slot, acquire(REQ_ACQUIRE_S, slot % CLIENTS, lines[pick]));
+          waited = cycle - 1 - rate_offered[slot];
+          if (rate_on) begin
+            rate_a_takes++;
+            if (waited > rate_a_worst) rate_a_worst = waited;
+          end
           rate_sent++;
         end
         rate_senders_done++;
@@ -1626,6 +1648,8 @@ module pyl2_pipe_tb;
     end
     foreach (intervals[j]) begin
       int n = intervals[j];
+      int m = (n < SCRUB_MIN_SPEC) ? SCRUB_MIN_SPEC : n;
+      int unsigned open_worst = 0;
       cfg.scrub_enable = 1'b1;
       cfg.scrub_interval = 16'(n);
       // the first slot after the interval is set may meet bookings made before it
@@ -1635,21 +1659,30 @@ module pyl2_pipe_tb;
       rate_worst = 0;
       rate_takes = 0;
       rate_loaded = 1'b1;
+      rate_a_worst = 0;
+      rate_a_takes = 0;
       rate_on = 1'b1;
       t0 = cycle;
       while (cycle - t0 < WINDOW) serve_stream(lines, answered);
       rate_on = 1'b0;
       if (cycle - rate_last > rate_worst) rate_worst = cycle - rate_last;
+      for (int c = 0; c < streams; c++) begin
+        if (acand.valid[c] && cycle - rate_offered[c] > open_worst) begin
+          open_worst = cycle - rate_offered[c];
+        end
+      end
       expect_true(rate_loaded, $sformatf("n = %0d: an A candidate waited in every cycle", n));
-      expect_true(rate_worst <= n + 1, $sformatf(
+      expect_true(rate_worst <= m + 1, $sformatf(
                   "n = %0d: %0d cycles between two scrub ops under load, bound %0d", n, rate_worst,
-                  n + 1));
-      expect_true(rate_takes >= WINDOW / (n + 1), $sformatf(
+                  m + 1));
+      expect_true(rate_takes >= WINDOW / (m + 1), $sformatf(
                   "n = %0d: %0d scrub ops in %0d loaded cycles", n, rate_takes, WINDOW));
-      $display("  forced scrub n = %0d: %0d ops in %0d cycles, widest gap %0d", n, rate_takes,
-               WINDOW, rate_worst);
-      // below BEATS + 1 the scrub's port cycles leave no room for a line read: let the stream
-      // drain between the intervals
+      expect_true(rate_a_takes > 0 && rate_a_worst <= rate_a_wait(m) && open_worst <= rate_a_wait(m),
+                  $sformatf("n = %0d: %0d hits issued, longest wait %0d, oldest open %0d, bound %0d",
+                            n, rate_a_takes, rate_a_worst, open_worst, rate_a_wait(m)));
+      $display("  forced scrub n = %0d: %0d ops in %0d cycles, widest gap %0d; %0d hits, wait %0d",
+               n, rate_takes, WINDOW, rate_worst, rate_a_takes, rate_a_worst);
+      // the next interval starts from a drained stream
       cfg.scrub_enable = 1'b0;
       t0 = cycle;
       while (cycle - t0 < 50) serve_stream(lines, answered);
