@@ -409,9 +409,18 @@ Scrub (``pyl2_pipe_scrub``, one per bank):
   the sub-banks, while SCRUB_EN; its reads log DATA_CE or DATA_UE with the
   line from the row.
 - A scrub op takes idle S0 slots (no A candidate wants to go), or, with
-  SCRUB_EN and SCRUB_INTERVAL n > 0, one slot above the A candidates after n
-  cycles without one. It reads the tag row (no row write) and books the RMW
-  data slots.
+  SCRUB_EN and SCRUB_INTERVAL n > 0, one slot above the A candidates after
+  max(n, SCRUB_MIN) cycles without one (``pyl2_pipe_pkg``: 3 at BEATS 2, 4 at
+  BEATS 4). It reads the tag row (no row write) and books the RMW data slots.
+- The scrub source registers the distance to the forced slot and to the one
+  after it; from SCRUB_LEAD (BEATS + RMW_LAT - 1) cycles ahead S0 keeps A and
+  prefetch ops off what the slot will need (line reads whose port cycles reach
+  it, RMWs and DMA line merges on its sub-bank, tag reads of its sub-bank that
+  would write their row in its cycle), and MSHR work whose row write would
+  meet it waits one cycle. While the slot is due no A or prefetch op issues.
+  The held cycles are not skips. SCRUB_MIN is the smallest interval that still
+  leaves a line read (BEATS port cycles) and a DMA line merge a slot between
+  two forced ones.
 - At S2 it issues DATA_SCRUB only to a valid way with good parity that no
   lock holder (``set_locked_ways``) or op ahead holds; otherwise its slots are
   handed back. A walk op moves on (that way is skipped on this pass); a queued

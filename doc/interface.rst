@@ -569,9 +569,11 @@ CTRL            [0]      RW     PF_EN: prefetcher on
 CTRL            [1]      RW     SCRUB_EN: background scrub on
 PF_THRESHOLD    [5:0]    RW     a prefetch takes an MSHR only while more than this many
                                 are free (a value >= MSHRS stops prefetching)
-SCRUB_INTERVAL  [15:0]   RW     n: with SCRUB_EN, after n cycles without a scrub slot,
-                                scrub takes the next one above the A candidates; 0: idle
-                                slots only
+SCRUB_INTERVAL  [15:0]   RW     n: with SCRUB_EN, after max(n, SCRUB_MIN) cycles without
+                                a scrub slot, scrub takes the next one above the A
+                                candidates; SCRUB_MIN is 3 with DATA_BITS 256 and 4 with
+                                128, so a line read and a DMA line merge still fit between
+                                two forced slots; 0: idle slots only
 IRQ_*           [0]      W1C    CE: a correctable error was logged
 IRQ_*           [1]      W1C    UE: an uncorrectable data, poison, parity or memory
                                 error was logged
