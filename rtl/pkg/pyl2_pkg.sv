@@ -500,7 +500,7 @@ package pyl2_pkg;
     logic pf_enable;
     logic [5:0] pf_threshold;  // a prefetch needs more free MSHRs than this
     logic scrub_enable;
-    logic [15:0] scrub_interval;  // cycles between forced scrub slots
+    logic [15:0] scrub_interval;  // forced scrub slot after max(this, SCRUB_MIN) cycles without one
     logic [BANKS-1:0] inject_arm;  // ERR_INJECT: flip bits in this bank's next data-array beat write
     logic inject_double;  // two data bits instead of one
     logic inject_tag;  // flip WAY's parity in the next tag-row write instead of a data beat
