@@ -1127,3 +1127,25 @@ Errors, Scrub), each with a test that fails on that RTL.
        (solo); mshr: ``setway_behind_atomic``, ``setway_behind_probe``,
        ``wake_by_arrival``; checkers ``line_waiters_in_arrival_order``
        (arrival at the line) and the MSHR file's total arrival order
+   * - S1
+     - Default build, CTRL.SCRUB_EN with SCRUB_INTERVAL 1, 2 and 4 while
+       seven clients keep 16 AcquireS hits each outstanding to one bank: a
+       DATA_CE from walk errors 256 slots apart came every 1,405 to 1,655
+       cycles, 5.5 to 6.3 cycles a slot whatever n (4.7 to 5.3 on a
+       128-bit build). A due scrub yielded to urgent A candidates, and it
+       reserved nothing, so A ops issued before it kept its tag sub-bank,
+       data port and data sub-bank booked. Reserving only at the due cycle
+       was not enough (the data port is booked BEATS cycles ahead), and
+       below BEATS a forced slot every n + 1 cycles leaves no room for a
+       line read: no hit issued at n = 1.
+     - major
+     - The forced slot comes after max(n, SCRUB_MIN) cycles without one
+       (SCRUB_MIN 3 at 256 bits, 4 at 128); the scrub source registers the
+       distance to it and to the next, and S0 keeps A and prefetch bookings
+       off its needs from SCRUB_LEAD cycles ahead; a due scrub goes above
+       urgent candidates; MSHR work whose row write would meet it waits one
+       cycle; the held cycles are not skips.
+     - top: ``scrub_interval_load`` (default, odd); pipe:
+       ``scrub_forced_rate`` (n = 1, 2, 4 and SCRUB_MIN, hits' waits
+       bounded); checkers ``scrub_forced_slot_in_interval``,
+       ``scrub_due_holds_back_a``
