@@ -288,5 +288,6 @@ task run_test(input string name);
   if (!found) run_memfault_test(name, found);
   if (!found) run_c_corrupt_test(name, found);
   if (!found) run_c_stream_test(name, found);
+  if (!found) run_scrub_rate_test(name, found);
   if (!found) tb_error($sformatf("unknown test %s", name));
 endtask

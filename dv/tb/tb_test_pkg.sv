@@ -29,6 +29,7 @@ package tb_test_pkg;
 `include "tests_memfault.svh"
 `include "tests_c_corrupt.svh"
 `include "tests_c_stream.svh"
+`include "tests_scrub_rate.svh"
   endclass
 
 endpackage
