@@ -18,6 +18,7 @@ int sr_loaders[$];  // loading clients
 u64 sr_lines[SR_LINES];
 int sr_slot_op[SR_MAX_LOADERS][SR_OUTSTANDING];  // operation in flight per slot, 0: none
 int sr_slot_line[SR_MAX_LOADERS][SR_OUTSTANDING];
+longint sr_slot_since[SR_MAX_LOADERS][SR_OUTSTANDING];  // cycle the slot's operation was queued
 logic sr_busy_line[SR_MAX_LOADERS][SR_LINES];  // line in flight for that client
 int sr_next_line[SR_MAX_LOADERS];
 logic sr_load_on = 1'b0;
@@ -42,6 +43,7 @@ function void sr_feed();
         sr_busy_line[i][k] = 1'b1;
         sr_slot_line[i][j] = k;
         sr_slot_op[i][j] = push(c, OP_CHECK, sr_lines[k]);
+        sr_slot_since[i][j] = cycle;
         break;
       end
     end
@@ -112,6 +114,28 @@ task sr_place_errors(input int bank, input int set);
   end
 endtask
 
+// Grant rate and worst wait (A valid to first D beat, counted in the phase the D comes in) of a
+// phase of the load ("load" before scrub, "n<k>" with SCRUB_INTERVAL k, "drain"), and the oldest
+// load operation still unanswered at its end; a wait above the limit fails
+task sr_phase_end(input string phase, input longint start);
+  longint oldest = 0;
+  u64 oldest_line = 0;
+  foreach (sr_loaders[i])
+    for (int j = 0; j < SR_OUTSTANDING; j++)
+      if (sr_slot_op[i][j] != 0 && !results[sr_slot_op[i][j]].done && cycle - sr_slot_since[i][j] > oldest) begin
+        oldest = cycle - sr_slot_since[i][j];
+        oldest_line = sr_lines[sr_slot_line[i][j]];
+      end
+  details = {details, $sformatf("%s grants_per_cycle=%0.2f worst_wait=%0d oldest_open=%0d; ", phase,
+                                real'(grants) / real'(cycle - start), worst_wait, oldest)};
+  if (worst_wait > SR_WAIT_BOUND)
+    tb_error($sformatf("%s: a load AcquireS (line %h) waited %0d cycles for its grant, limit %0d", phase,
+                       worst_wait_line, worst_wait, SR_WAIT_BOUND));
+  if (oldest > SR_WAIT_BOUND)
+    tb_error($sformatf("%s: a load AcquireS (line %h) unanswered after %0d cycles, limit %0d", phase, oldest_line,
+                       oldest, SR_WAIT_BOUND));
+endtask
+
 task t_scrub_interval_load();
   int bank = NBANKS - 1;
   int set_lo = NSETS / 4;
@@ -121,8 +145,7 @@ task t_scrub_interval_load();
   int ids[$];
   int other = (NCL > 1) ? 1 : 0;
   logic [31:0] count;
-  string gaps_text;
-  longint scrub_start, scrub_grants;
+  longint phase_start;
   // loaded lines: one per set from set 0 up, never in the error sets
   begin
     int set = 0;
@@ -168,27 +191,29 @@ task t_scrub_interval_load();
   csr_write_ok(REG_ERR_CE, 32'h8000_0000);
   csr_write_ok(REG_IRQ_STATUS, 32'h1F);
 
-  stats_reset();
   measure = 1'b1;
   sr_load_on = 1'b1;
+  stats_reset();
+  phase_start = cycle;
   sr_run(1000);
+  sr_phase_end("load", phase_start);
   sr_logs_seen = 0;
-  scrub_start = cycle;
-  scrub_grants = grants;
   for (int i = 0; i < 3; i++) begin
     int n = SR_INTERVALS[i];
     int bound = (NSETS / 2) * (n + 1) + SR_LOG_SLACK;
     longint last, at;
     logic seen;
+    stats_reset();
+    phase_start = cycle;
     csr_write_ok(REG_SCRUB_INTERVAL, 32'(n));
     if (i == 0) csr_write_ok(REG_CTRL, 32'h2);  // SCRUB_EN
     // the first log after the change ends a gap partly under the old interval: not measured
     sr_wait_log(bank, set_lo, set_hi, 4 * bound, seen, last);
-    gaps_text = {gaps_text, $sformatf("n%0d=", n)};
+    details = {details, $sformatf("n%0d gaps=", n)};  // then the phase's rate and wait
     for (int g = 0; g < SR_GAPS && seen; g++) begin
       sr_wait_log(bank, set_lo, set_hi, 4 * bound, seen, at);
       if (!seen) break;
-      gaps_text = {gaps_text, $sformatf("%0d%s", at - last, (g == SR_GAPS - 1) ? " " : "/")};
+      details = {details, $sformatf("%0d%s", at - last, (g == SR_GAPS - 1) ? " " : "/")};
       if (at - last > bound)
         tb_error($sformatf("SCRUB_INTERVAL %0d: %0d cycles between DATA_CE logs, bound %0d (%0d slots x %0d + %0d)",
                            n, at - last, bound, NSETS / 2, n + 1, SR_LOG_SLACK));
@@ -199,11 +224,12 @@ task t_scrub_interval_load();
                          4 * bound, sr_logs_seen, 2 * NWAYS * NBEATS));
       break;
     end
+    sr_phase_end($sformatf("n%0d", n), phase_start);
   end
-  scrub_grants = grants - scrub_grants;
-  scrub_start = cycle - scrub_start;
   csr_write_ok(REG_CTRL, 32'h0);
   sr_load_on = 1'b0;
+  stats_reset();
+  phase_start = cycle;
   begin
     int waited = 0;
     while (!sr_load_idle() && waited < 20000) begin
@@ -214,11 +240,9 @@ task t_scrub_interval_load();
     if (!sr_load_idle()) tb_error("load did not drain in 20000 cycles after it stopped");
   end
   wait_all_idle();
+  sr_phase_end("drain", phase_start);
   measure = 1'b0;
-  details = {details, $sformatf("loaders=%0d gaps %sgrants_per_cycle=%0.2f worst_wait=%0d ", loaders, gaps_text,
-                                 real'(scrub_grants) / real'(scrub_start), worst_wait)};
-  if (worst_wait > SR_WAIT_BOUND)
-    tb_error($sformatf("a load request waited %0d cycles for its grant, limit %0d", worst_wait, SR_WAIT_BOUND));
+  details = {details, $sformatf("loaders=%0d ", loaders)};
   csr_read_ok(REG_ERR_UE, count);
   if (count[31]) tb_error($sformatf("ERR_UE_INFO %h: an uncorrectable error was logged", count));
   end_check();
