@@ -3,10 +3,15 @@
 
 // The walk visits every (set, way, beat) of the bank, set fastest, one slot each. Every beat of
 // every way of sets s and s + SETS/2 holds an error, so two walk reads of an error are SETS/2
-// slots apart; with SCRUB_INTERVAL n under load a slot comes at least every n + 1 cycles. A log
-// reaches ERR_CE_* and IRQ_STATUS at most 16 cycles after its event (errors: error logs), so two
-// DATA_CE logs are at most SETS/2 * (n + 1) + 16 cycles apart, timed from irq_o's CE edges.
+// slots apart. With SCRUB_INTERVAL n, after max(n, SCRUB_MIN) cycles without a scrub slot scrub
+// takes the next one, so under load a slot comes at least every max(n, SCRUB_MIN) + 1 cycles. A
+// log reaches ERR_CE_* and IRQ_STATUS at most 16 cycles after its event (errors: error logs), so
+// two DATA_CE logs are at most SETS/2 * (max(n, SCRUB_MIN) + 1) + 16 cycles apart, timed from
+// irq_o's CE edges.
 localparam int SR_LOG_SLACK = 16;
+// SCRUB_MIN: the least forced interval, one at which a line read (BEATS consecutive data-port
+// cycles) still fits between two forced slots; taken here as BEATS + 1
+localparam int SR_SCRUB_MIN = NBEATS + 1;
 localparam int SR_GAPS = 4;  // gaps measured per interval
 localparam int SR_LINES = 32;  // lines of the bank that the clients keep acquiring
 localparam int SR_OUTSTANDING = 16;  // AcquireS outstanding per loading client
@@ -200,7 +205,8 @@ task t_scrub_interval_load();
   sr_logs_seen = 0;
   for (int i = 0; i < 3; i++) begin
     int n = SR_INTERVALS[i];
-    int bound = (NSETS / 2) * (n + 1) + SR_LOG_SLACK;
+    int forced = (n > SR_SCRUB_MIN) ? n : SR_SCRUB_MIN;  // cycles without a slot before a forced one
+    int bound = (NSETS / 2) * (forced + 1) + SR_LOG_SLACK;
     longint last, at;
     logic seen;
     stats_reset();
@@ -216,7 +222,7 @@ task t_scrub_interval_load();
       details = {details, $sformatf("%0d%s", at - last, (g == SR_GAPS - 1) ? " " : "/")};
       if (at - last > bound)
         tb_error($sformatf("SCRUB_INTERVAL %0d: %0d cycles between DATA_CE logs, bound %0d (%0d slots x %0d + %0d)",
-                           n, at - last, bound, NSETS / 2, n + 1, SR_LOG_SLACK));
+                           n, at - last, bound, NSETS / 2, forced + 1, SR_LOG_SLACK));
       last = at;
     end
     if (!seen) begin
