@@ -9,9 +9,8 @@
 // two DATA_CE logs are at most SETS/2 * (max(n, SCRUB_MIN) + 1) + 16 cycles apart, timed from
 // irq_o's CE edges.
 localparam int SR_LOG_SLACK = 16;
-// SCRUB_MIN: the least forced interval, one at which a line read (BEATS consecutive data-port
-// cycles) still fits between two forced slots; taken here as BEATS + 1
-localparam int SR_SCRUB_MIN = NBEATS + 1;
+// SCRUB_MIN (registers: SCRUB_INTERVAL): 3 with DATA_BITS 256, 4 with 128
+localparam int SR_SCRUB_MIN = (DBITS == 256) ? 3 : 4;
 localparam int SR_GAPS = 4;  // gaps measured per interval
 localparam int SR_LINES = 32;  // lines of the bank that the clients keep acquiring
 localparam int SR_OUTSTANDING = 16;  // AcquireS outstanding per loading client
