@@ -30,6 +30,7 @@ package tb_test_pkg;
 `include "tests_c_corrupt.svh"
 `include "tests_c_stream.svh"
 `include "tests_amo_park.svh"
+`include "tests_scrub_rate.svh"
   endclass
 
 endpackage
