@@ -878,3 +878,24 @@ Status from runs of each test on its builds (``python3 dv/run_tests.py
        ``wake_by_arrival``
      - pass on the MSHR bench's builds; the first two and
        ``wake_by_arrival`` failed on the RTL before (min)
+   * - Scrub's forced slot under load: one bank kept busy with AcquireS hits
+       (16 outstanding per client, CLIENTS - 1 clients up to seven, silent
+       drops); an error in every beat of every way of two sets SETS/2 apart;
+       at SCRUB_INTERVAL 1, 2 and 4 two DATA_CE logs at most SETS/2 x
+       (max(n, SCRUB_MIN) + 1) + 16 cycles apart (16: the specification's
+       error-to-log limit); no load waits over 2,000 cycles; grants and
+       contents checked
+     - ``scrub_interval_load``
+     - pass on min, default and odd (gaps 1,024 / 1,024 / 1,280 on default,
+       worst wait 161); failed on the RTL before on default (1,386 to 1,581
+       cycles), and with the first forced-slot reservation (no grant at
+       n = 1, a load open 2,544 cycles)
+   * - The forced rate at the pipe: hits from every candidate slot (two on
+       one tag sub-bank, a third on another) at n = 1, 2, 4 and SCRUB_MIN;
+       widest gap between scrub ops at most max(n, SCRUB_MIN) + 1, every hit
+       issued within (CANDS + SKIP_LIMIT + 1) x 2 x (m + 1) + BOOK_LEN
+       cycles of its offer, hit data once scrub is off (pipe unit bench)
+     - ``scrub_forced_rate``
+     - pass on default, min, odd and solo; failed on the RTL before (gaps
+       17 to 22 on default) and at n = 1 with the first reservation (no hit
+       in 400 cycles)
