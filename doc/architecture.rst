@@ -417,8 +417,10 @@ Scrub (``pyl2_pipe_scrub``, one per bank):
   prefetch ops off what the slot will need (line reads whose port cycles reach
   it, RMWs and DMA line merges on its sub-bank, tag reads of its sub-bank that
   would write their row in its cycle), and MSHR work whose row write would
-  meet it waits one cycle. While the slot is due no A or prefetch op issues.
-  The held cycles are not skips. SCRUB_MIN is the smallest interval that still
+  meet it waits one cycle. While the slot is due no A or prefetch op issues;
+  an idle slot within SCRUB_LEAD of it goes to scrub only after SCRUB_LEAD
+  cycles with no A or prefetch op (a take restarts the interval). The held
+  cycles are not skips. SCRUB_MIN is the smallest interval that still
   leaves a line read (BEATS port cycles) and a DMA line merge a slot between
   two forced ones.
 - At S2 it issues DATA_SCRUB only to a valid way with good parity that no
