@@ -98,8 +98,14 @@ export SKIP_LAST_GASP = 1
 # (phase_q to finish_o: +1.9 to -0.3). 5 ps covers that; 20 ps buffered nearly every short
 # path (each sits about 2 ps above the 50 ps uncertainty) and hit the buffer limit in CTS
 export HOLD_SLACK_MARGIN = 5
-# evict: detailed routing took over 12 ps of BC hold slack from the net of a placement buffer
-# to three macro read addresses in one pin channel (w_beat_q to raddr_in: -7.6 ps with 5 ps)
+# csr: 5 ps left bank_err_i to err_q at -0.3 ps at BC after routing (input ports timed from one
+# flop's clock, 7 ps earlier than that flop's)
+ifeq ($(PYL2_TOP),pyl2_csr_flat)
+export HOLD_SLACK_MARGIN = 10
+endif
+# evict: detailed routing takes a few ps of BC hold slack on the macros' pin channel (w_beat_q
+# to raddr_in, the write-data and write-enable ports); 15 ps no longer converges in CTS with the
+# ports' 40 ps minimum delay, and 12 ps leaves -1.1 ps (known issue pnr)
 ifeq ($(PYL2_TOP),pyl2_evict)
-export HOLD_SLACK_MARGIN = 15
+export HOLD_SLACK_MARGIN = 12
 endif
