@@ -228,22 +228,22 @@ Missed targets and unfinished checks
   97.7 %. Unit benches are not merged. Control-state toggles of the min build only;
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
-  modules) meets setup on c2321a4: worst setup slack WC +149.5 ps, BC
-  +1183.0 ps (syn/, Results). The worst paths are still the memory R hand-off,
-  ``mem_rid_i`` to the MSHR file's ``alloc_id_o`` and ``state_q`` (45 to 47
-  levels); three runs: -382.2 ps on 604ff53, -177.3 ps on 1c06dd7 after the
-  fill queue's last-beat flop, +149.5 ps on c2321a4 after the split of the
-  MSHR file's next-allocation logic. Netlist timing has pin loads only, no wires and an
-  ideal clock, so a layout adds to it. Worst hold slack BC -35.6 ps is the
-  netlist before any clock tree or hold repair (flop to a fakeregfile's write
-  data against its 50 ps hold time), as in every netlist run; the unit
-  layouts repair hold. The grant-ack table's turns and the fill queue's round
-  robin (``pyl2_gack``, ``pyl2_fillq``), the grant-ack table's hold for a
-  woken retry replay, B delivery's rotation fix and the lock cam's victim
-  probe bypass came after this run and are not timed in the full design. A
-  run on e097ddd (the turns and round robin) was stopped in synthesis after
-  1 hour 50 minutes, still in ABC at a load of 20 to 30, to leave the machine
-  to CI; it gave no figure.
+  modules) meets setup on f6c2bab: worst setup slack WC +212.1 ps, BC
+  +1207.9 ps, register to register WC +741.6 ps (syn/, Results); 36db10e's
+  RTL differs from it only in the scrub interval's clamp to SCRUB_MIN (a
+  compare on the register value in ``pyl2_pipe_scrub``), which is not timed.
+  The worst paths are still the memory R hand-off, ``mem_rid_i`` through 49
+  levels into the writeback buffer's ``dep_q``; earlier runs: -382.2 ps on
+  604ff53, -177.3 ps on 1c06dd7, +149.5 ps on c2321a4, +191.7 ps on ce8766f.
+  Netlist timing has pin loads only, no wires and an ideal clock, so a layout
+  adds to it. Hold is not met in the netlist, which has no clock tree and no
+  hold repair: BC -35.6 ps on the paths between units, ``pyl2_data``'s read
+  data flop through no logic to the writeback buffer's fakeregfile write data
+  (50 ps hold time), and WC -6.3 ps at the ports (``apb_psel_i`` to
+  ``pslverr_o``, the 40 ps minimum input delay). Hold between units is
+  covered by the unit layouts' input checks only (Synthesis and layout, Hold
+  between units); evict's layout, the receiver of that path, misses BC hold
+  by 1.1 ps (``pnr``). No run times the stitched design with a clock tree.
 - ``pnr``: the pnr build (379,776 cells on c2321a4, the gate-level run's
   synthesis) is laid out unit by unit, and mshr (123,759 cells on 604ff53) and
   fabric with the I/O adapter (143,125) in parts cut at module boundaries; the
@@ -306,16 +306,13 @@ Missed targets and unfinished checks
   outcome, ``gack_take`` and ``fill_wr_*``; fill and DMA write data into
   ``data_req_wdata_o`` through a 3:1 select. Whether the pipe's unit layout
   now closes is in ``pnr``.
-- ``gatesim``: ``make pnr-gatesim`` passed on c2321a4 (pnr build, 379,776
-  cells with 55 macros; 74 minutes wall with its synthesis beside other runs;
-  no unknown control output in the 2,000 cycles after reset from X, one
-  AcquireS miss with its four GrantData beats checked), but it covers reset
-  and that one miss only: no probe, writeback, DMA transfer, APB access or
-  error, no SDF timing, and no run of the default build's netlist (Synthesis
-  and layout, Gate-level simulation). The grant-ack table's turns and the fill
-  queue's round robin (``pyl2_gack``, ``pyl2_fillq``) and the fixes after
-  them came after that run and have not been simulated at gate level (a run
-  on 1f5d2a4 was stopped in its synthesis to leave the machine to CI).
+- ``gatesim``: ``make pnr-gatesim`` passes on f6c2bab (pnr build, 378,700
+  cells with 55 macros; 37 minutes wall with its synthesis; no unknown
+  control output in the 2,000 cycles after reset from X, one AcquireS miss
+  with its four GrantData beats checked), but it covers reset and that one
+  miss only: no probe, writeback, DMA transfer, APB access or error, no SDF
+  timing, and no run of the default build's netlist (Synthesis and layout,
+  Gate-level simulation); 36db10e's scrub interval clamp came after it.
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
   c2321a4, before later RTL changes (``synth``); ``make pnr`` passes for cmo,
   pf, csr, tagdir, evict, mem and dma_issue, the pipe's global route ends at
