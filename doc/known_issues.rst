@@ -229,9 +229,10 @@ Missed targets and unfinished checks
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
   modules) meets setup on f6c2bab: worst setup slack WC +212.1 ps, BC
-  +1207.9 ps, register to register WC +741.6 ps (syn/, Results); 36db10e's
-  RTL differs from it only in the scrub interval's clamp to SCRUB_MIN (a
-  compare on the register value in ``pyl2_pipe_scrub``), which is not timed.
+  +1207.9 ps, register to register WC +741.6 ps (syn/, Results); the RTL of
+  this tree (ca83d5b) differs from it only in the scrub interval's clamp to
+  SCRUB_MIN (a compare on the register value in ``pyl2_pipe_scrub``), which is
+  not timed.
   The worst paths are still the memory R hand-off, ``mem_rid_i`` through 49
   levels into the writeback buffer's ``dep_q``; earlier runs: -382.2 ps on
   604ff53, -177.3 ps on 1c06dd7, +149.5 ps on c2321a4, +191.7 ps on ce8766f.
@@ -312,7 +313,7 @@ Missed targets and unfinished checks
   with its four GrantData beats checked), but it covers reset and that one
   miss only: no probe, writeback, DMA transfer, APB access or error, no SDF
   timing, and no run of the default build's netlist (Synthesis and layout,
-  Gate-level simulation); 36db10e's scrub interval clamp came after it.
+  Gate-level simulation); the scrub interval's clamp (ca83d5b) came after it.
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
   c2321a4, before later RTL changes (``synth``); ``make pnr`` passes for cmo,
   pf, csr, tagdir, evict, mem and dma_issue, the pipe's global route ends at
