@@ -166,6 +166,7 @@ module pyl2_mshr_ctrl_flat
   logic         [       MSHRS-1:0] park_line;
   logic         [       MSHRS-1:0] park_set;
   logic         [       MSHRS-1:0] retry;
+  logic                            retry_replay;  // a woken retry waiter not yet at S2
   logic         [       MSHRS-1:0] replay_ready;
   logic         [       MSHRS-1:0] victim_ready;
   logic         [       MSHRS-1:0] replay_load;
@@ -236,6 +237,7 @@ module pyl2_mshr_ctrl_flat
       .park_line_o(park_line),
       .park_set_o(park_set),
       .retry_o(retry),
+      .retry_replay_o(retry_replay),
       .last_beat_i(last_beat_i),
       .written_i(written_i),
       .handoff_o(handoff_o),
@@ -396,6 +398,7 @@ module pyl2_mshr_ctrl_flat
       .fill_entry_i(fill_gack_entry_i),
       .fill_id_i(fill_gack_fill_i),
       .fill_grant_o(fill_gack_grant_o),
+      .retry_replay_i(retry_replay),
       .e_valid_i(e_valid_i),
       .e_client_i(e_client_i),
       .e_entry_i(e_entry_i),
