@@ -388,8 +388,11 @@ Order. All C messages of one client to one bank pass S0 in arrival order.
 A clean hit is granted from the pipe and its MSHR frees at S2; everything
 else (probes, miss, DMA, AMO, CMO, prefetch) continues in its MSHR. A request
 whose line is locked parks in its own MSHR, linked behind the holder; when
-the last holder frees, the oldest waiter re-enters S0 as a REPLAY. New ops
-that find waiters park behind them. A miss whose every candidate way is
+the last holder frees, the first waiter to have taken its place at the line
+(arrival order, not MSHR age: the MSHR file's arrival matrix, written by the
+outcome that makes an MSHR a holder or waiter of a line it was not in line
+for) re-enters S0 as a REPLAY; a replay in line is ranked by that order in
+the lock cam. New ops that find waiters park behind them. A miss whose every candidate way is
 locked parks on the set and replays when a holder of the set frees.
 
 Fairness. A candidate is skipped when other A-class work issues while its own
