@@ -12,7 +12,8 @@ if { $stage == "netlist" } {
   # from one port, so time data paths only (the layout times reset too)
   set_false_path -from [get_ports rst_ni]
 } else {
-  load_design 6_final.odb 6_final.sdc
+  # PYL2_STA_SDC: another SDC in the results folder, to time a finished layout again
+  load_design 6_final.odb [expr {[info exists ::env(PYL2_STA_SDC)] ? $::env(PYL2_STA_SDC) : "6_final.sdc"}]
   set_propagated_clock [all_clocks]
   if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
     read_spef $::env(RESULTS_DIR)/6_final.spef
