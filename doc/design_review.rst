@@ -746,7 +746,7 @@ Checked without a finding (by reading where no test is named):
   later reader of the line books the sub-bank behind it at S0, so none reads
   the old bytes. A partial write keeps a poisoned word poisoned.
 - A DMA operation denied for a tag parity error on a locked line answers at
-  once and wakes the line's oldest waiter without a holder freeing; the
+  once and wakes the line's first waiter without a holder freeing; the
   waiter finds the lock and parks again in its place.
 
 The merge check at S2 from the memory R lane, which an adopt depends on, has at

@@ -245,7 +245,7 @@ Missed targets and unfinished checks
   covered by the unit layouts' input checks only (Synthesis and layout, Hold
   between units); evict's layout, the receiver of that path, misses BC hold
   by 1.1 ps (``pnr``). No run times the stitched design with a clock tree.
-- ``pnr``: the pnr build (379,776 cells on c2321a4, the gate-level run's
+- ``pnr``: the pnr build (378,700 cells on f6c2bab, the gate-level run's
   synthesis) is laid out unit by unit, and mshr (123,759 cells on 604ff53) and
   fabric with the I/O adapter (143,125) in parts cut at module boundaries; the
   fill queue and the adapter's read and write sides are single modules past
@@ -253,46 +253,42 @@ Missed targets and unfinished checks
   of 16 line buffers (a parameter each, product default the full size;
   Synthesis and layout, Layout parts). ``pyl2_mshr``'s own logic (the S2 merge
   check, report decodes, wake events, 188 error flops) and ``pyl2_dma``'s
-  error merge (70 flops) are in no part. Pass on this RTL (``make pnr-check
-  PNR_UNIT=<unit>``; 0 router DRC violations, 0 unrouted nets, positive slack
-  at WC and BC), each run on a commit with this RTL's sources of the unit (the
-  README's layout table names it and gives the figures): cmo, pf, csr, tagdir,
-  evict, mem (detailed routing stopped once for memory and resumed) and the
-  fabric part dma_issue. evict needed a 15 ps hold repair margin with the
-  macro pairs (-7.6 ps at BC with 5 ps, on ec168d9). Failing or not finished:
+  error merge (70 flops) are in no part. Every unit run this round has the
+  minimum input delays of hold between units (Synthesis and layout); the
+  README's layout table gives each run's commit, SDC and figures. Pass (0
+  router DRC violations, 0 unrouted nets, positive setup and hold slack at WC
+  and BC): cmo, pf, csr, dma_issue and mem. Failing or not finished:
 
-  - pipe (whole, core at 18 % for its port bits), on 89e664a, its RTL since:
-    26,877 cells; setup repair in CTS left -1.8 ps at ``tagdir_rd_set_o[7]``,
-    and global route, after repair, -0.3 ps at WC (estimated;
-    ``tagdir_rd_set_o[3]``, 8 ports), with 4,182 hold buffers from CTS; no
-    detailed-routing result is recorded. On 1c06dd7, before the set/way park
-    change of ``pyl2_pipe_decide`` (26,994 cells), CTS left -1.4 ps at
-    ``tagdir_rd_set_o[4]`` and global route repaired it (estimated +0.1 ps at
-    WC, hold +5.1 ps after 4,154 hold buffers); its detailed routing was
-    stopped after eight minutes for memory. Before the port-to-port paths were
-    cut (``pipe-port-paths``, 604ff53) CTS left 381 output ports failing by 18
-    to 39 ps.
-  - data (third attempt, RTL unchanged since): with 20 um macro channels at
-    60 % global route converged (10 um at 75 % had not), and detailed
-    routing reached 11.1 GB in its first iteration; stopped for memory (the
-    run before, with rows at 40 %, also ran out of memory in detailed
-    routing).
-  - fabric_only and dma_read (RTL unchanged since): floorplan to global route
-    passed with positive estimated setup slack and no hold violation;
-    detailed routing reached 8.0 to 8.2 GB in its first iteration beside
-    other layouts and was stopped for memory (fabric_only twice, the second
-    time at 50 % of the first iteration beside four test builds).
-  - fillq, mshr_ctrl and dma_write: the same state on the RTL before; their
-    RTL has changed since (the last-beat flop, the S1 allocation request and
-    the set/way park, the W beat count) and they have not been run on it.
+  - evict: hold at BC -1.1 ps, the write-enable port ``wr_valid_i`` into a
+    register-file macro, after four hold margins: 15 ps stalled in CTS (the
+    resizer's buffer limit), 5 ps left -3.2 ps (write-data ports), 10 ps -1.2
+    ps (``w_beat_q`` to a read address), 12 ps -1.1 ps; detailed routing
+    takes a few ps from the macros' pin channel. Setup and routing pass.
+  - mshr_ctrl (e7f8b11, the wrapper now connecting the retry-replay hold):
+    global route estimated setup +15.7 ps at WC with d26be84's SDC, +289.2 ps
+    and hold +5.4 ps with cb39ff4's on that database; detailed routing was in
+    its optimization iterations at 11.4 GB when the session stopped. The run
+    before it was stopped by the memory limit in detailed routing at 8 GB.
+  - pipe (whole, core at 18 % for its port bits), on f6c2bab (the scrub and
+    arrival-order changes): global route ends at -487.3 ps at WC
+    (``tagdir_rd_set_o[2]``, 51 endpoints) under the SDC of d26be84, whose
+    port budgets counted from the pipe's own clock arrival; timed again on
+    the global-route database with the SDC of cb39ff4 (budgets from the
+    ideal edge), -175.3 ps, a flop (``s4_wr_valid``) through S0's pick into
+    ``tagdir_rd_set_o`` against that port's 30% budget (before: -0.3 ps at
+    global route on 89e664a). Detailed routing reached 12.2 GB at 30 % of
+    its first iteration and was stopped to leave the machine its memory.
+  - data, fabric_only, fillq, dma_read and dma_write: not run on this RTL
+    or with these constraints; each reached 8.0 to 11.1 GB in detailed
+    routing in earlier runs (data on 604ff53, the others on 604ff53 or the
+    RTL before) and could not run beside the runs above.
 
   A unit laid out alone sees 30% of the cycle at each port, so a path that
   crosses units or parts with less logic than that in the real bank can
   still fail here (Synthesis and layout, Layout parts, lists the ones to
-  watch); the SDC's minimum port delays equal the maximum (930 ps), so no
-  hold between units is checked, and evict has a combinational path from
-  ``b_tag_i`` to ``err_line_o`` (about 600 ps at WC) that adds to its
-  neighbours' port budgets.
+  watch), and evict has a combinational path from ``b_tag_i`` to
+  ``err_line_o`` (about 600 ps at WC) that adds to its neighbours' port
+  budgets.
 - ``pipe-port-paths``: three kinds of ``pyl2_pipe``'s combinational
   input-to-output paths were cut with no cycle moved: ``mshr_alloc_req_o``
   comes from the S1 register (the MSHR file writes it at the end of S1, and
@@ -315,10 +311,11 @@ Missed targets and unfinished checks
   timing, and no run of the default build's netlist (Synthesis and layout,
   Gate-level simulation); the scrub interval's clamp (ca83d5b) came after it.
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
-  c2321a4, before later RTL changes (``synth``); ``make pnr`` passes for cmo,
-  pf, csr, tagdir, evict, mem and dma_issue, the pipe's global route ends at
-  -0.3 ps at WC on this RTL (89e664a), and data and the other parts of mshr
-  and fabric are not routed (``pnr``); the gate-level test passed on c2321a4
+  f6c2bab with hold left to the unit layouts (``synth``); ``make pnr``
+  passes for cmo, dma_issue, pf, csr, mem and tagdir, evict misses BC hold by
+  1.1 ps, mshr_ctrl did not finish detailed routing, the pipe misses setup at a port, and
+  data and the other parts of mshr and fabric are not run with the hold
+  constraints between units (``pnr``); the gate-level test passes on f6c2bab
   (``gatesim``); completion of every acquire is proved only under assumptions
   (``formal-progress``) and the protocol model's full configuration has not
   run to completion (``protocol-model``); a tag parity error can be erased

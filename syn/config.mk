@@ -109,3 +109,7 @@ endif
 ifeq ($(PYL2_TOP),pyl2_evict)
 export HOLD_SLACK_MARGIN = 12
 endif
+# tagdir: 5 ps left the row-data ports into a macro at -1.3 ps at BC after routing
+ifeq ($(PYL2_TOP),pyl2_tagdir_flat)
+export HOLD_SLACK_MARGIN = 10
+endif

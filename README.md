@@ -83,19 +83,22 @@ UNIT_FOLDERS=none` in place of `make test` (the same top-level tests,
 verdicts and known-failure matching, on builds that also count coverage);
 coverage starts once elab is done, the rest side by side; it prints each
 stage's wall and CPU time. Release 1.0 is not claimed (known issue
-`release`). `make synth` meets setup on c2321a4 (WC +149.5 ps); the RTL
-changes after it are not timed (`synth`). `make pnr` passes for cmo, pf,
-csr, tagdir, evict, mem and the fabric part dma_issue on this RTL; the
-pipe's global route ends at -0.3 ps WC on this RTL (89e664a), and data and
-the other parts of mshr and fabric are not routed (`pnr`). The gate-level
-test (`make pnr-gatesim`) passed on c2321a4 (`gatesim`). Completion of every
+`release`). `make synth` meets setup on f6c2bab (WC +212.1 ps), with hold
+left to the layouts (`synth`). `make pnr` passes for cmo, dma_issue, pf, csr,
+mem and tagdir with the hold constraints between units; evict misses BC hold
+by 1.1 ps, the pipe misses setup at a port at global route and its
+detailed routing was stopped at 12.2 GB, mshr_ctrl did not finish detailed routing, and data and the
+other parts of fabric and mshr are not run with these constraints (`pnr`).
+The gate-level test (`make pnr-gatesim`) passes on f6c2bab (`gatesim`). Completion of every
 acquire is proved only under assumptions that the two proofs do not
 discharge for each other (`formal-progress`), and the protocol model's full
 configuration has not run to the end (`protocol-model`). Reviews of the RTL
 as built found a retried hit starved by fill entries for grant-ack entries,
 B delivery's bank priority frozen under a full B queue and a ReleaseData's
 data lost one stage behind a prefetch miss that takes its line as victim,
-all fixed with tests (design review, last four sections); a tag parity error
+all fixed with tests (design review, last five sections, with a forced scrub
+slot that hardly took slots under load and line waiters ranked by MSHR
+allocation instead of arrival at the line); a tag parity error
 erased by a row write of another way is open (`tag-parity-rewrite`). The
 known-issues list (doc/) is the list.
 
@@ -154,32 +157,35 @@ run.
 | line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.5% of lines (702 of 713), 98.2% of branches (1,168 of 1,190), 16 of 16 cover points (the eight-core `.ci/run` of 91560a8, eight of the nine builds: solo stopped at verilation, fixed since); 98.9% and 98.5% with all nine on 6ce61ce |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 91560a8, clean clone, empty HOME, beside small test builds: 45.8 minutes wall and 227.5 CPU minutes without the solo build (stopped at verilation, fixed since; its builds and runs 25.6 CPU minutes by hand): lint 4.6, elab 15.6, units 31.8, protocol 2.7, formal 15.8, mutants 24.2, test and coverage 132.8; 784 top-level runs passed, 6 known |
-| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on c2321a4: worst setup slack WC +149.5 ps, BC +1183.0 ps; register to register WC +637.9 ps; hold before clock tree and hold repair WC +23.8, BC -35.6 ps (known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the next-allocation registers (45 to 47 levels); 1,897,985 cells with 440 macros, 1,145,226.3 um^2; a clean clone beside a layout and test builds, 1 hour 36 minutes, about 10 GB peak in timing; earlier runs -382.2 ps (604ff53) and -177.3 ps (1c06dd7); cells and area per unit in "Synthesis and layout", section Results (syn/); the RTL changes after c2321a4 are not timed |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, pf, csr, tagdir, evict, mem and the fabric part dma_issue pass on this RTL, each on the commit the table below names (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners); pipe on 89e664a (its RTL since): global route -0.3 ps at WC after repair (estimated), no detailed-routing result recorded; on 1c06dd7, before the set/way park change of `pyl2_pipe_decide`, global route passed (estimated setup +0.1 ps, hold +5.1 ps); data, fabric_only and dma_read were stopped in detailed routing for memory (8.0 to 11.1 GB each beside other runs); fillq, mshr_ctrl and dma_write not run on this RTL |
-| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passed on c2321a4 (known issue `gatesim`; the RTL changes after c2321a4 not run at gate level): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 379,776 cells, 55 macros; 74 minutes wall with its synthesis beside other runs; reset and one miss only) |
+| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on f6c2bab (the RTL of this README but for the scrub interval's clamp to SCRUB_MIN): worst setup slack WC +212.1 ps, BC +1207.9 ps; register to register WC +741.6 ps; hold, with no clock tree or hold repair, WC -6.3 ps at the ports (40 ps minimum input delay) and BC -35.6 ps between units (`pyl2_data` read data to the writeback buffer's macro; known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the writeback buffer's `dep_q` (49 levels); 1,885,896 cells with 440 macros, 1,144,111.7 um^2; a clean clone beside layouts and test builds, 64 minutes, 11.3 GB peak in timing; earlier runs -382.2 ps (604ff53), -177.3 ps (1c06dd7), +149.5 ps (c2321a4); cells and area per unit in "Synthesis and layout", section Results (syn/) |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, dma_issue, pf, csr, mem and tagdir pass (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); evict fails hold at BC by 1.1 ps; mshr_ctrl did not finish detailed routing; the pipe's global route misses setup by 175.3 ps at a port and its detailed routing was stopped at 12.2 GB; data, fabric_only, fillq, dma_read and dma_write not run with these constraints |
+| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on f6c2bab (known issue `gatesim`; the scrub interval's clamp came after): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 378,700 cells, 55 macros; 37 minutes wall with its synthesis; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
-ASAP7 at 3.1 ns, port delays 30% of the cycle; slack in ps, slow corner WC
-and fast corner BC; cells and area from the unit's synthesis, macros
-included; RTL: the commit whose sources of the unit the run had; "Synthesis
-and layout" (syn/) says why unit by unit):
+ASAP7 at 3.1 ns, port budgets 30% of the cycle, minimum input delay 40 ps
+from a flop of the unit; slack in ps, slow corner WC and fast corner BC;
+cells and area from the unit's synthesis, macros included; RTL: the commit
+the run had; SDC: cb39ff4's (budgets from the ideal edge), or d26be84's
+(budgets from the unit's clock) with the final timing step run again with
+cb39ff4's (`PYL2_STA_SDC`); "Synthesis and layout" (syn/) says why unit by
+unit):
 
 | unit | RTL | cells | area (um^2) | setup WC / BC | hold WC / BC | DRC | unrouted | state |
 |---|---|---|---|---|---|---|---|---|
-| cmo | ec168d9 | 1,047 | 151 | +1720.7 / +1944.3 | +58.6 / +3.5 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`) |
-| pf | ec168d9 | 7,076 | 853 | +640.3 / +1123.9 | +59.9 / +3.9 | 0 | 0 | passes (`make pnr-check PNR_UNIT=pf`) |
-| csr | 604ff53 | 8,585 | 1,256 | +618.4 / +937.3 | +60.6 / +4.2 | 0 | 0 | passes (`make pnr-check PNR_UNIT=csr`) |
-| mem | e76e774 | 20,457 | 2,734 | +398.3 / +796.4 | +59.7 / +4.4 | 0 | 0 | passes (`make pnr-check PNR_UNIT=mem`; 2 hours 58 minutes with a stop and resume in detailed routing) |
-| tagdir | ec168d9 | 4,095 with 20 macros | 7,367 | +604.3 / +1136.1 | +85.0 / +15.1 | 0 | 0 | passes (macro pairs, core sized to them) (`make pnr-check PNR_UNIT=tagdir`) |
-| evict | c2321a4 | 7,826 with 3 macros | 1,269 | +608.2 / +923.4 | +79.5 / +4.2 | 0 | 0 | passes (macro pairs, hold margin 15 ps) (`make pnr-check PNR_UNIT=evict`) |
-| dma_issue | 655aa76 | 2,978 | 338 | +1563.0 / +1865.5 | +64.2 / +5.7 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
-| data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not finished: global route converged with 20 um channels; detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
-| pipe | 89e664a | 26,877 | 3,996 |  |  |  |  | not finished: CTS left -1.8 ps at `tagdir_rd_set_o[7]`, global route -0.3 ps at WC after repair (estimated; `tagdir_rd_set_o[3]`, 8 ports) with 4,182 hold buffers from CTS; no detailed-routing result recorded; on 1c06dd7, before the set/way park, global route passed (estimated +0.1 ps) (`make pnr-check PNR_UNIT=pipe`) |
-| fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
+| cmo | cb39ff4 | 1,047 | 151 | +1720.3 / +1944.7 | +30.7 / +3.6 | 0 | 0 | passes (`make pnr-check PNR_UNIT=cmo`) |
+| dma_issue | cb39ff4 | 2,978 | 338 | +1559.0 / +1861.1 | +49.3 / +5.6 | 0 | 0 | passes (core at 25 % for its ports; part of fabric) (`make pnr-check PNR_UNIT=dma_issue`) |
+| pf | d26be84 | 7,076 | 853 | +621.0 / +1431.2 | +28.6 / +4.1 | 0 | 0 | passes (laid out with d26be84's SDC: +490.9 / +1051.7, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=pf`) |
+| csr | b89efa5 | 8,585 | 1,256 | +1197.6 / +1734.9 | +29.2 / +5.6 | 0 | 0 | passes with a 10 ps hold margin (laid out with d26be84's SDC: +451.7 / +842.3, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=csr`) |
+| mem | d26be84 | 20,457 | 2,734 | +1092.5 / +1632.0 | +22.0 / +4.0 | 0 | 0 | passes (laid out with d26be84's SDC: +204.6 / +691.4, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=mem`) |
+| evict | 545ab4b | 7,826 with 3 macros | 1,269 | +1521.6 / +1863.9 | +39.2 / -1.1 | 0 | 0 | fails hold at BC (`wr_valid_i` into a macro) after four hold margins, best 12 ps (laid out with d26be84's SDC, timed again with cb39ff4's) (`make pnr-check PNR_UNIT=evict`) |
+| tagdir | 13d7507 | 4,095 with 20 macros | 7,367 | +1578.8 / +1897.1 | +70.7 / +3.0 | 0 | 0 | passes with a 10 ps hold margin (5 ps: -1.3 ps at BC, `wr_row_i` into a macro; laid out with d26be84's SDC: +597.5 / +982.5, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=tagdir`) |
+| mshr_ctrl | e7f8b11 | 31,782 | 4,102 |  |  |  |  | not finished: global route estimated setup +15.7 ps WC with d26be84's SDC, +289.2 ps (`fill_work_ready_i` to `wb_rsv_line_o`) and hold +5.4 ps when that database is timed with cb39ff4's; detailed routing was in its optimization iterations (14,285 violations after the first pass, 11.4 GB) when the session stopped; a run before it, without the wrapper's retry-replay connection, was stopped by the memory limit in detailed routing (`make pnr-check PNR_UNIT=mshr_ctrl`) |
+| pipe | f6c2bab | 27,395 | 4,039 |  |  |  |  | not finished: global route -487.3 ps WC at `tagdir_rd_set_o[2]` with d26be84's SDC; that database timed with cb39ff4's: -175.3 ps (`s4_wr_valid` through S0's pick into `tagdir_rd_set_o`, against the port's 30% budget); detailed routing stopped at 12.2 GB, 30 % of its first iteration (`make pnr-check PNR_UNIT=pipe`) |
+| data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not run with these constraints; on 604ff53 global route converged with 20 um channels and detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
+| fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not run with these constraints; on 604ff53 detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
 | fillq (4 of 12 entries) | 604ff53 | 30,129 | 3,504 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
-| dma_read (8 of 16 buffers) | 604ff53 | 29,046 | 4,056 |  |  |  |  | not finished: detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
-| dma_write (8 of 16 buffers) | 604ff53 | 33,437 | 4,487 |  |  |  |  | not run on this RTL; on the RTL before, stopped at the start of detailed routing for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_write`) |
-| mshr_ctrl | 604ff53 | 28,703 | 3,770 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.6 GB at 60 % of its first iteration (part of mshr) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
+| dma_read (8 of 16 buffers) | 604ff53 | 29,046 | 4,056 |  |  |  |  | not run with these constraints; on 604ff53 detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=dma_read`) |
+| dma_write (8 of 16 buffers) | 604ff53 | 33,437 | 4,487 |  |  |  |  | not run on this RTL; on the RTL before, stopped at the start of detailed routing (part of fabric) (`make pnr-check PNR_UNIT=dma_write`) |
 
 ## Tools
 
