@@ -267,7 +267,7 @@ Missed targets and unfinished checks
   - mshr_ctrl (e7f8b11, the wrapper now connecting the retry-replay hold):
     global route estimated setup +15.7 ps at WC with d26be84's SDC, +289.2 ps
     and hold +5.4 ps with cb39ff4's on that database; detailed routing was in
-    its optimization iterations at 11.4 GB when the session stopped. The run
+    its optimization iterations at 11.4 GB when this entry was written. The run
     before it was stopped by the memory limit in detailed routing at 8 GB.
   - pipe (whole, core at 18 % for its port bits), on f6c2bab (the scrub and
     arrival-order changes): global route ends at -487.3 ps at WC

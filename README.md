@@ -179,7 +179,7 @@ unit):
 | mem | d26be84 | 20,457 | 2,734 | +1092.5 / +1632.0 | +22.0 / +4.0 | 0 | 0 | passes (laid out with d26be84's SDC: +204.6 / +691.4, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=mem`) |
 | evict | 545ab4b | 7,826 with 3 macros | 1,269 | +1521.6 / +1863.9 | +39.2 / -1.1 | 0 | 0 | fails hold at BC (`wr_valid_i` into a macro) after four hold margins, best 12 ps (laid out with d26be84's SDC, timed again with cb39ff4's) (`make pnr-check PNR_UNIT=evict`) |
 | tagdir | 13d7507 | 4,095 with 20 macros | 7,367 | +1578.8 / +1897.1 | +70.7 / +3.0 | 0 | 0 | passes with a 10 ps hold margin (5 ps: -1.3 ps at BC, `wr_row_i` into a macro; laid out with d26be84's SDC: +597.5 / +982.5, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=tagdir`) |
-| mshr_ctrl | e7f8b11 | 31,782 | 4,102 |  |  |  |  | not finished: global route estimated setup +15.7 ps WC with d26be84's SDC, +289.2 ps (`fill_work_ready_i` to `wb_rsv_line_o`) and hold +5.4 ps when that database is timed with cb39ff4's; detailed routing was in its optimization iterations (14,285 violations after the first pass, 11.4 GB) when the session stopped; a run before it, without the wrapper's retry-replay connection, was stopped by the memory limit in detailed routing (`make pnr-check PNR_UNIT=mshr_ctrl`) |
+| mshr_ctrl | e7f8b11 | 31,782 | 4,102 |  |  |  |  | not finished: global route estimated setup +15.7 ps WC with d26be84's SDC, +289.2 ps (`fill_work_ready_i` to `wb_rsv_line_o`) and hold +5.4 ps when that database is timed with cb39ff4's; detailed routing was in its optimization iterations (14,285 violations after the first pass, 11.4 GB) when this README was written; a run before it, without the wrapper's retry-replay connection, was stopped by the memory limit in detailed routing (`make pnr-check PNR_UNIT=mshr_ctrl`) |
 | pipe | f6c2bab | 27,395 | 4,039 |  |  |  |  | not finished: global route -487.3 ps WC at `tagdir_rd_set_o[2]` with d26be84's SDC; that database timed with cb39ff4's: -175.3 ps (`s4_wr_valid` through S0's pick into `tagdir_rd_set_o`, against the port's 30% budget); detailed routing stopped at 12.2 GB, 30 % of its first iteration (`make pnr-check PNR_UNIT=pipe`) |
 | data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not run with these constraints; on 604ff53 global route converged with 20 um channels and detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
 | fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not run with these constraints; on 604ff53 detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
