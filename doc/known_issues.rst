@@ -257,7 +257,8 @@ Missed targets and unfinished checks
   minimum input delays of hold between units (Synthesis and layout); the
   README's layout table gives each run's commit, SDC and figures. Pass (0
   router DRC violations, 0 unrouted nets, positive setup and hold slack at WC
-  and BC): cmo, pf, csr, dma_issue and mem. Failing or not finished:
+  and BC): cmo, pf, csr, dma_issue, mem and tagdir (10 ps hold margin).
+  Failing or not finished:
 
   - evict: hold at BC -1.1 ps, the write-enable port ``wr_valid_i`` into a
     register-file macro, after four hold margins: 15 ps stalled in CTS (the
@@ -431,8 +432,7 @@ Implementation and test weaknesses
   once the line's holders are gone, a miss of another line of the set may
   pick the way before the operation replays, and the operation then waits for
   that eviction and fill and queues on the new line; no test bounds how often.
-  A younger holder of the line (an AcquireM after its probes) whose replay
-  meets the parked operation parks behind it and probes again. The park is
+  The park is
   checked at S2 by the pipe bench (``cmo_held_way``) and at the top level by
   ``cmo_setway_hot_line``, ``cmo_flush_granted_fill_pending``,
   ``review_cmo_walk_merged_fill`` and ``review_cmo_walk_gack_held``; whether
