@@ -339,8 +339,10 @@ module pyl2_pipe_sva
       tag_wr_set
   ) == scrub_subbank) && (s3_src != pyl2_pipe_pkg::SRC_A));
 
+  // the cycle the register changes is left out: armed and gap still count the old interval
   scrub_forced_slot_in_interval :
-  assert property (scrub_armed && scrub_valid && (scrub_gap >= SCRUB_GAP_W'(scrub_bound)) |->
+  assert property (scrub_armed && scrub_valid && (scrub_interval == scrub_interval_q) &&
+                   (scrub_gap >= SCRUB_GAP_W'(scrub_bound)) |->
                    scrub_take || scrub_passed_over_by_higher);
   scrub_due_holds_back_a :
   assert property (scrub_due |-> !(s0_valid && (s0_src == pyl2_pipe_pkg::SRC_A)));
