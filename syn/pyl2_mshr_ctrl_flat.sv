@@ -182,6 +182,11 @@ module pyl2_mshr_ctrl_flat
   line_t        [      EVENTS-1:0] ev_line;
   logic         [       MSHRS-1:0] wake;
   logic         [       MSHRS-1:0] set_hit;
+  way_mask_t    [       MSHRS-1:0] claim_ways;
+  logic         [       MSHRS-1:0] claim_ordered;
+  logic         [       MSHRS-1:0] claim_blocked;
+  logic                            claim_freed_valid;
+  line_t                           claim_freed_line;
   logic                            gack_freed_any;
 
   logic         [GACK_ENTRIES-1:0] gack_live;
@@ -277,6 +282,11 @@ module pyl2_mshr_ctrl_flat
       .probe_op_o(mshr_probe_op),
       .older_o(mshr_older_o),
       .arrived_o(mshr_arrived),
+      .claim_ways_o(claim_ways),
+      .claim_ordered_o(claim_ordered),
+      .claim_blocked_o(claim_blocked),
+      .claim_freed_valid_o(claim_freed_valid),
+      .claim_freed_line_o(claim_freed_line),
       .ev_done_valid_o(ev_valid[0]),
       .ev_done_line_o(ev_line[0]),
       .ev_victim_valid_o(ev_valid[1]),
@@ -304,6 +314,8 @@ module pyl2_mshr_ctrl_flat
       .mshr_probe_op_i(mshr_probe_op),
       .arrived_i(mshr_arrived),
       .mshr_lead_i(mshr_lead_o),
+      .mshr_claim_ways_i(claim_ways),
+      .mshr_claim_ordered_i(claim_ordered),
       .fill_live_i(fill_live_i),
       .fill_merge_ok_i(fill_merge_ok_i),
       .fill_keeps_way_i(fill_keeps_way_i),
@@ -335,10 +347,13 @@ module pyl2_mshr_ctrl_flat
       .ev_valid_i(ev_valid),
       .ev_line_i(ev_line),
       .gack_freed_i(gack_freed_o),
+      .claim_freed_i(claim_freed_valid),
+      .claim_freed_line_i(claim_freed_line),
       .mshr_line_i(wake_line),
       .park_line_i(park_line),
       .park_set_i(park_set),
       .retry_i(retry),
+      .claim_blocked_i(claim_blocked),
       .arrived_i(mshr_arrived),
       .wake_o(wake),
       .set_hit_o(set_hit),

@@ -93,6 +93,12 @@ module pyl2_mshr_file
     output b_opcode_e [MSHRS-1:0] probe_op_o,  // opcode of the request line's probes
     output logic [MSHRS-1:0][MSHRS-1:0] older_o,
     output logic [MSHRS-1:0][MSHRS-1:0] arrived_o,  // [i][j]: i took its place at its line first
+    output way_mask_t [MSHRS-1:0] claim_ways_o,  // ways a parked waiter keeps from victim choice
+    output logic [MSHRS-1:0] claim_ordered_o,  // a set waiter's claim: misses behind it only
+    output logic [MSHRS-1:0] claim_blocked_o,  // parked on the set for a claim ahead, not a holder
+    // a claim shrank or ended: waiters parked for it may find a way now
+    output logic claim_freed_valid_o,
+    output line_t claim_freed_line_o,
 
     // lock releases: an MSHR freed at OUT_DONE with no grant-ack entry taking over
     // (or giving up a locked way),
@@ -634,6 +640,40 @@ module pyl2_mshr_file
       end
     end
   end
+
+  // Way claims of parked waiters, from each outcome until the next: a set waiter keeps its
+  // partition's ways from the misses behind it, so a way that frees goes to the first waiter
+  // that may take it; a parked set/way operation keeps its way from every miss
+  way_mask_t [MSHRS-1:0] claim_ways_q;
+  logic [MSHRS-1:0] claim_ordered_q;
+  logic [MSHRS-1:0] claim_blocked_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      claim_ways_q <= '0;
+      claim_ordered_q <= '0;
+      claim_blocked_q <= '0;
+    end else begin
+      for (int i = 0; i < MSHRS; i++) begin
+        if (alloc_onehot[i]) begin
+          claim_ways_q[i] <= '0;
+          claim_ordered_q[i] <= 1'b0;
+          claim_blocked_q[i] <= 1'b0;
+        end else if (out_onehot[i]) begin
+          claim_ways_q[i] <= outcome_i.claim_ways;
+          claim_ordered_q[i] <= (outcome_i.kind == OUT_PARK_SET);
+          claim_blocked_q[i] <= (outcome_i.kind == OUT_PARK_SET) && outcome_i.claim_blocked;
+        end
+      end
+    end
+  end
+
+  assign claim_ways_o = claim_ways_q;
+  assign claim_ordered_o = claim_ordered_q;
+  assign claim_blocked_o = claim_blocked_q;
+  assign claim_freed_valid_o = out_valid_i &&
+      ((claim_ways_q[outcome_i.mshr] & ~outcome_i.claim_ways) != '0);
+  assign claim_freed_line_o = out_req.line;
 
   // ---------------------------------------------------------------------------
   // outputs

@@ -30,6 +30,8 @@ module pyl2_mshr_lock
     input b_opcode_e [MSHRS-1:0] mshr_probe_op_i,  // request-line probes; a victim's are ProbeI
     input logic [MSHRS-1:0][MSHRS-1:0] arrived_i,  // [i][j]: i took its place at its line first
     input logic [MSHRS-1:0] mshr_lead_i,  // a miss that can still take secondaries
+    input way_mask_t [MSHRS-1:0] mshr_claim_ways_i,  // ways a parked waiter keeps (or none)
+    input logic [MSHRS-1:0] mshr_claim_ordered_i,  // a set waiter: kept from misses behind it only
 
     // fill entries
     input logic [FILLQ-1:0] fill_live_i,
@@ -134,6 +136,28 @@ module pyl2_mshr_lock
     end
   end
 
+  // Ways kept from this op's victim choice: a set waiter's partition if it took its place before
+  // the op (a new op is behind every waiter), a parked set/way operation's way from every miss.
+  // This cycle's outcome replaces its MSHR's claim.
+  way_mask_t claimed;
+  always_comb begin
+    logic out_claim_ahead;
+    claimed = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (set_eq[i] && !self[i] && !(out_valid_i && (outcome_i.mshr == mshr_id_t'(i))) &&
+          (!mshr_claim_ordered_i[i] || !cam_is_replay_i || ahead_of_self[i])) begin
+        claimed = claimed | mshr_claim_ways_i[i];
+      end
+    end
+    // a set waiter parking now is ahead of a replay in line only if it keeps an earlier place
+    out_claim_ahead = (outcome_i.kind != OUT_PARK_SET) || !cam_is_replay_i || !self_in_line ||
+        ((mshr_holds_i[outcome_i.mshr] || mshr_waits_i[outcome_i.mshr]) &&
+         arrived_i[outcome_i.mshr][cam_mshr_i]);
+    if (out_valid_i && !out_self && (set_of(outcome_i.line) == cam_set) && out_claim_ahead) begin
+      claimed = claimed | outcome_i.claim_ways;
+    end
+  end
+
   cam_result_t result;
   always_comb begin
     logic [MSHRS-1:0] blockers;
@@ -185,6 +209,7 @@ module pyl2_mshr_lock
       end
     end
     result.line_waiters = ((req_eq & mshr_waits_i & ~self) != '0) || (out_waits && !out_self && (outcome_i.line == cam_line_i));
+    result.claimed_ways = claimed;
     result.wb_match = (wb_eq != '0);
     for (int e = WB_ENTRIES - 1; e >= 0; e--) begin
       if (wb_eq[e]) result.wb_id = wb_id_t'(e);

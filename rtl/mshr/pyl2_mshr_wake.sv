@@ -1,6 +1,7 @@
 // Waiter wakeup of one bank. Lock holders that free report their line; one cycle
 // later each report wakes the first to arrive of the waiters parked on that line, every
 // waiter parked on that set, and (for a freed grant-ack entry) the first retry waiter.
+// A way claim that ends wakes the set's waiters that parked for a claim, not for a holder.
 // MSHRs still in the pipe are flagged so that a park decided there replays at once.
 
 module pyl2_mshr_wake
@@ -13,12 +14,15 @@ module pyl2_mshr_wake
 
     input logic  [EVENTS-1:0] ev_valid_i,
     input line_t [EVENTS-1:0] ev_line_i,
-    input logic               gack_freed_i, // a grant-ack entry freed (retry waiters)
+    input logic               gack_freed_i,       // a grant-ack entry freed (retry waiters)
+    input logic               claim_freed_i,      // a waiter's way claim shrank or ended
+    input line_t              claim_freed_line_i,
 
     input line_t [MSHRS-1:0] mshr_line_i,  // an MSHR allocated last cycle: its incoming line
     input logic [MSHRS-1:0] park_line_i,
     input logic [MSHRS-1:0] park_set_i,
     input logic [MSHRS-1:0] retry_i,
+    input logic [MSHRS-1:0] claim_blocked_i,
     input logic [MSHRS-1:0][MSHRS-1:0] arrived_i,  // [i][j]: i took its place at its line first
 
     output logic [MSHRS-1:0] wake_o,       // parked waiters to replay
@@ -28,19 +32,24 @@ module pyl2_mshr_wake
   logic  [EVENTS-1:0] ev_valid_q;
   line_t [EVENTS-1:0] ev_line_q;
   logic               gack_freed_q;
+  logic               claim_freed_q;
+  line_t              claim_freed_line_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ev_valid_q   <= '0;
-      gack_freed_q <= 1'b0;
+      ev_valid_q    <= '0;
+      gack_freed_q  <= 1'b0;
+      claim_freed_q <= 1'b0;
     end else begin
-      ev_valid_q   <= ev_valid_i;
-      gack_freed_q <= gack_freed_i;
+      ev_valid_q    <= ev_valid_i;
+      gack_freed_q  <= gack_freed_i;
+      claim_freed_q <= claim_freed_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     ev_line_q <= ev_line_i;
+    claim_freed_line_q <= claim_freed_line_i;
   end
 
   // arrived_before[i][j]: j took its place before i (arrived_i transposed once for every pick);
@@ -72,6 +81,12 @@ module pyl2_mshr_wake
       end
       wake_o = wake_o | oldest_of(line_hit & park_line_i, arrived_before) | (set_hit & park_set_i);
       set_hit_o = set_hit_o | set_hit;
+    end
+    for (int i = 0; i < MSHRS; i++) begin
+      if (claim_freed_q && (set_of(mshr_line_i[i]) == set_of(claim_freed_line_q))) begin
+        wake_o[i] = wake_o[i] | (park_set_i[i] && claim_blocked_i[i]);
+        set_hit_o[i] = 1'b1;
+      end
     end
     gack_freed_o = gack_freed_q;
     if (gack_freed_o) wake_o = wake_o | oldest_of(retry_i, arrived_before);

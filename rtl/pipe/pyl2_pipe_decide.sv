@@ -150,7 +150,8 @@ module pyl2_pipe_decide
   client_t requester;
   client_mask_t requester_bit;
   way_mask_t part_ways;
-  way_mask_t candidates;
+  way_mask_t unlocked_ways;  // may take: no holder, no op ahead
+  way_mask_t candidates;  // and kept for no set waiter ahead or parked set/way operation
   way_mask_t invalid_candidates;
   way_t invalid_way;
   logic plru_any;
@@ -166,7 +167,8 @@ module pyl2_pipe_decide
   always_comb begin
     part_ways = part_mask_i[requester];
     if (part_ways == '0) part_ways = '1;
-    candidates = part_ways & ~cam_i.set_locked_ways & ~ahead_ways;
+    unlocked_ways = part_ways & ~cam_i.set_locked_ways & ~ahead_ways;
+    candidates = unlocked_ways & ~cam_i.claimed_ways;
     invalid_candidates = candidates & ~valid_ways;
     invalid_way = '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
@@ -444,7 +446,11 @@ module pyl2_pipe_decide
               end
             end
           end else if (candidates == '0) begin
+            // Waits on the set, in arrival order: its partition is kept from the victim
+            // choice of every miss behind it
             outcome_o.kind = OUT_PARK_SET;
+            outcome_o.claim_ways = part_ways;
+            outcome_o.claim_blocked = (unlocked_ways != '0);
             lock_o.line_valid = 1'b1;
             lock_o.line_waits = 1'b1;
           end else begin
@@ -467,7 +473,7 @@ module pyl2_pipe_decide
             row_wr_o = 1'b1;
             row_o.plru = touched_plru;
             if (!victim_needs_evict) row_o.ways[victim_way] = '0;  // clean, no sharers: drop
-            evt_o.miss  = 1'b1;
+            evt_o.miss = 1'b1;
           end
         end
 
@@ -488,6 +494,7 @@ module pyl2_pipe_decide
               // line queue behind this op and cannot keep the way held; repeat this pass
               outcome_o.kind = OUT_PARK;
               outcome_o.line = line_of_tag(bank_id_i, cmo_way_entry.tag, op_set);
+              outcome_o.claim_ways = way_mask_t'(1) << op_i.req.way;  // no miss takes the way now
               lock_o.line = outcome_o.line;
               lock_o.line_valid = 1'b1;
               lock_o.line_waits = 1'b1;
@@ -495,6 +502,7 @@ module pyl2_pipe_decide
               // A holder (miss, fill, probe) may bring a line into the way: meet it,
               // so wait for the holder and repeat this first pass
               outcome_o.kind = OUT_PARK_WAY;
+              outcome_o.claim_ways = way_mask_t'(1) << op_i.req.way;
             end else if (cmo_way_entry.state != L2_INVALID) begin
               outcome_o.kind = OUT_RELINE;
               outcome_o.line = line_of_tag(bank_id_i, cmo_way_entry.tag, op_set);

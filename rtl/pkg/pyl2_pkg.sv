@@ -377,16 +377,16 @@ package pyl2_pkg;
   // Pipe <-> MSHR unit (see pyl2_pipe_mshr_if for the timing of each group)
   // ---------------------------------------------------------------------------
   typedef enum logic [3:0] {
-    OUT_DONE      = 4'd0,  // answered from the pipe: the MSHR frees
-    OUT_PARK      = 4'd1,  // line locked: wait behind its holders, replay when woken
-    OUT_PARK_SET  = 4'd2,  // every candidate way is locked: wait on the set
-    OUT_MISS      = 4'd3,  // AR now; evict the victim; fill queue grants
-    OUT_PROBE     = 4'd4,  // probe the mask, then replay
-    OUT_RETRY     = 4'd5,  // resource short (grant-ack entry): replay when one frees
-    OUT_RELINE    = 4'd6,  // CMO by set/way found a valid way: replay by address on line
-    OUT_CMO_WB    = 4'd7,  // CMO: VICTIM pass of the Dirty line in way (kept Clean for clean)
-    OUT_DMA_WRITE = 4'd8,  // DMA write miss: memory write with the DMA strobes; hold until B
-    OUT_DMA_ERR   = 4'd9,  // DMA op answered SLVERR (tag parity): the MSHR sends the done
+    OUT_DONE      = 4'd0,   // answered from the pipe: the MSHR frees
+    OUT_PARK      = 4'd1,   // line locked: wait behind its holders, replay when woken
+    OUT_PARK_SET  = 4'd2,   // every candidate way is locked: wait on the set
+    OUT_MISS      = 4'd3,   // AR now; evict the victim; fill queue grants
+    OUT_PROBE     = 4'd4,   // probe the mask, then replay
+    OUT_RETRY     = 4'd5,   // resource short (grant-ack entry): replay when one frees
+    OUT_RELINE    = 4'd6,   // CMO by set/way found a valid way: replay by address on line
+    OUT_CMO_WB    = 4'd7,   // CMO: VICTIM pass of the Dirty line in way (kept Clean for clean)
+    OUT_DMA_WRITE = 4'd8,   // DMA write miss: memory write with the DMA strobes; hold until B
+    OUT_DMA_ERR   = 4'd9,   // DMA op answered SLVERR (tag parity): the MSHR sends the done
     OUT_PARK_WAY  = 4'd10,  // CMO by set/way: its way is held; wait on the set, not as a waiter
     OUT_JOIN      = 4'd11,  // AcquireS secondary of an AcquireS miss: both granted S from its fill
     OUT_ADOPT     = 4'd12,  // demand meeting a prefetch's miss: becomes its requester, MSHR frees
@@ -407,6 +407,9 @@ package pyl2_pkg;
                    // OUT_DMA_WRITE: the memory write waits until that entry frees
     wb_id_t wb_id;
     mshr_id_t lead;  // OUT_JOIN, OUT_ADOPT: the MSHR of the miss merged into
+    way_mask_t claim_ways;  // OUT_PARK_SET: the ways the request may take (its partition);
+                            // a set/way operation's park: its way. Kept from victim choice
+    logic claim_blocked;  // OUT_PARK_SET: a way was free but kept for a set waiter ahead
   } outcome_t;
 
   typedef enum logic [2:0] {
@@ -464,6 +467,7 @@ package pyl2_pkg;
     logic lead_match;  // the line's holder is a mergeable miss (AcquireS or prefetch, no R beat yet)
     mshr_id_t lead_mshr;
     logic line_waiters;  // some other MSHR waits on the line (no join then)
+    way_mask_t claimed_ways;  // ways kept for set waiters ahead and parked set/way operations
   } cam_result_t;
 
   typedef struct packed {
