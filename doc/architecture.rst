@@ -393,7 +393,19 @@ the last holder frees, the first waiter to have taken its place at the line
 outcome that makes an MSHR a holder or waiter of a line it was not in line
 for) re-enters S0 as a REPLAY; a replay in line is ranked by that order in
 the lock cam. New ops that find waiters park behind them. A miss whose every candidate way is
-locked parks on the set and replays when a holder of the set frees.
+locked, or claimed, parks on the set and replays when a holder of the set frees.
+
+Set waiters. A miss parked on its set claims its partition's ways (the
+outcome's ``claim_ways``, kept in its MSHR until its next outcome, so through
+its wakeup and replay). The lock cam removes from an op's candidates every way
+claimed by a set waiter of its set that took its place before the op (the
+arrival matrix; a new op is behind every waiter), so a way that frees goes to
+the first waiter that may take it, in arrival order, and a waiter of another
+partition still takes a way of its own. A parked set/way operation claims its
+way from every miss. Each holder that frees wakes every waiter of its set; a
+claim that shrinks or ends wakes the set's waiters that parked for a claim
+(``claim_blocked``: a way was free but claimed), not for a holder. A waiter's
+wait is bounded by the waiters ahead of it and the holders' times.
 
 Fairness. A candidate is skipped when other A-class work issues while its own
 slots are busy; after two skips it is urgent, and while any candidate is
@@ -479,8 +491,10 @@ initialised; a line is read only after it was filled.
 Victim choice. PLRU is a tree over the next power of two of WAYS. Candidates
 are ``part_mask[client] & existing ways`` (all existing ways if that is
 empty), minus ways held by a lock holder of the set, minus victim ways of ops
-ahead. An invalid candidate is taken first, else the PLRU pick among the
-candidates. None left: the miss parks on the set.
+ahead, minus ways claimed by set waiters ahead and parked set/way operations
+(Set waiters, section 4). An invalid candidate is taken first, else the PLRU
+pick among the candidates. None left: the miss parks on the set (a prefetch is
+dropped).
 
 
 6. Line lock, holders and grant-ack table
@@ -789,7 +803,8 @@ Maintenance (``pyl2_cmo``, ``pyl2_cmo_if`` per bank):
                           error; MSHR frees, answer to the engine (R25)
                           by set/way: way held and valid -> OUT_PARK as a waiter of the
                           way's line, woken on the set; held and invalid -> OUT_PARK_WAY
-                          (park on the set); either repeats this pass when woken; valid ->
+                          (park on the set); either claims the way from every miss and
+                          repeats this pass when woken; valid ->
                           OUT_RELINE (replay by address on the way's line); invalid -> done
                           by address: locked -> park; absent -> done; holders -> OUT_PROBE
                           (ProbeS to an owner for clean, ProbeI to all otherwise), replay;
@@ -940,7 +955,8 @@ maintenance engine and I/O adapter have unit tests in ``dv/unit/<unit>``.
        makes it a waiter of the way's line (OUT_PARK, so later requests of
        that line queue behind it and cannot keep the way held; its wait is
        bounded by the holders and older waiters of the line), an invalid
-       way parks it on the set only (OUT_PARK_WAY, no waiter of any line)
+       way parks it on the set only (OUT_PARK_WAY, no waiter of any line);
+       parked, it claims its way, so no miss places a new line there
      - the S1 lock cam needs the line address, known only after the tag read;
        a fill may be granted before its FILL pass writes the way, so a way
        read as invalid or as the evicting victim can still receive a line

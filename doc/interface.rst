@@ -277,7 +277,9 @@ H2. No probe goes to client X for line L while X has a grant of L not yet
 H3. A bank accepts an A only with an MSHR reserved for it; an accepted A is
     never refused for lack of resources.
 H4. One transaction per line at a time (line lock); waiters are served in
-    arrival order.
+    arrival order. A miss that finds every way it may use held waits on its
+    set; a way that frees goes to the first such waiter that may use it
+    (its partition), never first to a request that arrived after it.
 H5. AcquireM fromS is answered Grant only if the requester is still a sharer,
     else GrantData M.
 
