@@ -230,6 +230,7 @@ module pyl2_mshr_ctrl_flat
       .alloc_s1_id_o(alloc_s1_id),
       .out_valid_i(out_valid_i),
       .outcome_i(outcome_i),
+      .out_locked_ways_i(cam_result_o.set_locked_ways),
       .missed_o(replay_missed),
       .gack_take_i(gack_take_i),
       .probe_start_valid_o(probe_start_valid),

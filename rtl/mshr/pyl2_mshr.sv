@@ -228,6 +228,7 @@ module pyl2_mshr
       .alloc_s1_id_o(alloc_s1_id),
       .out_valid_i(pipe.out_valid),
       .outcome_i(pipe.outcome),
+      .out_locked_ways_i(pipe.cam_result.set_locked_ways),
       .gack_take_i(pipe.gack_take),
       .probe_start_valid_o(probe_start_valid),
       .probe_start_mshr_o(probe_start_mshr),

@@ -19,9 +19,10 @@ module pyl2_mshr_file
     output mshr_id_t alloc_s1_id_o,     // this cycle: its line is alloc_req_i now
 
     // S2 outcome
-    input logic     out_valid_i,
-    input outcome_t outcome_i,
-    input logic     gack_take_i,
+    input logic      out_valid_i,
+    input outcome_t  outcome_i,
+    input way_mask_t out_locked_ways_i,  // held ways of the outcome's set (its op's cam answer)
+    input logic      gack_take_i,
 
     // probe engine
     output logic                 probe_start_valid_o,
@@ -671,8 +672,13 @@ module pyl2_mshr_file
   assign claim_ways_o = claim_ways_q;
   assign claim_ordered_o = claim_ordered_q;
   assign claim_blocked_o = claim_blocked_q;
-  assign claim_freed_valid_o = out_valid_i &&
-      ((claim_ways_q[outcome_i.mshr] & ~outcome_i.claim_ways) != '0);
+  // Only a dropped way that is free now can serve a waiter parked for the claim: a held one
+  // wakes the set when it frees, and the way a miss takes frees with its victim or fill
+  way_mask_t claim_taken;
+  assign claim_taken = (outcome_i.kind == OUT_MISS) ? (way_mask_t'(1) << outcome_i.way) : '0;
+  assign claim_freed_valid_o = out_valid_i && ((claim_ways_q[outcome_i.mshr] &
+                                                ~outcome_i.claim_ways & ~out_locked_ways_i &
+                                                ~claim_taken) != '0);
   assign claim_freed_line_o = out_req.line;
 
   // ---------------------------------------------------------------------------

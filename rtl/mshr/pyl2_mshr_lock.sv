@@ -209,7 +209,9 @@ module pyl2_mshr_lock
       end
     end
     result.line_waiters = ((req_eq & mshr_waits_i & ~self) != '0) || (out_waits && !out_self && (outcome_i.line == cam_line_i));
-    result.claimed_ways = claimed;
+    // a replay that already holds its way (a holder, or a retry keeping its way) takes no new one
+    result.claimed_ways = (cam_is_replay_i && (mshr_holds_i[cam_mshr_i] ||
+                                               mshr_waylock_i[cam_mshr_i])) ? '0 : claimed;
     result.wb_match = (wb_eq != '0);
     for (int e = WB_ENTRIES - 1; e >= 0; e--) begin
       if (wb_eq[e]) result.wb_id = wb_id_t'(e);

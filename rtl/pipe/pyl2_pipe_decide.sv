@@ -273,6 +273,11 @@ module pyl2_pipe_decide
   logic counted_miss;
   assign counted_miss = op_is_replay && op_i.work.missed;
 
+  // An acquire hit, or an atomic hit that recalls L1 copies, holds its way after S2
+  logic hit_holds_claimed;
+  assign hit_holds_claimed = cam_i.claimed_ways[hit_way] &&
+      !((op_i.kind == OPK_ATOMIC) && (hit_entry.sharers == '0));
+
   // An acquire hit must probe other holders first
   logic need_probe;
   assign need_probe = (op_i.req.kind == REQ_ACQUIRE_M) ? (others != '0) :
@@ -370,6 +375,13 @@ module pyl2_pipe_decide
             evt_o.hit = 1'b1;
           end else if (locked) begin
             outcome_o.kind = OUT_PARK;
+            lock_o.line_valid = 1'b1;
+            lock_o.line_waits = 1'b1;
+          end else if (hit && hit_holds_claimed) begin
+            // A claimed way takes no new holder, so it drains to the waiter ahead; woken when
+            // the claim ends
+            outcome_o.kind = OUT_PARK_SET;
+            outcome_o.claim_blocked = 1'b1;
             lock_o.line_valid = 1'b1;
             lock_o.line_waits = 1'b1;
           end else if (hit && (op_i.kind == OPK_ATOMIC)) begin

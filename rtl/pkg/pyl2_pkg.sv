@@ -409,7 +409,7 @@ package pyl2_pkg;
     mshr_id_t lead;  // OUT_JOIN, OUT_ADOPT: the MSHR of the miss merged into
     way_mask_t claim_ways;  // OUT_PARK_SET: the ways the request may take (its partition);
                             // a set/way operation's park: its way. Kept from victim choice
-    logic claim_blocked;  // OUT_PARK_SET: a way was free but kept for a set waiter ahead
+    logic claim_blocked;  // OUT_PARK_SET: a way was free but claimed, or a hit's way is claimed
   } outcome_t;
 
   typedef enum logic [2:0] {
