@@ -401,11 +401,18 @@ its wakeup and replay). The lock cam removes from an op's candidates every way
 claimed by a set waiter of its set that took its place before the op (the
 arrival matrix; a new op is behind every waiter), so a way that frees goes to
 the first waiter that may take it, in arrival order, and a waiter of another
-partition still takes a way of its own. A parked set/way operation claims its
-way from every miss. Each holder that frees wakes every waiter of its set; a
-claim that shrinks or ends wakes the set's waiters that parked for a claim
-(``claim_blocked``: a way was free but claimed), not for a holder. A waiter's
-wait is bounded by the waiters ahead of it and the holders' times.
+partition still takes a way of its own. A claimed way also takes no new
+holder: a hit of a line in it that would hold the way (an acquire hit; an
+atomic hit that recalls L1 copies) parks on the set instead, so a hot line's
+way drains to the waiter; a replay that already holds its way is not held
+back. A parked set/way operation claims its way, from its first pass only (a
+by-address pass after OUT_RELINE never claims), against every op. Each holder
+that frees wakes every waiter of its set; a claim that shrinks or ends wakes
+the set's waiters that parked for a claim (``claim_blocked``: a way was free
+but claimed), if a way it drops is free then. A waiter's wait is bounded by
+the waiters ahead of it and the holders' times; claims form no wait cycle, as
+a set waiter waits only on older claims and on holders, and a set/way
+operation's first pass only on its way's holders.
 
 Fairness. A candidate is skipped when other A-class work issues while its own
 slots are busy; after two skips it is urgent, and while any candidate is

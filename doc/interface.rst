@@ -299,7 +299,9 @@ Why no wait cycle can form:
   writing the array, which waits only on its victim's probes (B, C) and a
   writeback entry, which frees on memory B.
 - An accepted A waits only on B, C, D, E and memory, never on a later A (H3),
-  so the wait graph has no cycle.
+  so the wait graph has no cycle. Waiting on a set (H4) adds waits on older
+  requests and on a maintenance operation's wait for the holders of its way,
+  which wait on none of these.
 
 3.5 Probe answers
 ~~~~~~~~~~~~~~~~~
