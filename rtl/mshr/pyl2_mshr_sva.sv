@@ -1,7 +1,7 @@
 // Bound checker for pyl2_mshr: one MSHR per line, outcomes, grant-ack
-// lifetime, E always sunk, line waiters in arrival order, fill grants backed by their
-// entry, no probe against an unacknowledged grant, fill-queue flow control, one memory
-// read per line in flight, every joined MSHR owed one grant, and the
+// lifetime, E always sunk, line waiters in arrival order, way claims kept from misses, fill
+// grants backed by their entry, no probe against an unacknowledged grant, fill-queue flow
+// control, one memory read per line in flight, every joined MSHR owed one grant, and the
 // valid/ready rules of B, work and memory.
 
 module pyl2_mshr_sva
@@ -11,17 +11,27 @@ module pyl2_mshr_sva
     input logic rst_ni,
 
     // MSHR file
-    input line_t    [MSHRS-1:0] mshr_line,
-    input line_t    [MSHRS-1:0] mshr_vline,
-    input logic     [MSHRS-1:0] mshr_holds,
-    input logic     [MSHRS-1:0] mshr_vheld,
-    input logic                 can_alloc,
-    input mshr_id_t             alloc_id,
-    input logic                 alloc_valid,
-    input logic                 out_valid,
-    input mshr_id_t             out_mshr,
-    input outcome_e             out_kind,
-    input line_t                out_line,
+    input line_t     [MSHRS-1:0] mshr_line,
+    input line_t     [MSHRS-1:0] mshr_vline,
+    input logic      [MSHRS-1:0] mshr_holds,
+    input logic      [MSHRS-1:0] mshr_vheld,
+    input logic      [MSHRS-1:0] mshr_waits,
+    input logic      [MSHRS-1:0] mshr_dma_read,  // a miss of these chooses no way
+    input logic                  can_alloc,
+    input mshr_id_t              alloc_id,
+    input logic                  alloc_valid,
+    input logic                  out_valid,
+    input mshr_id_t              out_mshr,
+    input outcome_e              out_kind,
+    input line_t                 out_line,
+    input way_t                  out_way,
+    input way_mask_t             out_claim_ways,
+
+    // way claims as the MSHR file keeps them, and its entry states
+    input way_mask_t [MSHRS-1:0]      file_claim_ways,
+    input logic      [MSHRS-1:0]      file_claim_ordered,
+    input logic      [MSHRS-1:0]      file_claim_blocked,
+    input logic      [MSHRS-1:0][3:0] file_state,
 
     // work port
     input logic  work_valid,
@@ -236,6 +246,88 @@ module pyl2_mshr_sva
   line_waiters_in_arrival_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wake_overtakes);
 
+  // ---------------------------------------------------------------------------
+  // way claims, kept here from the outcomes: a set waiter (OUT_PARK_SET) claims the ways of its
+  // outcome from the misses that arrive after it, a parked set/way operation its way from every
+  // miss, each until its MSHR's next outcome. A miss that chooses a way (not a DMA read) takes
+  // no way claimed against it; arrival as above (a miss that keeps its place keeps its arrival)
+  // ---------------------------------------------------------------------------
+  way_mask_t claim_q[MSHRS];
+  logic [MSHRS-1:0] claim_ordered_q;  // a set waiter's: only against misses behind it
+  logic [MSHRS-1:0] parked_q;  // its last outcome parked it (on the set, or on its way's line)
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < MSHRS; i++) claim_q[i] <= '0;
+      claim_ordered_q <= '0;
+      parked_q <= '0;
+    end else begin
+      if (out_valid) begin
+        claim_q[out_mshr] <= out_claim_ways;
+        claim_ordered_q[out_mshr] <= (out_kind == OUT_PARK_SET);
+        parked_q[out_mshr] <= (out_kind == OUT_PARK_SET) || (out_kind == OUT_PARK_WAY) ||
+            (out_kind == OUT_PARK);
+      end
+      if (alloc_valid) begin
+        claim_q[alloc_id] <= '0;
+        claim_ordered_q[alloc_id] <= 1'b0;
+        parked_q[alloc_id] <= 1'b0;
+      end
+    end
+  end
+
+  logic miss_chooses_way;
+  logic miss_keeps_place;
+  logic miss_in_claim;
+  logic claim_in_set;  // some other MSHR of the miss's set claims a way
+  logic [MSHRS-1:0] in_miss_set;
+  assign miss_chooses_way = out_valid && (out_kind == OUT_MISS) && !mshr_dma_read[out_mshr];
+  assign miss_keeps_place = in_line[out_mshr] && (in_line_of[out_mshr] == out_line);
+
+  always_comb begin
+    miss_in_claim = 1'b0;
+    claim_in_set  = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      in_miss_set[i] = (mshr_id_t'(i) != out_mshr) && (set_of(mshr_line[i]) == set_of(out_line));
+      if (in_miss_set[i] && (claim_q[i] != '0)) claim_in_set = 1'b1;
+      if (in_miss_set[i] && claim_q[i][out_way] && (!claim_ordered_q[i] || !miss_keeps_place ||
+                                                    !in_line[i] || (arrival[i] < arrival[out_mshr])))
+        miss_in_claim = 1'b1;
+    end
+  end
+
+  miss_takes_no_claimed_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_chooses_way |-> !miss_in_claim);
+
+  miss_beside_a_claim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) miss_chooses_way && claim_in_set);
+
+  // the file's claim state: a claim lives only from a park to the MSHR's next outcome (parked,
+  // woken or replaying), as that outcome gave it; an ordered claim is a set waiter's, and only a
+  // set waiter is blocked by a claim
+  localparam logic [3:0] M_PIPE = 4'd1;  // encodings of pyl2_mshr_file
+  localparam logic [3:0] M_PARK_SET = 4'd3;
+  localparam logic [3:0] M_READY = 4'd5;
+
+  for (genvar i = 0; i < MSHRS; i++) begin : g_claim
+    logic parked_state;
+    assign parked_state = (file_state[i] == M_PARK_SET) || (file_state[i] == M_READY) ||
+        (file_state[i] == M_PIPE);
+
+    claim_only_after_a_park :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (file_claim_ways[i] != '0) |-> parked_q[i] && parked_state);
+    claim_as_its_outcome_gave :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (file_claim_ways[i] == claim_q[i]) && (file_claim_ordered[i] == claim_ordered_q[i]));
+    ordered_claim_of_a_set_waiter :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        file_claim_ordered[i] |-> mshr_waits[i] && parked_state);
+    blocked_only_as_a_set_waiter :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        file_claim_blocked[i] |-> file_claim_ordered[i]);
+  end
+
   // A free flagged for an allocation in its S1 cycle, from the incoming request's line (the
   // wake unit's line bypass); the second where the entry's old line is of another set
   logic alloc_s1_flagged;
@@ -422,6 +514,8 @@ bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .mshr_vline(mshr_vline),
     .mshr_holds(mshr_holds),
     .mshr_vheld(mshr_vheld),
+    .mshr_waits(mshr_waits),
+    .mshr_dma_read(mshr_dma_read),
     .can_alloc(pipe.can_alloc),
     .alloc_id(pipe.alloc_id),
     .alloc_valid(pipe.alloc_valid),
@@ -429,6 +523,12 @@ bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .out_mshr(pipe.outcome.mshr),
     .out_kind(pipe.outcome.kind),
     .out_line(pipe.outcome.line),
+    .out_way(pipe.outcome.way),
+    .out_claim_ways(pipe.outcome.claim_ways),
+    .file_claim_ways(claim_ways),
+    .file_claim_ordered(claim_ordered),
+    .file_claim_blocked(claim_blocked),
+    .file_state(u_file.state_q),
     .work_valid(pipe.work_valid),
     .work_ready(pipe.work_ready),
     .work(pipe.work),

@@ -2658,6 +2658,728 @@ module tb_mshr;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Way claims of parked waiters. The bench plays the pipe's S2 victim rule for acquires of
+  // one set: the candidates are the ways of the request's partition that no holder locks and
+  // no claim keeps (cam claimed_ways), the lowest one taken; with none the request waits on
+  // the set (OUT_PARK_SET) claiming its partition, blocked if some way was unlocked. Which
+  // waiter should get a freed way comes from the bench's own record of arrival order.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FREE_GAP = 48;  // cycles between the test's frees of held ways
+  localparam int unsigned TAKE_SLACK = 16;  // freeing E to the S2 of the miss that takes the way
+  localparam int unsigned WAKE_BOUND = 6;  // a claim's end to the blocked waiter's replay
+
+  typedef struct {
+    mshr_id_t id;
+    client_t client;
+    source_t source;
+    line_t line;
+    way_mask_t part;  // the ways its client may use
+    bit parked;
+    int unsigned arrival;  // order of its first park on the set
+    int unsigned ahead;  // waiters of an overlapping partition parked before it and not served
+    int unsigned frees_at_park;
+    int unsigned parked_at;
+    bit served;
+    way_t way;
+    int unsigned served_at;
+    int unsigned blocked_parks;
+  } set_waiter_t;
+
+  typedef struct {
+    way_t way;
+    client_t client;
+    gack_id_t entry;
+    bit entry_known;  // a waiter's fill: known once its GrantData is in
+    int waiter;  // -1: a clean hit set up by the test
+  } way_holder_t;
+
+  set_waiter_t waiters[$];
+  way_holder_t way_holders[$];  // in the order they took their ways
+  int take_log[$];  // waiter of each miss, in order
+  way_t take_log_way[$];
+  int unsigned arrivals;
+  int unsigned way_frees;
+  int unsigned last_free_at;
+  bit check_wait_bound;
+  bit hold_winner_e;  // a waiter that takes a way holds it until the test sends its E
+  cam_result_t last_cam;
+  outcome_t last_out;
+
+  function automatic way_t lowest_way(input way_mask_t ways);
+    for (int w = 0; w < WAYS; w++) if (ways[w]) return way_t'(w);
+    return '0;
+  endfunction
+
+  function automatic int new_waiter(input client_t client, input line_t line,
+                                    input way_mask_t part);
+    set_waiter_t r;
+    r.id = '0;
+    r.parked = 1'b0;
+    r.arrival = 0;
+    r.ahead = 0;
+    r.frees_at_park = 0;
+    r.parked_at = 0;
+    r.served = 1'b0;
+    r.way = '0;
+    r.served_at = 0;
+    r.blocked_parks = 0;
+    r.client = client;
+    r.source = source_t'(waiters.size());
+    r.line = line;
+    r.part = part;
+    waiters.push_back(r);
+    return waiters.size() - 1;
+  endfunction
+
+  function automatic int waiter_of(input mshr_id_t id);
+    foreach (waiters[k]) if (!waiters[k].served && waiters[k].id == id) return k;
+    return -1;
+  endfunction
+
+  // the first waiter by arrival that waits and may take the way (-1: none)
+  function automatic int first_waiter_for(input way_t way);
+    int pick;
+    pick = -1;
+    foreach (waiters[k]) begin
+      if (waiters[k].parked && !waiters[k].served && waiters[k].part[way] &&
+          (pick < 0 || waiters[k].arrival < waiters[pick].arrival))
+        pick = k;
+    end
+    return pick;
+  endfunction
+
+  task automatic waiter_alloc(input int idx);
+    mshr_id_t id;
+    alloc(make_req(REQ_ACQUIRE_S, waiters[idx].client, waiters[idx].source, waiters[idx].line), id);
+    waiters[idx].id = id;
+  endtask
+
+  // S1 cam and S2 outcome of a waiter's request, new or replayed
+  task automatic waiter_s1s2(input int idx, input bit is_replay);
+    cam_result_t cr;
+    outcome_t o;
+    way_mask_t unlocked;
+    way_mask_t candidates;
+    gack_id_t unused_entry;
+    cam(waiters[idx].line, is_replay, waiters[idx].id, cr);
+    unlocked   = waiters[idx].part & ~cr.set_locked_ways;
+    candidates = unlocked & ~cr.claimed_ways;
+    if (candidates == '0) begin
+      o = out_of(waiters[idx].id, OUT_PARK_SET, waiters[idx].line);
+      o.claim_ways = waiters[idx].part;
+      o.claim_blocked = (unlocked != '0);
+      if (!waiters[idx].parked) begin
+        waiters[idx].parked = 1'b1;
+        waiters[idx].arrival = arrivals++;
+        waiters[idx].parked_at = cycle;
+        waiters[idx].frees_at_park = way_frees;
+        foreach (waiters[q]) begin
+          if (q != idx && waiters[q].parked && !waiters[q].served &&
+              ((waiters[q].part & waiters[idx].part) != '0))
+            waiters[idx].ahead++;
+        end
+      end
+      if (o.claim_blocked) waiters[idx].blocked_parks++;
+    end else begin
+      way_t way;
+      int   passed_over;
+      way = lowest_way(candidates);
+      // no waiter that may take the way arrived before this one
+      passed_over = -1;
+      foreach (waiters[q]) begin
+        if (q != idx && waiters[q].parked && !waiters[q].served && waiters[q].part[way] &&
+            (!waiters[idx].parked || waiters[q].arrival < waiters[idx].arrival))
+          passed_over = q;
+      end
+      check(passed_over < 0, $sformatf(
+            "way %0d to MSHR %0d (%s) though MSHR %0d, arrival %0d, waits for it",
+            way,
+            waiters[idx].id,
+            waiters[idx].parked ? $sformatf(
+                "arrival %0d", waiters[idx].arrival
+            ) : "a new miss",
+            (passed_over < 0) ? 0 : waiters[passed_over].id,
+            (passed_over < 0) ? 0 : waiters[passed_over].arrival
+            ));
+      if (check_wait_bound && waiters[idx].parked) begin
+        check(way_frees - waiters[idx].frees_at_park <= waiters[idx].ahead + 1, $sformatf(
+              "MSHR %0d served at the %0d-th free after it parked, bound %0d (waiters ahead + 1)",
+              waiters[idx].id,
+              way_frees - waiters[idx].frees_at_park,
+              waiters[idx].ahead + 1
+              ));
+        check(cycle - last_free_at <= TAKE_SLACK, $sformatf(
+              "MSHR %0d takes way %0d %0d cycles after the free, bound %0d",
+              waiters[idx].id,
+              way,
+              cycle - last_free_at,
+              TAKE_SLACK
+              ));
+      end
+      o = miss_out(waiters[idx].id, waiters[idx].line, way, MESI_E);
+      waiters[idx].served = 1'b1;
+      waiters[idx].way = way;
+      waiters[idx].served_at = cycle;
+      if (hold_winner_e) begin
+        way_holders.push_back('{way: way, client: waiters[idx].client, entry: '0,
+                              entry_known: 1'b0, waiter: idx});
+      end
+      take_log.push_back(idx);
+      take_log_way.push_back(way);
+    end
+    last_cam = cr;
+    last_out = o;
+    outcome(o, 1'b0, '0, unused_entry);
+  endtask
+
+  // the pipe serves the waiters' replays as they come from the work port
+  task automatic serve_waiters(input int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      int idx;
+      idx = -1;
+      foreach (works[w]) begin
+        if (works[w].kind == WORK_REPLAY && waiter_of(works[w].mshr) >= 0) begin
+          idx = waiter_of(works[w].mshr);
+          works.delete(w);
+          break;
+        end
+      end
+      if (idx >= 0) waiter_s1s2(idx, 1'b1);
+      else tick();
+    end
+  endtask
+
+  // a clean hit of client 0 whose grant-ack entry holds its line and way until the test's E
+  task automatic hold_way_with_hit(input int set, input int tag, input way_t way,
+                                   output gack_id_t entry);
+    mshr_id_t id;
+    cam_result_t cr;
+    line_t line;
+    line = line_in_set(set, tag);
+    alloc(make_req(REQ_ACQUIRE_S, 0, source_t'(way), line), id);
+    cam(line, 1'b0, id, cr);
+    check(!cr.line_locked && !cr.set_locked_ways[way], "holder: the hit finds line and way free");
+    outcome(out_of(id, OUT_DONE, line, way), 1'b1, 0, entry);
+  endtask
+
+  // the same, freed by free_oldest_way in turn
+  task automatic hold_way(input int set, input int tag, input way_t way);
+    gack_id_t entry;
+    hold_way_with_hit(set, tag, way, entry);
+    way_holders.push_back('{way: way, client: 0, entry: entry, entry_known: 1'b1, waiter: -1});
+  endtask
+
+  // a waiter's fill grant: its GrantData checked, its E kept back for the test to send
+  task automatic take_fill_e(input int h, output bit ok);
+    int idx;
+    idx = way_holders[h].waiter;
+    ok  = way_holders[h].entry_known;
+    for (int n = 0; n < 300 && !ok; n++) begin
+      foreach (grants[g]) begin
+        if (grants[g].hdr.client == waiters[idx].client &&
+            grants[g].hdr.source == waiters[idx].source) begin
+          check_grant(grants[g], waiters[idx].line, waiters[idx].client, waiters[idx].source,
+                      MESI_E, "set waiter");
+          way_holders[h].entry = gack_id_t'(grants[g].hdr.sink);
+          way_holders[h].entry_known = 1'b1;
+          grants.delete(g);
+          ok = 1'b1;
+          break;
+        end
+      end
+      if (!ok) tick();
+    end
+    if (ok) begin
+      for (int n = e_queue.size() - 1; n >= 0; n--) begin
+        if (e_queue[n].client == way_holders[h].client && e_queue[n].entry == way_holders[h].entry)
+          e_queue.delete(n);
+      end
+    end
+  endtask
+
+  task automatic free_oldest_way(output way_t way);
+    bit ok;
+    take_fill_e(0, ok);
+    check(ok, "the way's holder got its grant, so its E can free the way");
+    way = way_holders[0].way;
+    if (ok) send_e(way_holders[0].client, way_holders[0].entry);
+    void'(way_holders.pop_front());
+    way_frees++;
+    last_free_at = cycle;
+  endtask
+
+  // One way frees (the oldest holder's E); `offset' cycles later a new miss may arrive; the
+  // waiters' replays are served for FREE_GAP cycles. taker: the waiter whose miss took the
+  // freed way (-1: none); expected: the first waiter to arrive that may take it, else the new
+  // miss if it may
+  task automatic free_round(input bit new_miss, input client_t client, input way_mask_t part,
+                            input int set, input int tag, input int offset, output int taker,
+                            output int expected, output int arrived);
+    way_t way;
+    int   takes_before;
+    takes_before = take_log.size();
+    expected = first_waiter_for(way_holders[0].way);
+    free_oldest_way(way);
+    arrived = -1;
+    tick(offset);
+    if (new_miss) begin
+      check(pipe.can_alloc, "an MSHR is free for the new miss");
+      if (pipe.can_alloc) begin
+        arrived = new_waiter(client, line_in_set(set, tag), part);
+        waiter_alloc(arrived);
+        waiter_s1s2(arrived, 1'b0);
+        if (expected < 0 && part[way]) expected = arrived;
+      end
+    end
+    serve_waiters(FREE_GAP);
+    taker = -1;
+    for (int n = takes_before; n < take_log.size(); n++) begin
+      if (take_log_way[n] == way && taker < 0) taker = take_log[n];
+    end
+  endtask
+
+  function automatic string waiter_name(input int idx);
+    return (idx < 0) ? "none" : $sformatf("MSHR %0d", waiters[idx].id);
+  endfunction
+
+  task automatic begin_claim_test(input bit bound, input bit hold_es);
+    waiters.delete();
+    way_holders.delete();
+    take_log.delete();
+    take_log_way.delete();
+    arrivals = 0;
+    way_frees = 0;
+    check_wait_bound = bound;
+    hold_winner_e = hold_es;
+    e_delay = hold_es ? 1000000 : 3;
+    grants.delete();
+    works.delete();
+    replays_seen.delete();
+    probes.delete();
+  endtask
+
+  // waiters k to k + n - 1 by descending MSHR index (the order the tests park them in)
+  function automatic void by_index_down(input int k, input int n, output int order[$]);
+    order.delete();
+    for (int j = k; j < k + n; j++) begin
+      int at;
+      at = order.size();
+      foreach (order[m]) begin
+        if (waiters[j].id > waiters[order[m]].id && at == order.size()) at = m;
+      end
+      order.insert(at, j);
+    end
+  endfunction
+
+  // free every held way until the waiters are served, then drain
+  task automatic end_claim_test(input string what);
+    bit unserved;
+    unserved = 1'b1;
+    for (int n = 0; n < 4 * MSHRS && unserved; n++) begin
+      way_t way;
+      unserved = 1'b0;
+      foreach (waiters[k]) if (!waiters[k].served) unserved = 1'b1;
+      if (way_holders.size() > 0) free_oldest_way(way);
+      serve_waiters(FREE_GAP);
+    end
+    while (way_holders.size() > 0) begin
+      way_t way;
+      free_oldest_way(way);
+    end
+    e_delay = 3;
+    for (int n = 0; n < 200; n++) begin
+      foreach (e_queue[q]) e_queue[q].due = cycle;
+      serve_waiters(1);
+    end
+    grants.delete();
+    works.delete();
+    wait_idle(what, 2000);
+  endtask
+
+  // N set waiters of one set and partition park in the reverse order of their MSHR indices;
+  // the two ways of the partition are held, and the test frees one way each FREE_GAP cycles
+  // while a new miss arrives 0 to 2 cycles after each of the first 2N frees. Each freed way
+  // goes to the first waiter to arrive (before the claims: replays in MSHR order, and the new
+  // misses first). Bound: a waiter with k waiters ahead of it when it parks is served by the
+  // (k+1)-th free after that, within TAKE_SLACK cycles of the free
+  task automatic test_set_waiters_in_order();
+    localparam int SET = 120;
+    way_mask_t part;
+    int first;
+    int rounds;
+    int max_wait;
+    int order[$];
+    part   = way_mask_t'(2'b11);
+    first  = (MSHRS - 1 < 5) ? MSHRS - 1 : 5;
+    rounds = 3 * first;
+    begin_claim_test(1'b1, 1'b1);  // every E is sent by the test
+    hold_way(SET, 700, 0);
+    hold_way(SET, 701, 1);
+    for (int k = 0; k < first; k++) begin
+      int idx;
+      idx = new_waiter(client_t'(1 % CLIENTS), line_in_set(SET, 710 + k), part);
+      waiter_alloc(idx);
+    end
+    by_index_down(0, first, order);
+    foreach (order[m]) waiter_s1s2(order[m], 1'b0);
+    foreach (order[m]) begin
+      check(
+          waiters[order[m]].parked && !waiters[order[m]].served &&
+              (waiters[order[m]].arrival == m) && (waiters[order[m]].blocked_parks == 0) &&
+              (m == 0 || waiters[order[m]].id < waiters[order[m-1]].id),
+          "the waiters park on the set behind the holders, the highest MSHR first");
+    end
+    for (int r = 0; r < rounds; r++) begin
+      int taker;
+      int expected;
+      int arrived;
+      free_round(r < 2 * first, client_t'(1 % CLIENTS), part, SET, 730 + r, r % 3, taker, expected,
+                 arrived);
+      check(taker == expected && taker >= 0, $sformatf(
+            "free %0d: the way went to %s, the first to arrive is %s",
+            r + 1,
+            waiter_name(
+                taker
+            ),
+            waiter_name(
+                expected
+            )
+            ));
+    end
+    max_wait = 0;
+    foreach (waiters[k]) begin
+      check(waiters[k].served, $sformatf("MSHR %0d served", waiters[k].id));
+      if (waiters[k].served && waiters[k].parked &&
+          int'(waiters[k].served_at - waiters[k].parked_at) > max_wait)
+        max_wait = int'(waiters[k].served_at - waiters[k].parked_at);
+    end
+    $display("  set waiters in order: %0d waiters, %0d frees, longest wait %0d cycles",
+             waiters.size(), way_frees, max_wait);
+    end_claim_test("set waiters in order");
+  endtask
+
+  // Waiters of partitions A = {0, 1} and B = {1, 2}, ways 0 to 2 held; they park A first, then
+  // two of B, from the highest MSHR down. Way 2 (B only) goes to B's first waiter though A's
+  // waiter is older; way 1 (both) to A's waiter, the oldest; way 0 (A only) to a new miss of A
+  // at once though B waiters wait. New misses of B arrive with the first two frees.
+  task automatic test_set_claim_partition();
+    localparam int SET = 122;
+    way_mask_t part_a;
+    way_mask_t part_b;
+    int a_first;
+    int b_first;
+    int b_second;
+    int b_new[2];
+    int a_new;
+    int taker;
+    int expected;
+    int arrived;
+    client_t client_a;
+    client_t client_b;
+    part_a   = way_mask_t'(3'b011);
+    part_b   = way_mask_t'(3'b110);
+    client_a = 0;
+    client_b = client_t'(1 % CLIENTS);
+    begin_claim_test(1'b0, 1'b1);
+    hold_way(SET, 740, 2);  // freed in this order
+    hold_way(SET, 741, 1);
+    hold_way(SET, 742, 0);
+    tick(2);  // the hits' MSHRs free: allocation offers the lowest entries in turn
+    b_second = new_waiter(client_b, line_in_set(SET, 750), part_b);
+    waiter_alloc(b_second);
+    b_first = new_waiter(client_b, line_in_set(SET, 751), part_b);
+    waiter_alloc(b_first);
+    a_first = new_waiter(client_a, line_in_set(SET, 752), part_a);
+    waiter_alloc(a_first);
+    check(waiters[b_second].id < waiters[b_first].id && waiters[b_first].id < waiters[a_first].id,
+          "case formed: the later waiters hold the lower MSHRs");
+    waiter_s1s2(a_first, 1'b0);
+    waiter_s1s2(b_first, 1'b0);
+    waiter_s1s2(b_second, 1'b0);
+    check(waiters[a_first].parked && waiters[b_first].parked && waiters[b_second].parked,
+          "partitions: the three park on the set");
+    free_round(1'b1, client_b, part_b, SET, 753, 0, taker, expected, arrived);
+    b_new[0] = arrived;
+    check(taker == b_first, $sformatf(
+          "way 2 (B only) goes to B's first waiter, though A's waits longer: went to %s",
+          waiter_name(
+              taker
+          )
+          ));
+    free_round(1'b1, client_b, part_b, SET, 754, 0, taker, expected, arrived);
+    b_new[1] = arrived;
+    check(taker == a_first, $sformatf(
+          "way 1 (A and B) goes to A's waiter, the first to arrive: went to %s", waiter_name(taker)
+          ));
+    free_round(1'b1, client_a, part_a, SET, 755, 1, taker, expected, arrived);
+    a_new = arrived;
+    check(taker == a_new && a_new >= 0 && !waiters[a_new].parked, $sformatf(
+          "way 0 (A only) goes at once to a new miss of A though B waiters wait: went to %s",
+          waiter_name(
+              taker
+          )
+          ));
+    free_round(1'b0, client_b, part_b, SET, 0, 0, taker, expected, arrived);
+    check(taker == b_second, $sformatf(
+          "way 2 again: B's second waiter, went to %s", waiter_name(taker)));
+    free_round(1'b0, client_b, part_b, SET, 0, 0, taker, expected, arrived);
+    check(taker == b_new[0], $sformatf(
+          "way 1 again: the first new B miss, went to %s", waiter_name(taker)));
+    free_round(1'b0, client_b, part_b, SET, 0, 0, taker, expected, arrived);
+    check(taker < 0, $sformatf("way 0 again: no B waiter takes it, went to %s", waiter_name(taker)
+          ));
+    free_round(1'b0, client_b, part_b, SET, 0, 0, taker, expected, arrived);
+    check(taker == b_new[1], $sformatf(
+          "way 2 again: the second new B miss, went to %s", waiter_name(taker)));
+    foreach (waiters[k]) check(waiters[k].served, $sformatf("MSHR %0d served", waiters[k].id));
+    end_claim_test("claim partition");
+  endtask
+
+  // A set/way flush F of way 1 parks on the set (OUT_PARK_WAY: the way reads invalid) behind
+  // a prefetch's fill that holds the way, its FILL pass held back at the work port, and claims
+  // the way; way 3 is held by a clean hit. A miss M1 of ways {1, 2} takes way 2. Then the FILL
+  // passes go: way 1 frees and wakes F, whose replay is taken from the work port and held at
+  // S1 until the set is quiet. Returns F, the prefetched line and the hit's entry.
+  task automatic park_way_scene(input int set, input int tag, output mshr_id_t f_id,
+                                output line_t pf_line, output gack_id_t hit_entry);
+    mshr_id_t pf_id;
+    cam_result_t cr;
+    gack_id_t unused_entry;
+    outcome_t o;
+    work_t w;
+    bit ok;
+    int m1;
+    pf_line = line_in_set(set, tag);
+    hold_way_with_hit(set, tag + 1, 3, hit_entry);
+    work_stall = 1'b1;
+    alloc(make_req(REQ_PREFETCH, 0, 0, pf_line), pf_id);
+    cam(pf_line, 1'b0, pf_id, cr);
+    outcome(miss_out(pf_id, pf_line, 1, MESI_I), 1'b0, '0, unused_entry);
+    alloc(setway_req(REQ_CMO_FLUSH, set, 1), f_id);
+    cam(line_in_set(set, 0), 1'b0, f_id, cr);
+    check(cr.set_locked_ways[1], "park way: way 1 held by the prefetch's fill");
+    o = out_of(f_id, OUT_PARK_WAY, line_in_set(set, 0));
+    o.claim_ways = way_mask_t'(1) << 1;
+    outcome(o, 1'b0, '0, unused_entry);
+    m1 = new_waiter(client_t'(1 % CLIENTS), line_in_set(set, tag + 2), way_mask_t'(4'b0110));
+    waiter_alloc(m1);
+    waiter_s1s2(m1, 1'b0);
+    check(last_cam.claimed_ways == (way_mask_t'(1) << 1), $sformatf(
+          "park way: a new miss sees F's way claimed (claimed %b)", last_cam.claimed_ways));
+    check(waiters[m1].served && waiters[m1].way == 2, "park way: the miss takes way 2");
+    tick(MEM_LAT + BEATS + 10);  // both fills' beats in, their FILL passes held
+    work_stall = 1'b0;
+    wait_replay_of(f_id, 100, w, ok);
+    check(ok, "park way: the prefetch's FILL frees way 1 and wakes F");
+    tick(4 * BEATS + 10);  // both FILL passes done, the miss's E in: no set free follows
+    cam(line_in_set(set, 0), 1'b0, '0, cr);
+    check(
+        !cr.set_locked_ways[1] && !cr.set_locked_ways[2] && cr.set_locked_ways[3] &&
+            cr.claimed_ways == (way_mask_t'(1) << 1),
+        "park way: ways 1 and 2 free, F's replay at S1 still claims way 1");
+  endtask
+
+  // F (above) ends its claim with its replay's outcome, OUT_RELINE: the way read valid with
+  // the prefetched line, which it then flushes by address (Clean, no sharers: dropped)
+  task automatic relined_flush(input int set, input mshr_id_t f_id, input line_t pf_line);
+    cam_result_t cr;
+    gack_id_t unused_entry;
+    work_t w;
+    bit ok;
+    cam(line_in_set(set, 0), 1'b1, f_id, cr);
+    check(!cr.set_locked_ways[1], "F's replay finds its way free: no miss took it");
+    outcome(out_of(f_id, OUT_RELINE, pf_line, 1), 1'b0, '0, unused_entry);
+    wait_replay_of(f_id, 50, w, ok);
+    check(ok && w.req.line == pf_line && !w.req.cmo_by_way, "F replays by address");
+    cam(pf_line, 1'b1, f_id, cr);
+    check(!cr.line_locked, "F finds the prefetched line free");
+    outcome(out_of(f_id, OUT_DONE, pf_line, 1), 1'b0, '0, unused_entry);
+  endtask
+
+  // A parked set/way operation keeps its way from the victim choice of new misses: while it
+  // waits on the set (OUT_PARK_WAY), after the way frees and while its replay is in the pipe;
+  // and while it waits as a waiter of its held way's line (OUT_PARK), also from a woken set
+  // waiter's replay. Its next outcome ends the claim.
+  task automatic test_setway_claim_victim();
+    mshr_id_t f_id;
+    mshr_id_t f2_id;
+    line_t pf_line;
+    line_t held_line;
+    gack_id_t hit_entry;
+    gack_id_t line_entry;
+    gack_id_t way3_entry;
+    cam_result_t cr;
+    gack_id_t unused_entry;
+    outcome_t o;
+    work_t w;
+    bit ok;
+    int m2;
+    int m3;
+    int m4;
+    begin_claim_test(1'b0, 1'b0);
+    // OUT_PARK_WAY
+    park_way_scene(124, 760, f_id, pf_line, hit_entry);
+    m2 = new_waiter(client_t'(1 % CLIENTS), line_in_set(124, 763), way_mask_t'(4'b1010));
+    waiter_alloc(m2);
+    waiter_s1s2(m2, 1'b0);
+    check(!last_cam.set_locked_ways[1] && last_cam.claimed_ways[1],
+          "park way: a miss of ways {1, 3} finds way 1 free and claimed by F");
+    check(!waiters[m2].served && last_out.claim_blocked,
+          "park way: the miss does not take F's way; it waits, blocked by the claim");
+    relined_flush(124, f_id, pf_line);
+    serve_waiters(40);
+    check(waiters[m2].served && waiters[m2].way == 1, "park way: the miss takes way 1 after F");
+    send_e(0, hit_entry);
+    // OUT_PARK: way 2 holds a line whose clean hit's grant is open; way 3 held too
+    held_line = line_in_set(126, 770);
+    hold_way_with_hit(126, 770, 2, line_entry);
+    hold_way_with_hit(126, 771, 3, way3_entry);
+    alloc(setway_req(REQ_CMO_FLUSH, 126, 2), f2_id);
+    cam(line_in_set(126, 0), 1'b0, f2_id, cr);
+    check(cr.set_locked_ways[2], "park line: way 2 held by the grant");
+    o = out_of(f2_id, OUT_PARK, held_line);
+    o.claim_ways = way_mask_t'(1) << 2;
+    outcome(o, 1'b0, '0, unused_entry);
+    m3 = new_waiter(client_t'(1 % CLIENTS), line_in_set(126, 772), way_mask_t'(4'b1100));
+    waiter_alloc(m3);
+    waiter_s1s2(m3, 1'b0);
+    check(
+        last_cam.claimed_ways == (way_mask_t'(1) << 2) && waiters[m3].parked &&
+            !last_out.claim_blocked,
+        "park line: a miss of ways {2, 3} sees way 2 claimed and waits for the holders");
+    // the grant's E frees line and way 2: F2 and M3 are woken; M3's replay leaves way 2
+    send_e(0, line_entry);
+    serve_waiters(20);
+    check(!waiters[m3].served && waiters[m3].blocked_parks > 0,
+          "park line: the woken set waiter finds way 2 free and claimed, and waits");
+    m4 = new_waiter(client_t'(1 % CLIENTS), line_in_set(126, 773), way_mask_t'(4'b0100));
+    waiter_alloc(m4);
+    waiter_s1s2(m4, 1'b0);
+    check(!waiters[m4].served && last_out.claim_blocked,
+          "park line: a new miss of way 2 alone waits, blocked by the claim");
+    // F2 replays: its way free and valid, so by address on the line, which client 0 shares
+    wait_replay_of(f2_id, 50, w, ok);
+    check(ok && w.req.line == held_line && w.req.cmo_by_way, "park line: F2 replays by set/way");
+    cam(held_line, 1'b1, f2_id, cr);
+    check(!cr.line_locked && !cr.set_locked_ways[2], "park line: F2 finds line and way free");
+    outcome(out_of(f2_id, OUT_RELINE, held_line, 2), 1'b0, '0, unused_entry);
+    wait_replay_of(f2_id, 50, w, ok);
+    cam(held_line, 1'b1, f2_id, cr);
+    o = out_of(f2_id, OUT_PROBE, held_line, 2);
+    o.probe_op = B_PROBE_I;
+    o.probe_mask = client_mask_t'(1);
+    outcome(o, 1'b0, '0, unused_entry);
+    tick(3);
+    check(probes.size() == 1 && probes[0].line == held_line, "park line: F2 probes the sharer");
+    probes.delete();
+    probe_ack(f2_id, 0);
+    wait_replay_of(f2_id, 50, w, ok);
+    check(ok, "park line: F2 replays after the ProbeAck");
+    cam(held_line, 1'b1, f2_id, cr);
+    outcome(out_of(f2_id, OUT_DONE, held_line, 2), 1'b0, '0, unused_entry);
+    serve_waiters(40);
+    check(
+        waiters[m3].served && waiters[m3].way == 2 &&
+            (!waiters[m4].served || waiters[m4].served_at > waiters[m3].served_at),
+        "park line: after F2 the first set waiter takes way 2");
+    send_e(0, way3_entry);
+    serve_waiters(120);  // M3's E frees way 2 for M4
+    check(waiters[m4].served && waiters[m4].way == 2, "park line: then the second takes way 2");
+    end_claim_test("setway claim victim");
+  endtask
+
+  // A waiter parked for a claim (claim_blocked) is woken when that claim ends, though no holder
+  // of its set frees: (a) a parked set/way operation's claim ends with its OUT_RELINE; (b) a
+  // set waiter ahead takes another way of its partition. Each within WAKE_BOUND cycles, and not
+  // before
+  task automatic test_claim_freed_wakes();
+    mshr_id_t f_id;
+    line_t pf_line;
+    gack_id_t hit_entry;
+    gack_id_t entries[2];
+    int m2;
+    int ahead;
+    int blocked;
+    bit woken;
+    int unsigned freed_at;
+    begin_claim_test(1'b0, 1'b0);
+    // (a)
+    park_way_scene(128, 780, f_id, pf_line, hit_entry);
+    m2 = new_waiter(client_t'(1 % CLIENTS), line_in_set(128, 783), way_mask_t'(4'b1010));
+    waiter_alloc(m2);
+    waiter_s1s2(m2, 1'b0);
+    check(!waiters[m2].served && last_out.claim_blocked,
+          "after a set/way park: the miss waits, blocked by the claim");
+    replays_seen.delete();
+    tick(12);
+    check(replays_of(waiters[m2].id) == 0, "after a set/way park: no wake while the claim lasts");
+    begin
+      cam_result_t cr;
+      gack_id_t unused_entry;
+      cam(line_in_set(128, 0), 1'b1, f_id, cr);
+      outcome(out_of(f_id, OUT_RELINE, pf_line, 1), 1'b0, '0, unused_entry);
+    end
+    freed_at = cycle;
+    woken = 1'b0;
+    for (int n = 0; n <= WAKE_BOUND && !woken; n++) begin
+      woken = replay_waiting(waiters[m2].id);
+      if (!woken) tick();
+    end
+    check(woken, $sformatf(
+          "after a set/way park: the claim's end wakes the miss within %0d cycles", WAKE_BOUND));
+    begin
+      cam_result_t cr;
+      gack_id_t unused_entry;
+      work_t w;
+      bit ok;
+      wait_replay_of(f_id, 50, w, ok);
+      cam(pf_line, 1'b1, f_id, cr);
+      outcome(out_of(f_id, OUT_DONE, pf_line, 1), 1'b0, '0, unused_entry);
+    end
+    serve_waiters(40);
+    check(waiters[m2].served && waiters[m2].way == 1, "after a set/way park: the miss takes way 1");
+    send_e(0, hit_entry);
+    serve_waiters(60);
+    // (b)
+    hold_way_with_hit(130, 790, 0, entries[0]);
+    hold_way_with_hit(130, 791, 1, entries[1]);
+    ahead = new_waiter(client_t'(1 % CLIENTS), line_in_set(130, 792), way_mask_t'(2'b11));
+    waiter_alloc(ahead);
+    waiter_s1s2(ahead, 1'b0);
+    check(waiters[ahead].parked && !last_out.claim_blocked, "set waiter: parks behind the hits");
+    send_e(0, entries[0]);
+    send_e(0, entries[1]);
+    tick(6);
+    check(replay_waiting(waiters[ahead].id), "set waiter: woken by the frees, replay held at S1");
+    blocked = new_waiter(0, line_in_set(130, 793), way_mask_t'(2'b10));
+    waiter_alloc(blocked);
+    waiter_s1s2(blocked, 1'b0);
+    check(!waiters[blocked].served && last_out.claim_blocked,
+          "set waiter: a miss of way 1 alone finds it free and claimed, and waits");
+    replays_seen.delete();
+    tick(12);
+    check(replays_of(waiters[blocked].id) == 0, "set waiter: no wake while the claim lasts");
+    foreach (works[w]) begin
+      if (works[w].kind == WORK_REPLAY && works[w].mshr == waiters[ahead].id) begin
+        works.delete(w);
+        break;
+      end
+    end
+    waiter_s1s2(ahead, 1'b1);
+    check(waiters[ahead].served && waiters[ahead].way == 0, "set waiter: takes way 0");
+    woken = 1'b0;
+    for (int n = 0; n <= WAKE_BOUND && !woken; n++) begin
+      woken = replay_waiting(waiters[blocked].id);
+      if (!woken) tick();
+    end
+    check(woken, $sformatf(
+          "set waiter: its claim's end wakes the miss within %0d cycles", WAKE_BOUND));
+    serve_waiters(20);
+    check(waiters[blocked].served && waiters[blocked].way == 1, "set waiter: the miss takes way 1");
+    end_claim_test("claim freed wakes");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2750,6 +3472,18 @@ module tb_mshr;
     end_test();
     start_test("wake_by_arrival");
     test_wake_by_arrival();
+    end_test();
+    start_test("set_waiters_in_order");
+    test_set_waiters_in_order();
+    end_test();
+    start_test("set_claim_partition");
+    test_set_claim_partition();
+    end_test();
+    start_test("setway_claim_victim");
+    test_setway_claim_victim();
+    end_test();
+    start_test("claim_freed_wakes");
+    test_claim_freed_wakes();
     end_test();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

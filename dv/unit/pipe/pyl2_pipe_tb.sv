@@ -165,6 +165,7 @@ module pyl2_pipe_tb;
   logic merge_join_open;  // the lead found by the cam still takes a join / an adopt
   logic merge_adopt_open;
   way_mask_t set_ways_locked[int];
+  way_mask_t set_ways_claimed[int];  // ways parked waiters keep from this op's victim choice
   // A retrying MSHR keeps its outcome's way until its replay's outcome, as the MSHR unit
   // does: the cam reports it, this cycle's outcome bypassed in
   typedef struct {
@@ -214,6 +215,9 @@ module pyl2_pipe_tb;
     res.line_waiters = line_waiters;
     if (set_ways_locked.exists(int'(set_of(line)))) begin
       res.set_locked_ways = res.set_locked_ways | set_ways_locked[int'(set_of(line))];
+    end
+    if (set_ways_claimed.exists(int'(set_of(line)))) begin
+      res.claimed_ways = set_ways_claimed[int'(set_of(line))];
     end
     return res;
   endfunction
@@ -2076,6 +2080,125 @@ module pyl2_pipe_tb;
     end_test("retry_way");
   endtask
 
+  // Way claims in the S2 victim choice (the cam's claimed_ways): a claimed way is no candidate.
+  // The only unlocked way of the partition claimed: the acquire waits on the set (OUT_PARK_SET)
+  // blocked by the claim and claims its partition; every way locked: it waits, not blocked; the
+  // empty mask stands for every way. A miss claims nothing.
+  task automatic test_park_set_claim();
+    outcome_t out;
+    int set = 16;  // unused by the other tests: every way invalid
+    way_mask_t part = way_mask_t'(4'b0110);
+    int unsigned misses;
+    start_test();
+    cfg.part_mask[0] = part;
+    misses = evt_misses;
+    set_ways_locked[set] = way_mask_t'(4'b0010);
+    set_ways_claimed[set] = way_mask_t'(4'b0100);
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, make_line(1100, set)));
+    wait_outcome(out);
+    mshr_busy = '0;  // the scripted MSHR side frees each parked or missing op
+    expect_true(out.kind == OUT_PARK_SET && evt_misses == misses && gacks.size() == 0, $sformatf(
+                "only free way of the partition claimed: %s way %0d", out.kind.name(), out.way));
+    expect_true(out.claim_ways == part && out.claim_blocked, $sformatf(
+                "claims its partition, blocked by the claim: claim %b, blocked %0d",
+                out.claim_ways,
+                out.claim_blocked
+                ));
+    set_ways_locked[set] = part;
+    set_ways_claimed.delete();
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, make_line(1101, set)));
+    wait_outcome(out);
+    mshr_busy = '0;
+    expect_true(out.kind == OUT_PARK_SET && out.claim_ways == part && !out.claim_blocked, $sformatf(
+                "partition locked: %s, claim %b, blocked %0d",
+                out.kind.name(),
+                out.claim_ways,
+                out.claim_blocked
+                ));
+    // claims outside the partition leave its free way to the miss
+    set_ways_locked[set]  = way_mask_t'(4'b0010);
+    set_ways_claimed[set] = way_mask_t'(4'b1001);
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, make_line(1102, set)));
+    wait_outcome(out);
+    mshr_busy = '0;
+    expect_true(
+        out.kind == OUT_MISS && out.way == way_t'(2) && out.claim_ways == '0 && !out.claim_blocked,
+        $sformatf(
+        "claims outside the partition: %s way %0d claim %b",
+        out.kind.name(),
+        out.way,
+        out.claim_ways
+        ));
+    // invalid first passes over a claimed invalid way
+    set_ways_locked.delete();
+    set_ways_claimed[set] = way_mask_t'(4'b0010);
+    send_a(0, acquire(REQ_ACQUIRE_S, 0, make_line(1103, set)));
+    wait_outcome(out);
+    mshr_busy = '0;
+    expect_true(out.kind == OUT_MISS && out.way == way_t'(2), $sformatf(
+                "claimed invalid way 1 passed over: %s way %0d", out.kind.name(), out.way));
+    // empty mask: every way; all but way 3 locked, way 3 claimed
+    cfg.part_mask[0] = '0;
+    set_ways_locked[set] = ~(way_mask_t'(1) << 3);
+    set_ways_claimed[set] = way_mask_t'(1) << 3;
+    send_a(0, acquire(REQ_ACQUIRE_M, 0, make_line(1104, set)));
+    wait_outcome(out);
+    mshr_busy = '0;
+    expect_true(
+        out.kind == OUT_PARK_SET && out.claim_ways == '1 && out.claim_blocked, $sformatf(
+        "empty mask: %s, claim %b, blocked %0d", out.kind.name(), out.claim_ways, out.claim_blocked
+        ));
+    set_ways_locked.delete();
+    set_ways_claimed.delete();
+    mshr_busy = '0;
+    wait_quiet();
+    end_test("park_set_claim");
+  endtask
+
+  // A set/way operation that parks claims its way from every miss: on a held valid way
+  // (OUT_PARK, a waiter of the way's line) and on a held invalid way (OUT_PARK_WAY); on a free
+  // way (OUT_RELINE, OUT_DONE) it claims nothing
+  task automatic test_cmo_park_claim();
+    outcome_t out;
+    way_t way;
+    int set = 38;  // unused by the other tests
+    int empty_way;
+    line_t line = make_line(1110, set);
+    start_test();
+    install(0, line, dir_of(line, L2_CLEAN, 1'b0, '0), 5, way);
+    empty_way = (int'(way) + 1) % WAYS;
+    mshr_busy = '0;
+    set_ways_locked[set] = way_mask_t'(1) << way;
+    send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, int'(way)));
+    wait_outcome(out);
+    expect_true(
+        out.kind == OUT_PARK && out.line == line &&
+                    out.claim_ways == (way_mask_t'(1) << way) && !out.claim_blocked,
+        $sformatf("held valid way: %s, claim %b", out.kind.name(), out.claim_ways));
+    mshr_busy = '0;
+    set_ways_locked[set] = way_mask_t'(1) << empty_way;
+    send_cmo(cmo_way_op(REQ_CMO_CLEAN, set, empty_way));
+    wait_outcome(out);
+    expect_true(
+        out.kind == OUT_PARK_WAY && out.claim_ways == (way_mask_t'(1) << empty_way) &&
+                    !out.claim_blocked,
+        $sformatf("held invalid way: %s, claim %b", out.kind.name(), out.claim_ways));
+    mshr_busy = '0;
+    set_ways_locked.delete();
+    send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, int'(way)));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_RELINE && out.claim_ways == '0, $sformatf(
+                "free valid way: %s, claim %b", out.kind.name(), out.claim_ways));
+    mshr_busy = '0;
+    send_cmo(cmo_way_op(REQ_CMO_FLUSH, set, empty_way));
+    wait_outcome(out);
+    expect_true(out.kind == OUT_DONE && out.claim_ways == '0, $sformatf(
+                "free invalid way: %s, claim %b", out.kind.name(), out.claim_ways));
+    mshr_busy = '0;
+    wait_quiet();
+    end_test("cmo_park_claim");
+  endtask
+
   initial begin
     for (int i = 0; i < 8; i++) begin
       locks[i].valid   = 0;
@@ -2111,6 +2234,8 @@ module pyl2_pipe_tb;
     test_cmo_row();
     test_retry_way();
     test_scrub_forced_rate();
+    test_park_set_claim();
+    test_cmo_park_claim();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
