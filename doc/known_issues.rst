@@ -428,15 +428,19 @@ Implementation and test weaknesses
   lasted, design review M7). It is still woken by every holder of its set that
   frees and parks again while its way is held, so one wait can cost many pipe
   slots, where the interface's walk table counts one (design review M3; slots
-  are not seen at the ports). Waiters do not keep a way from victim choice:
-  once the line's holders are gone, a miss of another line of the set may
-  pick the way before the operation replays, and the operation then waits for
-  that eviction and fill and queues on the new line; no test bounds how often.
-  The park is
-  checked at S2 by the pipe bench (``cmo_held_way``) and at the top level by
+  are not seen at the ports). While parked it claims its way, so no miss
+  places a new line there and no request takes a new hold on it (architecture,
+  bank pipeline, Set waiters; ``cmo_setway_wait_bound``). The park is checked
+  at S2 by the pipe bench (``cmo_held_way``) and at the top level by
   ``cmo_setway_hot_line``, ``cmo_flush_granted_fill_pending``,
   ``review_cmo_walk_merged_fill`` and ``review_cmo_walk_gack_held``; whether
   the random maintenance tests reach it is not measured.
+- ``set-wait-replays``: every holder of a set that frees wakes every waiter
+  parked on the set, and each replays through S0 although only the first that
+  may take the freed way does (the others park again, keeping their place);
+  with N waiters one freed way costs N replays, on top of those of the
+  waiters parked for a claim when it ends. Waits stay bounded (Set waiters);
+  the slots are MSHR work, above A, and are not counted by any benchmark.
 - ``cmo-invalidate-traffic``: invalidate runs under random client and DMA
   traffic in all three scopes (``cmo_inval_addr_traffic``,
   ``cmo_inval_setway_traffic``, ``cmo_inval_all_traffic``), beside clean by
