@@ -1,5 +1,6 @@
 // Formal harness for single writer in the directory: the S2 decision of the pipe with every
-// input free. Each row it writes, and each grant it opens, is checked against the row it read.
+// input free. Each row it writes, and each grant it opens, is checked against the row it read;
+// each miss's way against the ways the cam found claimed.
 
 module pyl2_formal_dir
   import pyl2_pkg::*;
@@ -22,10 +23,13 @@ module pyl2_formal_dir
   assign ahead_stages[0] = ahead[0];
   assign ahead_stages[1] = ahead[1];
 
-  logic     row_wr;
-  tag_row_t row_new;
-  logic     dslot_open;
-  d_hdr_t   dslot_hdr;
+  logic        row_wr;
+  tag_row_t    row_new;
+  logic        dslot_open;
+  d_hdr_t      dslot_hdr;
+  logic        out_valid;
+  outcome_t    outcome;
+  ahead_lock_t lock;
 
   pyl2_pipe_decide u_decide (
       .bank_id_i(bank_id),
@@ -41,8 +45,8 @@ module pyl2_formal_dir
       .adopt_ok_i(merge_adopt_ok),
       .row_wr_o(row_wr),
       .row_o(row_new),
-      .out_valid_o(),
-      .outcome_o(),
+      .out_valid_o(out_valid),
+      .outcome_o(outcome),
       .gack_take_o(),
       .gack_entry_o(),
       .late_o(),
@@ -61,7 +65,8 @@ module pyl2_formal_dir
       .scrub_retry_o(),
       .scrub_issue_o(),
       .cmo_err_o(),
-      .lock_o(),
+      .cmo_row_ways_o(),
+      .lock_o(lock),
       .err_o(),
       .evt_o()
   );
@@ -104,6 +109,9 @@ module pyl2_formal_dir
     // E or M goes only to a requester no other client shares the line with
     if (exclusive_grant)
       grant_exclusive_to_sole_holder : assert ((line_sharers & ~requester_bit) == '0);
+    // a miss that takes a way (not a DMA read) takes none the cam found claimed ahead of it
+    if (out_valid && (outcome.kind == OUT_MISS) && lock.way_valid)
+      miss_way_not_claimed : assert (!cam.claimed_ways[outcome.way]);
   end
 
   // reachability: an exclusive grant, and a write of an owned line
@@ -116,6 +124,8 @@ module pyl2_formal_dir
     end
     cover_exclusive_grant : cover (exclusive_grant);
     cover_owned_write : cover (owned_write);
+    cover_miss_beside_claim :
+    cover (out_valid && (outcome.kind == OUT_MISS) && lock.way_valid && (cam.claimed_ways != '0));
   end
 
   logic unused_clk;

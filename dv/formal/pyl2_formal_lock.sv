@@ -40,6 +40,9 @@ module pyl2_formal_lock
     input logic         gack_take,
     input gack_entry_t  gack_entry_take,
 
+    // the partition masks that the pipe reads at S2 (a set waiter's claim)
+    input way_mask_t [CLIENTS-1:0] part_mask,
+
     // MSHR events from the probe engine, fill queue, writeback buffer and DMA
     input logic     [MSHRS-1:0] probe_done,
     input logic     [MSHRS-1:0] wake,
@@ -100,6 +103,11 @@ module pyl2_formal_lock
   logic        [MSHRS-1:0]            mshr_vprobing;
   b_opcode_e   [MSHRS-1:0]            mshr_probe_op;
   logic        [MSHRS-1:0][MSHRS-1:0] mshr_arrived;
+  way_mask_t   [MSHRS-1:0]            mshr_claim_ways;
+  logic        [MSHRS-1:0]            mshr_claim_ordered;
+  logic        [MSHRS-1:0]            mshr_claim_blocked;
+  logic                               claim_freed_valid;
+  line_t                              claim_freed_line;
   logic        [MSHRS-1:0]            replay_ready;
   logic        [MSHRS-1:0]            victim_ready;
   logic        [MSHRS-1:0]            replay_load;
@@ -140,6 +148,8 @@ module pyl2_formal_lock
       .alloc_id_o(alloc_id),
       .alloc_valid_i(alloc_valid),
       .alloc_req_i(alloc_req_s1),
+      .alloc_s1_valid_o(),  // read inside the file (alloc_s1_q) by the flight invariant
+      .alloc_s1_id_o(),
       .out_valid_i(out_valid),
       .outcome_i(outcome),
       .missed_o(replay_missed),
@@ -194,6 +204,11 @@ module pyl2_formal_lock
       .probe_op_o(mshr_probe_op),
       .older_o(),
       .arrived_o(mshr_arrived),
+      .claim_ways_o(mshr_claim_ways),
+      .claim_ordered_o(mshr_claim_ordered),
+      .claim_blocked_o(mshr_claim_blocked),
+      .claim_freed_valid_o(claim_freed_valid),
+      .claim_freed_line_o(claim_freed_line),
       .ev_done_valid_o(),
       .ev_done_line_o(),
       .ev_victim_valid_o(),
@@ -246,6 +261,8 @@ module pyl2_formal_lock
       .mshr_probe_op_i(mshr_probe_op),
       .arrived_i(mshr_arrived),
       .mshr_lead_i('0),
+      .mshr_claim_ways_i(mshr_claim_ways),
+      .mshr_claim_ordered_i(mshr_claim_ordered),
       .fill_live_i(fill_live),
       .fill_merge_ok_i(fill_merge_ok),
       .fill_keeps_way_i(fill_keeps_way),
@@ -341,6 +358,22 @@ module pyl2_formal_lock
   assign cam_is_replay = s1_q.replay;
   assign cam_mshr = s1_q.mshr;
 
+  // the park claims of pyl2_pipe_decide: a set waiter keeps its requester's partition (all ways
+  // for an empty mask), flagged blocked when a way was unlocked but claimed ahead; a parked
+  // set/way operation keeps its way
+  way_mask_t part_ways;
+  way_mask_t ahead_ways;  // ways kept by the ops in S3 and S4
+  logic s2_by_way;
+  always_comb begin
+    part_ways = part_mask[mshr_req[s2_q.mshr].client];
+    if (part_ways == '0) part_ways = '1;
+    ahead_ways = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (ahead_way_valid_q[k] && (ahead_set_q[k] == s2_set)) ahead_ways[ahead_way_q[k]] = 1'b1;
+    end
+    s2_by_way = is_cmo(s2_kind) && mshr_req[s2_q.mshr].cmo_by_way;
+  end
+
   assign out_valid = s2_q.valid && s2_q.has_mshr;
   always_comb begin
     outcome = '0;
@@ -355,6 +388,12 @@ module pyl2_formal_lock
     outcome.grant_cap = out_cap;
     outcome.wb_hit = out_wb_hit;
     outcome.wb_id = out_wb_id;
+    if (out_kind == OUT_PARK_SET) begin
+      outcome.claim_ways = part_ways;
+      outcome.claim_blocked = ((part_ways & ~cam_result.set_locked_ways & ~ahead_ways) != '0);
+    end
+    if ((out_kind == OUT_PARK_WAY) || ((out_kind == OUT_PARK) && s2_by_way))
+      outcome.claim_ways = way_mask_t'(1) << mshr_req[s2_q.mshr].way;
   end
 
   // the pipe covers the ops one and two ahead of S2 itself (pyl2_pipe_decide, ahead locks);
@@ -447,7 +486,8 @@ module pyl2_formal_lock
         if (s2_dma) begin
           assume (!out_victim_valid);
         end else begin
-          assume (!cam_result.set_locked_ways[out_way] && !ahead_way_taken);
+          assume (!cam_result.set_locked_ways[out_way] && !ahead_way_taken &&
+                  !cam_result.claimed_ways[out_way]);
           if (out_victim_valid)
             assume (tag_q[s2_set][out_way].valid && out_victim_line == tag_q[s2_set][out_way].line);
         end
@@ -752,8 +792,58 @@ module pyl2_formal_lock
     end
   end
 
+  // Way claims as this pipe gave them: each MSHR's claim from its last outcome, cleared at its
+  // allocation, and whether it is a set waiter's (kept only from the ops that arrived after it)
+  way_mask_t [MSHRS-1:0] claim_q;
+  logic [MSHRS-1:0] claim_ordered_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+      claim_ordered_q <= '0;
+    end else begin
+      for (int i = 0; i < MSHRS; i++) begin
+        if (alloc_valid && (alloc_id == mshr_id_t'(i))) begin
+          claim_q[i] <= '0;
+          claim_ordered_q[i] <= 1'b0;
+        end else if (out_valid && (outcome.mshr == mshr_id_t'(i))) begin
+          claim_q[i] <= outcome.claim_ways;
+          claim_ordered_q[i] <= (out_kind == OUT_PARK_SET);
+        end
+      end
+    end
+  end
+
+  // the ways the S2 op must leave: a parked set/way operation's of its set, and those of each
+  // set waiter of its set ahead of it. A new op and a replay not in line (neither holding nor
+  // waiting on its line) arrive now, behind every waiter; a replay in line is behind the
+  // waiters that took their place before its own (the file's arrival order)
+  way_mask_t s2_claimed_ahead;
+  way_mask_t s2_claimed_any;  // ahead or not (reachability only)
+  logic s2_in_line;
+  always_comb begin
+    s2_in_line = mshr_holds[s2_q.mshr] || mshr_waits[s2_q.mshr];
+    s2_claimed_ahead = '0;
+    s2_claimed_any = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if ((mshr_id_t'(i) != s2_q.mshr) && (set_of(mshr_line[i]) == s2_set)) begin
+        s2_claimed_any = s2_claimed_any | claim_q[i];
+        if (!claim_ordered_q[i] || !s2_q.replay || !s2_in_line || mshr_arrived[i][s2_q.mshr])
+          s2_claimed_ahead = s2_claimed_ahead | claim_q[i];
+      end
+    end
+  end
+
+  // the wakeup unit is not in this harness (wakeups are free inputs)
+  logic unused_claim_wakeup;
+  assign unused_claim_wakeup = ^{mshr_claim_blocked, claim_freed_valid, claim_freed_line};
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      // intended property 1 of the way claims: a miss takes no way claimed ahead of it
+      miss_takes_no_claimed_way :
+      assert (!(out_valid && (out_kind == OUT_MISS) && !s2_dma && s2_claimed_ahead[out_way]));
+      claims_match_file :
+      assert ((mshr_claim_ways == claim_q) && (mshr_claim_ordered == claim_ordered_q));
       ops_in_flight_match_file : assert (!flight_bad);
       one_mshr_per_request_line : assert (!two_holders);
       one_mshr_per_victim_line : assert (!victim_held_twice);
@@ -791,6 +881,12 @@ module pyl2_formal_lock
       cover_victim_beside_holder :
       cover (mshr_vheld[0] && mshr_holds[1] && set_of(mshr_vline[0]) == set_of(mshr_line[1]));
       cover_fill_written : cover (s2_q.valid && s2_q.fill);
+      // way claims: a miss beside a claim it must leave; a replay in line taking a way that a
+      // set waiter behind it claims
+      cover_miss_beside_claim :
+      cover (out_valid && (out_kind == OUT_MISS) && !s2_dma && (s2_claimed_ahead != '0));
+      cover_miss_before_waiter :
+      cover (out_valid && (out_kind == OUT_MISS) && !s2_dma && s2_claimed_any[out_way]);
     end
   end
 

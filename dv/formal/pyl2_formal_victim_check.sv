@@ -1,6 +1,7 @@
 // Formal checker bound into pyl2_pipe: at every S2 victim choice, is the outcome the same
 // without the ways of the same-set ops in S3 and S4 (ahead_ways), that is with the lock cam's
-// set_locked_ways alone? A failure is a trace for the planted fault victim_ignores_ahead.
+// set_locked_ways and claimed_ways alone? A failure is a trace for the planted fault
+// victim_ignores_ahead.
 
 module pyl2_formal_victim_check
   import pyl2_pkg::*;
@@ -18,6 +19,7 @@ module pyl2_formal_victim_check
     input way_mask_t            part_ways,
     input way_mask_t            ahead_ways,
     input way_mask_t            set_locked_ways,
+    input way_mask_t            claimed_ways,
     input way_mask_t            candidates,
     input way_mask_t            valid_ways,
     input logic      [PLRU_W-1:0] plru,
@@ -40,7 +42,7 @@ module pyl2_formal_victim_check
   way_mask_t cam_plru_onehot;
   way_t cam_victim_way;
   always_comb begin
-    cam_candidates = part_ways & ~set_locked_ways;
+    cam_candidates = part_ways & ~set_locked_ways & ~claimed_ways;
     cam_invalid = cam_candidates & ~valid_ways;
     cam_invalid_way = '0;
     for (int w = WAYS - 1; w >= 0; w--) if (cam_invalid[w]) cam_invalid_way = way_t'(w);
@@ -59,7 +61,8 @@ module pyl2_formal_victim_check
 
   logic ahead_adds_ways;  // the ahead term takes a way out of the candidates
   logic decision_differs;  // ... and changes the outcome or the victim way
-  assign ahead_adds_ways = choice && ((part_ways & ahead_ways & ~set_locked_ways) != '0);
+  assign ahead_adds_ways = choice &&
+      ((part_ways & ahead_ways & ~set_locked_ways & ~claimed_ways) != '0);
   assign decision_differs = ahead_adds_ways &&
       (((candidates == '0) != (cam_candidates == '0)) ||
        ((candidates != '0) && (victim_way != cam_victim_way)));
@@ -89,6 +92,7 @@ bind pyl2_pipe pyl2_formal_victim_check u_formal_victim_check (
     .part_ways(u_decide.part_ways),
     .ahead_ways(u_decide.ahead_ways),
     .set_locked_ways(mshr.cam_result.set_locked_ways),
+    .claimed_ways(mshr.cam_result.claimed_ways),
     .candidates(u_decide.candidates),
     .valid_ways(u_decide.valid_ways),
     .plru(row_s2.plru),
