@@ -1,6 +1,6 @@
 // Formal harness for single writer in the directory: the S2 decision of the pipe with every
 // input free. Each row it writes, and each grant it opens, is checked against the row it read;
-// each miss's way against the ways the cam found claimed.
+// each miss's way, and each way a hit comes to hold, against the ways the cam found claimed.
 
 module pyl2_formal_dir
   import pyl2_pkg::*;
@@ -29,6 +29,8 @@ module pyl2_formal_dir
   d_hdr_t      dslot_hdr;
   logic        out_valid;
   outcome_t    outcome;
+  logic        gack_take;
+  gack_entry_t gack_entry;
   ahead_lock_t lock;
 
   pyl2_pipe_decide u_decide (
@@ -47,8 +49,8 @@ module pyl2_formal_dir
       .row_o(row_new),
       .out_valid_o(out_valid),
       .outcome_o(outcome),
-      .gack_take_o(),
-      .gack_entry_o(),
+      .gack_take_o(gack_take),
+      .gack_entry_o(gack_entry),
       .late_o(),
       .dslot_open_o(dslot_open),
       .dslot_hdr_o(dslot_hdr),
@@ -95,6 +97,14 @@ module pyl2_formal_dir
     requester_bit = client_mask_t'(1) << op.req.client;
   end
 
+  // an acquire or atomic that comes to hold a way of its hit: probe (an atomic's recall), retry,
+  // or a grant from the pipe (the grant-ack entry holds it)
+  logic hit_holds;
+  way_t hit_held_way;
+  assign hit_holds = op.valid && ((op.kind == OPK_ACQUIRE) || (op.kind == OPK_ATOMIC)) &&
+      ((out_valid && ((outcome.kind == OUT_PROBE) || (outcome.kind == OUT_RETRY))) || gack_take);
+  assign hit_held_way = gack_take ? gack_entry.way : outcome.way;
+
   logic exclusive_grant;
   assign exclusive_grant = dslot_open && ((dslot_hdr.opcode == D_GRANT) ||
       (dslot_hdr.opcode == D_GRANT_DATA)) && ((dslot_hdr.param == MESI_E) ||
@@ -112,6 +122,8 @@ module pyl2_formal_dir
     // a miss that takes a way (not a DMA read) takes none the cam found claimed ahead of it
     if (out_valid && (outcome.kind == OUT_MISS) && lock.way_valid)
       miss_way_not_claimed : assert (!cam.claimed_ways[outcome.way]);
+    // an acquire or atomic hit holds its way after S2 only where the cam found no claim
+    if (hit_holds) hit_way_not_claimed : assert (!cam.claimed_ways[hit_held_way]);
   end
 
   // reachability: an exclusive grant, and a write of an owned line
@@ -126,6 +138,8 @@ module pyl2_formal_dir
     cover_owned_write : cover (owned_write);
     cover_miss_beside_claim :
     cover (out_valid && (outcome.kind == OUT_MISS) && lock.way_valid && (cam.claimed_ways != '0));
+    cover_hit_parks_on_claim :
+    cover (out_valid && (outcome.kind == OUT_PARK_SET) && (outcome.claim_ways == '0));
   end
 
   logic unused_clk;

@@ -152,6 +152,7 @@ module pyl2_formal_lock
       .alloc_s1_id_o(),
       .out_valid_i(out_valid),
       .outcome_i(outcome),
+      .out_locked_ways_i(cam_result.set_locked_ways),
       .missed_o(replay_missed),
       .gack_take_i(gack_take),
       .probe_start_valid_o(),
@@ -303,9 +304,13 @@ module pyl2_formal_lock
   set_t [1:0] ahead_set_q;
   way_t [1:0] ahead_way_q;
   set_t s2_set;
+  logic s2_hit;  // the abstract tag array holds the S2 op's line (below)
+  way_t s2_hit_way;
   logic out_keeps_way;
   logic s2_dma;
   req_kind_e s2_kind;
+  logic s2_hit_holds;  // an acquire or atomic hit that holds its way after S2
+  logic s2_keeps_way;  // a replay that holds its line or keeps its way already
 
   logic holding_kind;
   assign holding_kind = (out_kind == OUT_MISS) || (out_kind == OUT_PROBE) ||
@@ -358,8 +363,9 @@ module pyl2_formal_lock
   assign cam_is_replay = s1_q.replay;
   assign cam_mshr = s1_q.mshr;
 
-  // the park claims of pyl2_pipe_decide: a set waiter keeps its requester's partition (all ways
-  // for an empty mask), flagged blocked when a way was unlocked but claimed ahead; a parked
+  // the park claims of pyl2_pipe_decide: a set waiter (a miss) keeps its requester's partition
+  // (all ways for an empty mask), flagged blocked when a way was unlocked but claimed ahead; a
+  // hit parked on the set because its way is claimed keeps nothing and is blocked; a parked
   // set/way operation keeps its way
   way_mask_t part_ways;
   way_mask_t ahead_ways;  // ways kept by the ops in S3 and S4
@@ -388,7 +394,9 @@ module pyl2_formal_lock
     outcome.grant_cap = out_cap;
     outcome.wb_hit = out_wb_hit;
     outcome.wb_id = out_wb_id;
-    if (out_kind == OUT_PARK_SET) begin
+    if ((out_kind == OUT_PARK_SET) && s2_hit) begin
+      outcome.claim_blocked = 1'b1;
+    end else if (out_kind == OUT_PARK_SET) begin
       outcome.claim_ways = part_ways;
       outcome.claim_blocked = ((part_ways & ~cam_result.set_locked_ways & ~ahead_ways) != '0);
     end
@@ -427,8 +435,6 @@ module pyl2_formal_lock
   } tag_slot_t;
 
   tag_slot_t [SETS-1:0][WAYS-1:0] tag_q;
-  logic s2_hit;
-  way_t s2_hit_way;
   logic ahead_way_taken;
   logic [MSHRS-1:0] v_pass;  // VICTIM pass issued, done not yet in
 
@@ -447,6 +453,12 @@ module pyl2_formal_lock
   assign s2_set = set_of(s2_q.line);
   assign s2_kind = mshr_req[s2_q.mshr].kind;
   assign s2_dma = is_dma_kind(s2_kind);
+  // probe (an atomic's recall too), retry or grant-ack take; an atomic without sharers holds
+  // nothing (OUT_DONE)
+  assign s2_hit_holds = out_valid && s2_hit && ((s2_kind == REQ_ACQUIRE_S) ||
+      (s2_kind == REQ_ACQUIRE_M) || (s2_kind == REQ_ATOMIC)) &&
+      ((out_kind == OUT_PROBE) || (out_kind == OUT_RETRY) || gack_take);
+  assign s2_keeps_way = s2_q.replay && (mshr_holds[s2_q.mshr] || mshr_waylock[s2_q.mshr]);
   // the outcomes after which the pipe's S3 and S4 cover the op's way (lock way_valid)
   assign out_keeps_way = gack_take || (out_valid && ((out_kind == OUT_PROBE) ||
       (out_kind == OUT_RETRY) || (out_kind == OUT_CMO_WB) || ((out_kind == OUT_MISS) && !s2_dma)));
@@ -494,6 +506,8 @@ module pyl2_formal_lock
       end
       if (out_drop)
         assume ((out_kind == OUT_DONE) && s2_hit && !cam_result.line_locked && !ahead_locked);
+      // a claimed way takes no new holder: such a hit parks on the set (OUT_PARK_SET) instead
+      if (s2_hit_holds) assume (!cam_result.claimed_ways[s2_hit_way]);
     end
     if (rst_ni && !out_valid) assume (!out_drop);
   end
@@ -839,9 +853,14 @@ module pyl2_formal_lock
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      // intended property 1 of the way claims: a miss takes no way claimed ahead of it
+      // intended property 1 of the way claims: a miss takes no way claimed ahead of it; a
+      // replay that keeps its way already takes no new one, so the cam gives it no claim
       miss_takes_no_claimed_way :
-      assert (!(out_valid && (out_kind == OUT_MISS) && !s2_dma && s2_claimed_ahead[out_way]));
+      assert (!(out_valid && (out_kind == OUT_MISS) && !s2_dma && !s2_keeps_way &&
+                s2_claimed_ahead[out_way]));
+      // nor does a hit that becomes a new holder
+      hit_holds_no_claimed_way :
+      assert (!(s2_hit_holds && !s2_keeps_way && s2_claimed_ahead[s2_hit_way]));
       claims_match_file :
       assert ((mshr_claim_ways == claim_q) && (mshr_claim_ordered == claim_ordered_q));
       ops_in_flight_match_file : assert (!flight_bad);
@@ -884,9 +903,15 @@ module pyl2_formal_lock
       // way claims: a miss beside a claim it must leave; a replay in line taking a way that a
       // set waiter behind it claims
       cover_miss_beside_claim :
-      cover (out_valid && (out_kind == OUT_MISS) && !s2_dma && (s2_claimed_ahead != '0));
+      cover (out_valid && (out_kind == OUT_MISS) && !s2_dma && !s2_keeps_way &&
+             (s2_claimed_ahead != '0));
       cover_miss_before_waiter :
-      cover (out_valid && (out_kind == OUT_MISS) && !s2_dma && s2_claimed_any[out_way]);
+      cover (out_valid && (out_kind == OUT_MISS) && !s2_dma && !s2_keeps_way &&
+             s2_claimed_any[out_way]);
+      // a hit parked on its claimed way; a hit holding a way claimed by a set waiter behind it
+      cover_hit_parks_on_claim :
+      cover (out_valid && s2_hit && (out_kind == OUT_PARK_SET) && s2_claimed_ahead[s2_hit_way]);
+      cover_hit_before_waiter : cover (s2_hit_holds && !s2_keeps_way && s2_claimed_any[s2_hit_way]);
     end
   end
 

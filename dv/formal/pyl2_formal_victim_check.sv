@@ -25,10 +25,11 @@ module pyl2_formal_victim_check
     input logic      [PLRU_W-1:0] plru,
     input way_t                 victim_way
 );
-  // An acquire or atomic reaches the choice when it misses unlocked (OUT_MISS or OUT_PARK_SET);
+  // An acquire or atomic reaches the choice when it misses unlocked (OUT_MISS or OUT_PARK_SET;
+  // a hit parked on its claimed way ends OUT_PARK_SET too, with no claim, before any choice);
   // a prefetch when nothing else drops it
   logic choice;
-  assign choice = op_valid && ((((op_kind == OPK_ACQUIRE) || (op_kind == OPK_ATOMIC)) &&
+  assign choice = op_valid && ((((op_kind == OPK_ACQUIRE) || (op_kind == OPK_ATOMIC)) && !hit &&
                                 ((outcome_kind == OUT_MISS) || (outcome_kind == OUT_PARK_SET))) ||
                                ((op_kind == OPK_PREFETCH) && !any_parity_err && !hit && !locked &&
                                 !wb_match));
