@@ -1,5 +1,6 @@
 // Formal harness for single writer in the directory: the S2 decision of the pipe with every
-// input free. Each row it writes, and each grant it opens, is checked against the row it read.
+// input free. Each row it writes, and each grant it opens, is checked against the row it read;
+// each miss's way, and each way a hit comes to hold, against the ways the cam found claimed.
 
 module pyl2_formal_dir
   import pyl2_pkg::*;
@@ -22,10 +23,15 @@ module pyl2_formal_dir
   assign ahead_stages[0] = ahead[0];
   assign ahead_stages[1] = ahead[1];
 
-  logic     row_wr;
-  tag_row_t row_new;
-  logic     dslot_open;
-  d_hdr_t   dslot_hdr;
+  logic        row_wr;
+  tag_row_t    row_new;
+  logic        dslot_open;
+  d_hdr_t      dslot_hdr;
+  logic        out_valid;
+  outcome_t    outcome;
+  logic        gack_take;
+  gack_entry_t gack_entry;
+  ahead_lock_t lock;
 
   pyl2_pipe_decide u_decide (
       .bank_id_i(bank_id),
@@ -41,10 +47,10 @@ module pyl2_formal_dir
       .adopt_ok_i(merge_adopt_ok),
       .row_wr_o(row_wr),
       .row_o(row_new),
-      .out_valid_o(),
-      .outcome_o(),
-      .gack_take_o(),
-      .gack_entry_o(),
+      .out_valid_o(out_valid),
+      .outcome_o(outcome),
+      .gack_take_o(gack_take),
+      .gack_entry_o(gack_entry),
       .late_o(),
       .dslot_open_o(dslot_open),
       .dslot_hdr_o(dslot_hdr),
@@ -61,7 +67,8 @@ module pyl2_formal_dir
       .scrub_retry_o(),
       .scrub_issue_o(),
       .cmo_err_o(),
-      .lock_o(),
+      .cmo_row_ways_o(),
+      .lock_o(lock),
       .err_o(),
       .evt_o()
   );
@@ -90,6 +97,14 @@ module pyl2_formal_dir
     requester_bit = client_mask_t'(1) << op.req.client;
   end
 
+  // an acquire or atomic that comes to hold a way of its hit: probe (an atomic's recall), retry,
+  // or a grant from the pipe (the grant-ack entry holds it)
+  logic hit_holds;
+  way_t hit_held_way;
+  assign hit_holds = op.valid && ((op.kind == OPK_ACQUIRE) || (op.kind == OPK_ATOMIC)) &&
+      ((out_valid && ((outcome.kind == OUT_PROBE) || (outcome.kind == OUT_RETRY))) || gack_take);
+  assign hit_held_way = gack_take ? gack_entry.way : outcome.way;
+
   logic exclusive_grant;
   assign exclusive_grant = dslot_open && ((dslot_hdr.opcode == D_GRANT) ||
       (dslot_hdr.opcode == D_GRANT_DATA)) && ((dslot_hdr.param == MESI_E) ||
@@ -104,6 +119,11 @@ module pyl2_formal_dir
     // E or M goes only to a requester no other client shares the line with
     if (exclusive_grant)
       grant_exclusive_to_sole_holder : assert ((line_sharers & ~requester_bit) == '0);
+    // a miss that takes a way (not a DMA read) takes none the cam found claimed ahead of it
+    if (out_valid && (outcome.kind == OUT_MISS) && lock.way_valid)
+      miss_way_not_claimed : assert (!cam.claimed_ways[outcome.way]);
+    // an acquire or atomic hit holds its way after S2 only where the cam found no claim
+    if (hit_holds) hit_way_not_claimed : assert (!cam.claimed_ways[hit_held_way]);
   end
 
   // reachability: an exclusive grant, and a write of an owned line
@@ -116,6 +136,10 @@ module pyl2_formal_dir
     end
     cover_exclusive_grant : cover (exclusive_grant);
     cover_owned_write : cover (owned_write);
+    cover_miss_beside_claim :
+    cover (out_valid && (outcome.kind == OUT_MISS) && lock.way_valid && (cam.claimed_ways != '0));
+    cover_hit_parks_on_claim :
+    cover (out_valid && (outcome.kind == OUT_PARK_SET) && (outcome.claim_ways == '0));
   end
 
   logic unused_clk;
