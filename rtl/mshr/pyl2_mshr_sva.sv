@@ -17,6 +17,8 @@ module pyl2_mshr_sva
     input logic      [MSHRS-1:0] mshr_vheld,
     input logic      [MSHRS-1:0] mshr_waits,
     input logic      [MSHRS-1:0] mshr_dma_read,  // a miss of these chooses no way
+    input logic      [MSHRS-1:0] mshr_waylock,
+    input req_t      [MSHRS-1:0] mshr_req,
     input logic                  can_alloc,
     input mshr_id_t              alloc_id,
     input logic                  alloc_valid,
@@ -43,6 +45,7 @@ module pyl2_mshr_sva
     input gack_entry_t [GACK_ENTRIES-1:0] gack_entry,
     input logic                           gack_avail,
     input logic                           gack_take,
+    input way_t                           gack_take_way,
     input logic                           e_valid,
     input client_t                        e_client,
     input gack_id_t                       e_entry,
@@ -281,23 +284,40 @@ module pyl2_mshr_sva
   logic miss_in_claim;
   logic claim_in_set;  // some other MSHR of the miss's set claims a way
   logic [MSHRS-1:0] in_miss_set;
+  way_mask_t claimed_against;  // ways claimed against the outcome's op
   assign miss_chooses_way = out_valid && (out_kind == OUT_MISS) && !mshr_dma_read[out_mshr];
   assign miss_keeps_place = in_line[out_mshr] && (in_line_of[out_mshr] == out_line);
 
   always_comb begin
-    miss_in_claim = 1'b0;
-    claim_in_set  = 1'b0;
+    claim_in_set = 1'b0;
+    claimed_against = '0;
     for (int i = 0; i < MSHRS; i++) begin
       in_miss_set[i] = (mshr_id_t'(i) != out_mshr) && (set_of(mshr_line[i]) == set_of(out_line));
       if (in_miss_set[i] && (claim_q[i] != '0)) claim_in_set = 1'b1;
-      if (in_miss_set[i] && claim_q[i][out_way] && (!claim_ordered_q[i] || !miss_keeps_place ||
-                                                    !in_line[i] || (arrival[i] < arrival[out_mshr])))
-        miss_in_claim = 1'b1;
+      if (in_miss_set[i] && (!claim_ordered_q[i] || !miss_keeps_place || !in_line[i] ||
+                             (arrival[i] < arrival[out_mshr])))
+        claimed_against = claimed_against | claim_q[i];
     end
+    miss_in_claim = claimed_against[out_way];
   end
 
   miss_takes_no_claimed_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) miss_chooses_way |-> !miss_in_claim);
+
+  // An acquire or atomic hit that takes a new hold on its way (probes, a retry, a grant-ack
+  // entry) does so on no way claimed against it; a replay that holds its way already is free to
+  logic op_is_a_side;
+  logic hit_takes_hold;
+  way_t hold_way;
+  assign op_is_a_side = (mshr_req[out_mshr].kind == REQ_ACQUIRE_S) ||
+      (mshr_req[out_mshr].kind == REQ_ACQUIRE_M) || (mshr_req[out_mshr].kind == REQ_ATOMIC);
+  assign hit_takes_hold = out_valid && op_is_a_side && !mshr_holds[out_mshr] &&
+      !mshr_waylock[out_mshr] && (gack_take || (out_kind == OUT_PROBE) || (out_kind == OUT_RETRY));
+  assign hold_way = gack_take ? gack_take_way : out_way;
+
+  hit_holds_no_claimed_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hit_takes_hold |-> !claimed_against[hold_way]);
 
   miss_beside_a_claim :
   cover property (@(posedge clk_i) disable iff (!rst_ni) miss_chooses_way && claim_in_set);
@@ -516,6 +536,8 @@ bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .mshr_vheld(mshr_vheld),
     .mshr_waits(mshr_waits),
     .mshr_dma_read(mshr_dma_read),
+    .mshr_waylock(mshr_waylock),
+    .mshr_req(mshr_req),
     .can_alloc(pipe.can_alloc),
     .alloc_id(pipe.alloc_id),
     .alloc_valid(pipe.alloc_valid),
@@ -536,6 +558,7 @@ bind pyl2_mshr pyl2_mshr_sva u_mshr_sva (
     .gack_entry(gack_entry),
     .gack_avail(pipe.gack_avail),
     .gack_take(pipe.gack_take),
+    .gack_take_way(pipe.gack_entry.way),
     .e_valid(e_in.valid),
     .e_client(e_in.client),
     .e_entry(e_in.entry),
