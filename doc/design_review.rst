@@ -1149,3 +1149,133 @@ Errors, Scrub), each with a test that fails on that RTL.
        ``scrub_forced_rate`` (n = 1, 2, 4 and SCRUB_MIN, hits' waits
        bounded); checkers ``scrub_forced_slot_in_interval``,
        ``scrub_due_holds_back_a``
+
+Set waiters and the forced-scrub checker, as built
+--------------------------------------------------
+
+Two faults found by random runs of the RTL of 7195d6a against the interface
+specification (client ports, H3 and H4; maintenance commands; Registers,
+SCRUB_INTERVAL), each with a test that fails on that RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W2
+     - Solo build, one client with 16 requests in flight over a small pool
+       of lines, many in set 0x26 of bank 6: ten MSHRs park on the set. A
+       holder frees; every set waiter replays, in MSHR index order through
+       the work round-robin, new requests in between; the first to reach
+       S2 takes the way, the rest park again with no memory of their wait.
+       An AcquireM in MSHR 14 is woken 542 times in 20,000 cycles and never
+       answered (``a_answered_in_time``).
+     - critical
+     - Set waiters claim their partition's ways, kept from the victim choice
+       of every op that arrived after them (arrival matrix), so a freed way
+       goes to the first waiter that may take it; a claimed way takes no new
+       holder (a hit that would hold it parks on the set); a claim that ends
+       wakes the waiters parked for it when a way it drops is free.
+     - top: ``set_wait_bound``, ``set_wait_bound_mask`` (solo, min,
+       default); mshr: ``set_waiters_in_order``, ``set_claim_partition``,
+       ``claim_freed_wakes``; pipe: ``park_set_claim``; checkers
+       ``miss_takes_no_claimed_way``, ``hit_holds_no_claimed_way`` and the
+       claim-state assertions; formal: the same two properties in the lock
+       and directory harnesses (Formal checks)
+   * - W3
+     - Same build: a flush by set/way of set 8 in bank 5 parks from cycle
+       5,038, alternately as a waiter of its way's line and on the set,
+       because its way is held at each replay, by that line's holders or by
+       a new line that a miss placed there; ``op_ends_in_bound`` fires at
+       25,312.
+     - major
+     - A set/way operation's first-pass park claims its way from every op:
+       no miss places a line there and no request takes a new hold on it
+       until the operation's next outcome.
+     - top: ``cmo_setway_wait_bound`` (solo, min, default); mshr:
+       ``setway_claim_victim``; pipe: ``cmo_park_claim``
+   * - S2
+     - Three-client build, SCRUB_EN with SCRUB_INTERVAL 32 under traffic;
+       bank 1 takes a scrub slot at 5,417; the write of 0 takes effect at
+       5,427 and ``scrub_forced_slot_in_interval`` stops the run (gap 9,
+       bound 4): the checker used the new interval in the cycle it changed,
+       while its armed state still counted the old one.
+     - minor
+     - The checker leaves out the cycle the register changes; armed and gap
+       restart from the next scrub op.
+     - top: ``scrub_interval_change`` (min, default, odd, solo)
+
+Review of the way claims
+------------------------
+
+One reviewer, from the requirements, the architecture and interface
+specifications and a description of the claims, without the RTL, worked
+cases through the first version (set waiters' and set/way claims against
+victim choice only). Rows C1 to C5 are its findings as checked against the
+design; the table above gives the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - A set/way operation relined to its way's line and parked there by
+       address still claims the way; an older AcquireS of that line replays
+       after the line's eviction, misses, and waits on the claim, while the
+       operation waits behind the AcquireS on the line: deadlock.
+     - none as built
+     - OUT_RELINE clears the request's by-way flag, so only a first-pass
+       park claims; a first-pass park waits on its way's holders alone and
+       is woken on the set. Stated in the architecture (Set waiters) and
+       in the interface's wait-cycle argument.
+     - checker ``claim_only_after_a_park``; top ``cmo_setway_wait_bound``
+   * - C2
+     - Client 0 may use way 0 only; line L in way 0 is kept held by two
+       other clients taking turns. Each grant-ack free wakes L's next waiter
+       and the set waiter; the line waiter's clean hit holds way 0 again
+       first, every round: the set waiter waits without bound.
+     - major
+     - A hit that would take a new hold on a claimed way parks on the set
+       (claim 0, blocked) until the claim ends, so the way drains to the
+       waiter; a replay that already holds its way is not held back.
+     - top ``set_wait_bound_mask``; checker ``hit_holds_no_claimed_way``;
+       formal ``hit_holds_no_claimed_way``, ``hit_way_not_claimed``
+   * - C3
+     - A reset while an MSHR is parked leaves its claim on a free MSHR; the
+       next miss to the set parks on it for ever.
+     - none as built
+     - The claim registers are reset and written at every outcome, and an
+       MSHR frees only after an outcome that is no park, so a free MSHR
+       claims nothing.
+     - checker ``claim_only_after_a_park``; top ``reset_traffic``
+   * - C4
+     - The first waiter takes the freed way; its claim ends and wakes every
+       waiter parked for a claim, which all park again: up to 2N - 1
+       replays per freed way.
+     - minor
+     - A claim that ends wakes only if a way it drops is free then (not
+       held in the op's cam answer, not the way its miss takes).
+     - mshr ``claim_freed_wakes``; known issue ``set-wait-replays``
+   * - C5
+     - ``claim_blocked`` read as "some way unlocked" leaves a free way
+       unused when the only unlocked way was an op ahead's victim.
+     - none as built
+     - Blocked means some partition way is neither locked nor an op
+       ahead's, and every such way is claimed: the reviewer's own fix.
+     - pipe ``park_set_claim``
+
+Checked without a finding: a set waiter is in line (holds its request line,
+arrival at its first park), the arrival matrix orders MSHRs of different
+lines, hit ways of the ops ahead count as held; claim order within the pipe,
+lost wakeups, partition masks changed while waiters are parked, shared and
+empty masks, prefetches, atomics, DMA, joins, adopts and grant-ack retries.
+Not done: the claim logic's timing was not reviewed (see the layout results).
