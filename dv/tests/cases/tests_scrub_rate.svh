@@ -113,8 +113,7 @@ task sr_place_errors(input int bank, input int set);
     for (int b = 0; b < NBEATS; b++) begin
       arm_inject(bank, 1'b0);
       amo(0, line, b * BEAT_BYTES, 8, AMO_ADD, 64'h0, r);
-      tick(20);
-      expect_inject_used();
+      sc_wait_inject_used();
     end
   end
 endtask
@@ -316,6 +315,14 @@ function longint sc_higher_now();
   return n;
 endfunction
 
+// ARM reads 0 once a data-array write has taken the flips
+task sc_wait_inject_used();
+  logic [31:0] v = 32'h1;
+  longint start = cycle;
+  while (v[0] && cycle - start < 40) csr_read_ok(REG_ERR_INJECT, v);
+  if (v[0]) tb_error($sformatf("ERR_INJECT reads %h 40 cycles after the Atomic: no data-array write took the flips", v));
+endtask
+
 // A double-bit error in every beat of every way of a set: client 0's line fills the one way
 // its partition mask allows, then an Atomic ADD 0 to each beat writes it with the armed flips
 task sc_place_errors(input int bank, input int set);
@@ -330,8 +337,7 @@ task sc_place_errors(input int bank, input int set);
     for (int b = 0; b < NBEATS; b++) begin
       arm_inject(bank, 1'b1);
       amo(0, line, b * BEAT_BYTES, 8, AMO_ADD, 64'h0, r);
-      tick(20);
-      expect_inject_used();
+      sc_wait_inject_used();
     end
     g = gold_get(line);
     g.poison = '1;  // every beat reads uncorrectable from here on
@@ -582,10 +588,10 @@ task t_scrub_interval_change();
     logic en = sc_en;
     int n = sc_n;
     int p = $urandom_range(99);
-    // a forced value held for a few gaps as often as not, n <= 4 longer for its short gaps
+    // a forced value held for one to three bounds, n <= 4 longer for its short gaps
     if (!sc_forced()) sc_run(bank, $urandom_range(1500, 50));
     else if (sc_n <= 4) sc_run(bank, $urandom_range(6 * sc_bound(sc_n) + SC_SETTLE, sc_bound(sc_n)));
-    else sc_run(bank, $urandom_range(3 * sc_bound(sc_n), sc_bound(sc_n) / 2));
+    else sc_run(bank, $urandom_range(3 * sc_bound(sc_n), sc_bound(sc_n)));
     // every change of the brief once, then at random
     if (w < 8) begin
       case (w)
