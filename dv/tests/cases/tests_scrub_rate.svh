@@ -320,7 +320,7 @@ task sc_wait_inject_used();
   logic [31:0] v = 32'h1;
   longint start = cycle;
   while (v[0] && cycle - start < 40) csr_read_ok(REG_ERR_INJECT, v);
-  if (v[0]) tb_error($sformatf("ERR_INJECT reads %h 40 cycles after the Atomic: no data-array write took the flips", v));
+  if (v[0]) tb_error($sformatf("ERR_INJECT reads %h 40 cycles after the Atomic: no array write took the flips", v));
 endtask
 
 // A double-bit error in every beat of every way of a set: client 0's line fills the one way
@@ -413,16 +413,16 @@ endtask
 // No log overdue: since the last one under a settled value, or since the write
 function void sc_watch();
   longint higher = sc_higher_now() - sc_higher_mark;
-  longint limit;
-  if (!sc_forced() || sc_flagged) return;
-  limit = sc_settled ? sc_last_log + sc_bound(sc_n) : sc_changed_at + sc_bound(sc_n) + SC_SETTLE;
-  if (cycle > limit + higher * SC_HIGHER_CYCLES) begin
-    tb_error($sformatf("SCRUB_INTERVAL %0d: no DATA_UE log for %0d cycles (since %s at %0d), bound %0d + %0d x %0d",
-                       sc_n, cycle - (sc_settled ? sc_last_log : sc_changed_at),
-                       sc_settled ? "the last log" : "the write", sc_settled ? sc_last_log : sc_changed_at,
-                       sc_settled ? sc_bound(sc_n) : sc_bound(sc_n) + SC_SETTLE, higher, SC_HIGHER_CYCLES));
-    sc_flagged = 1'b1;
-  end
+  longint since = sc_settled ? sc_last_log : sc_changed_at;
+  int bound = sc_settled ? sc_bound(sc_n) : sc_bound(sc_n) + SC_SETTLE;
+  if (!sc_forced() || sc_flagged || cycle <= since + bound + higher * SC_HIGHER_CYCLES) return;
+  if (sc_settled)
+    tb_error($sformatf("SCRUB_INTERVAL %0d: no DATA_UE log for %0d cycles since the last at %0d, bound %0d + %0d x %0d",
+                       sc_n, cycle - since, since, bound, higher, SC_HIGHER_CYCLES));
+  else
+    tb_error($sformatf("SCRUB_INTERVAL %0d: no DATA_UE log %0d cycles after the write at %0d, bound %0d + %0d x %0d",
+                       sc_n, cycle - since, since, bound, higher, SC_HIGHER_CYCLES));
+  sc_flagged = 1'b1;
 endfunction
 
 task sc_step(input int bank);
