@@ -890,6 +890,30 @@ Status from runs of each test on its builds (``python3 dv/run_tests.py
        worst wait 161); failed on the RTL before on default (1,386 to 1,581
        cycles), and with the first forced-slot reservation (no grant at
        n = 1, a load open 2,544 cycles)
+   * - SCRUB_INTERVAL and SCRUB_EN written under traffic: random client 0
+       and DMA traffic (half its lines in the last bank) beside the AcquireS
+       hits of ``scrub_interval_load`` on that bank (none on solo); SCRUB_EN
+       with SCRUB_INTERVAL 32, then at random times 0, back to 32, 4, 1..3
+       (clamped), 5..31, SCRUB_EN cleared and set (each once, then at random;
+       12 writes on default, 16 on the others); a double-bit error in every
+       beat of every way of sets 16 (min, solo), 64 (default) or 128 (odd)
+       walk slots apart, logged DATA_UE on each visit; with SCRUB_EN and
+       n > 0, from the first log after a write, two logs at most slots x
+       (max(n, SCRUB_MIN) + 1) + 16 cycles apart, plus 2 x BEATS + 4 per C
+       message and memory burst of the bank in the gap (C and MSHR work go
+       above a forced slot, with no figure in the specification); no log
+       64 cycles after SCRUB_EN is cleared; SCRUB_INTERVAL reads back;
+       loads, DMA reads and the final reread golden; no checker fires
+     - ``scrub_interval_change``
+     - pass on min, default, odd and solo, seeds 5994 (testlist) and 1 to
+       4: worst gap / bound before the allowance 1.02 / 1.11 (n = 32 /
+       n <= 4, min), 1.06 / 1.21 (odd), 1.03 / 1.08 (default), 0.09 / 0.56
+       (solo); 15,000 to 108,000 cycles, at most 22 s CPU (solo). With the
+       checker of 4ac5008 (``scrub_forced_slot_in_interval`` judged the
+       changing cycle by the new interval) it stops on all five seeds of
+       min, odd and default and on seed 4 of solo, 4 cycles after a write
+       of 0, 1 or 4. Also fails on testbench emulations (min) of a lowered
+       interval not taken and of a SCRUB_EN clear not taken
    * - The forced rate at the pipe: hits from every candidate slot (two on
        one tag sub-bank, a third on another) at n = 1, 2, 4 and SCRUB_MIN;
        widest gap between scrub ops at most max(n, SCRUB_MIN) + 1, every hit
