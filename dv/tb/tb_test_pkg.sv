@@ -31,6 +31,7 @@ package tb_test_pkg;
 `include "tests_c_stream.svh"
 `include "tests_amo_park.svh"
 `include "tests_scrub_rate.svh"
+`include "tests_set_wait.svh"
   endclass
 
 endpackage
