@@ -19,6 +19,7 @@ localparam int SW_DMA_OPEN = 2;  // DMA bursts in flight at most, each within on
 localparam int SW_POOL_PER_WAY = 6;  // traffic lines per way the clients may use: most accesses miss
 localparam int SW_FRESH_TAG = 400;  // tags of the burst lines, each used once (always a miss)
 localparam int SW_CHECK_EVERY = 8;  // cycles between scans of the requests in flight
+localparam int SW_LATE_READ = 30;  // A to memory read of a miss that waited (a few cycles when it does not)
 
 typedef struct packed {
   int id;
@@ -47,7 +48,7 @@ logic sw_stop_on_over;
 localparam int SW_GUARD = 12000;  // a request waiting this long stops the traffic before the hang checks
 // results
 int sw_served, sw_burst_served, sw_burst_waited, sw_over, sw_dma_done;
-longint sw_worst, sw_worst_burst, sw_worst_dma, sw_idle_miss;
+longint sw_worst, sw_worst_burst, sw_worst_dma;
 string sw_worst_what;
 
 function void sw_reset(input int bank, input int set);
@@ -116,18 +117,22 @@ function longint sw_accepted(input sw_op_t o);
   return -1;
 endfunction
 
-// Distinct lines of the set with an acquire accepted by t and not yet answered, or answered
-// within the last SW_E_HOLD cycles (its GrantAck not yet sent)
-function int sw_lines_in_use(input longint t);
+// Misses of the set holding a way at cycle t that chose it after cycle `since`: an acquire
+// (among each line's latest 16) that read memory in (since + 3, t] (its victim chosen a cycle
+// or two before) and is not answered, or was answered within the last SW_E_HOLD cycles (its
+// GrantAck not yet sent)
+function int sw_misses_holding(input longint t, input longint since);
   int n = 0;
   foreach (sw_set_lines[i]) begin
     u64 line = sw_set_lines[i];
-    logic used = 1'b0;
+    logic held = 1'b0;
     if (macq.exists(line))
-      foreach (macq[line][j])
-        if (macq[line][j].accepted <= t && (!macq[line][j].granted || macq[line][j].first_valid + SW_E_HOLD > t))
-          used = 1'b1;
-    if (used) n++;
+      for (int j = macq[line].size() - 1; j >= 0 && j >= macq[line].size() - 16; j--) begin
+        macq_t a = macq[line][j];
+        longint ar = mem_first(MEV_AR, line, a.accepted);
+        if (a.accepted <= t && ar > since + 3 && ar <= t && (!a.granted || a.first_valid + SW_E_HOLD > t)) held = 1'b1;
+      end
+    if (held) n++;
   end
   return n;
 endfunction
@@ -263,7 +268,8 @@ function void sw_step();
       if (o.burst) begin
         sw_burst_served++;
         if (waited > sw_worst_burst) sw_worst_burst = waited;
-        if (waited >= sw_idle_miss + SW_HOLD / 2) sw_burst_waited++;  // a fresh line has no other requester
+        // its memory read came late: it waited for a way (a fresh line has no other requester)
+        if (mem_first(MEV_AR, o.line, r.issue_cycle) - r.issue_cycle >= SW_LATE_READ) sw_burst_waited++;
       end
       if (waited > sw_bound_of[o.client] && !o.flagged) sw_report_over(o, r.issue_cycle, waited, 1'b1);
     end
@@ -340,16 +346,6 @@ task sw_knobs();
   silent_pct = 50;
 endtask
 
-// A miss in an idle bank, for the count of burst misses that waited for a way
-task sw_measure_idle_miss();
-  u64 line = line_in_set(sw_bank, (sw_set + 1) % NSETS, 300);
-  int id = push(0, OP_LOAD, line, 0);
-  wait_op(id);
-  sw_idle_miss = results[id].done_cycle - results[id].issue_cycle;
-  wait_all_idle();
-  tick(SW_E_HOLD + 20);
-endtask
-
 // Every client's bound, sw_cap x SW_HOLD (see the top)
 function void sw_set_bounds();
   int cap = SW_DMA_OPEN;
@@ -364,8 +360,7 @@ endfunction
 // client's partition mask is set to one way, then two, then all of them, client 0 misses sw_out[0]
 // fresh lines of the set issued in sequence, and the traffic runs on for two bounds. Every
 // request and burst within its bound; formed: of each round's burst misses beyond the ways,
-// half waited at least half a holder's time more than an idle miss (a fresh line has no other
-// requester, so that is a wait for a way).
+// half read memory SW_LATE_READ cycles or more after their A (they waited for a way).
 // ---------------------------------------------------------------------------------------
 function logic [31:0] sw_round_mask(input int r);
   int n = (r % 3 == 0) ? 1 : (r % 3 == 1) ? 2 : NWAYS;
@@ -379,7 +374,6 @@ task t_set_wait_bound();
   int next_tag = 0, burst_total = 0, formed_rounds = 0;
   sw_reset(NBANKS - 1, 13 % NSETS);
   sw_knobs();
-  sw_measure_idle_miss();
   for (int c = 0; c < NCL; c++) begin
     sw_out[c] = sw_sources_of(c);
     for (int k = 0; k < SW_POOL_PER_WAY * NWAYS; k++) begin
@@ -407,9 +401,8 @@ task t_set_wait_bound();
   if (!sw_failed && formed_rounds < rounds)
     tb_error($sformatf("case not formed: %0d of %0d rounds had half their burst misses wait for a way", formed_rounds,
                        rounds));
-  details = {details, $sformatf("bound=%0d served=%0d worst=%0d (%s) burst=%0d worst_burst=%0d idle_miss=%0d ",
-                                sw_bound_of[0], sw_served, sw_worst, sw_worst_what, burst_total, sw_worst_burst,
-                                sw_idle_miss),
+  details = {details, $sformatf("bound=%0d served=%0d worst=%0d (%s) burst=%0d worst_burst=%0d ", sw_bound_of[0],
+                                sw_served, sw_worst, sw_worst_what, burst_total, sw_worst_burst),
              $sformatf("dma=%0d worst_dma=%0d over=%0d ", sw_dma_done, sw_worst_dma, sw_over)};
   end_check();
 endtask
@@ -435,7 +428,6 @@ task t_set_wait_bound_mask();
   logic [NCL-1:0] in_a = '0;
   sw_reset(NBANKS - 1, 29 % NSETS);
   sw_knobs();
-  sw_measure_idle_miss();
   for (int c = 0; c < NCL; c++) begin
     logic a = c < group_a;
     in_a[c] = a;
@@ -500,8 +492,8 @@ task t_set_wait_bound_mask();
   for (int c = 0; c < NCL; c++) write_mask(c, 32'((1 << NWAYS) - 1));
   details = {details, $sformatf("sources_a=%0d sources_b=%0d bound_a=%0d bound_b=%0d served=%0d worst=%0d (%s) ", sum_a,
                                 sum_b, bound_a, bound_b, sw_served, sw_worst, sw_worst_what),
-             $sformatf("burst=%0d worst_burst=%0d b_full=%0d/%0d idle_miss=%0d dma=%0d over=%0d ", burst_total,
-                       sw_worst_burst, full_b, checks_b, sw_idle_miss, sw_dma_done, sw_over)};
+             $sformatf("burst=%0d worst_burst=%0d b_full=%0d/%0d dma=%0d over=%0d ", burst_total, sw_worst_burst,
+                       full_b, checks_b, sw_dma_done, sw_over)};
   end_check();
 endtask
 
@@ -514,8 +506,8 @@ endfunction
 // ---------------------------------------------------------------------------------------
 // cmo_setway_wait_bound: a set/way flush, then a clean, of each way of the set in turn under
 // the traffic of set_wait_bound, every client allocating into that way only (so their misses
-// keep putting new lines there); formed: half the commands were BUSY half a holder's time
-// longer than an idle flush of a Modified line.
+// keep putting new lines there); formed: half the commands started while a miss that chose
+// its victim under that mask held the way.
 // A set/way operation waits behind the holders of its way's line or its way (one wait in the
 // interface's slot table) as a request does, and needs an MSHR, its probes and writeback, and
 // the memory B of the writebacks in the buffer: BUSY within the request bound plus 3 x SW_HOLD.
@@ -524,13 +516,11 @@ endfunction
 // ---------------------------------------------------------------------------------------
 task t_cmo_setway_wait_bound();
   int commands = (len > 0) ? len : 8;
-  int formed = 0, next_tag = 0, cmo_bound;
-  longint worst_busy = 0, idle_cmo;
+  int formed = 0, next_tag = 0, cmo_bound, mask_id = 0;
+  longint worst_busy = 0, idle_cmo, mask_at = 0;
   sw_reset(0, 45 % NSETS);
   sw_knobs();
-  sw_measure_idle_miss();
-  // an idle set/way flush of a line Modified in client 0's L1 (probe, writeback, B), for the
-  // count of commands that waited for their way
+  // an idle set/way flush of a line Modified in client 0's L1 (probe, writeback, B), reported
   begin
     u64 line = line_in_set(sw_bank, sw_set, 350);
     sw_add_line(line);
@@ -560,13 +550,16 @@ task t_cmo_setway_wait_bound();
   for (int n = 0; n < commands && !sw_failed; n++) begin
     int op = (n % 2 == 0) ? CMO_FLUSH : CMO_CLEAN;
     int way = (n / 2) % NWAYS;
-    int ids[4], poll_id = 0, in_use;
+    int ids[4], poll_id = 0, holding;
     logic [31:0] status = CMO_BUSY;
     longint t_cmd, t_end = -1;
     string what;
-    if (n % 2 == 0)  // every client allocates into that way only
-      for (int c = 0; c < NCL; c++) void'(apb_push(1'b1, 12'(12'h100 + 4 * c), 32'(1) << way));
+    if (n % 2 == 0) begin  // every client allocates into that way only
+      for (int c = 0; c < NCL; c++) mask_id = apb_push(1'b1, 12'(12'h100 + 4 * c), 32'(1) << way);
+      mask_at = -1;
+    end
     sw_run($urandom_range(250, 100));
+    if (mask_at < 0) mask_at = results[mask_id].done ? results[mask_id].done_cycle : cycle;
     ids[0] = apb_push(1'b1, REG_CMO_STATUS, CMO_DONE | CMO_ERROR);
     ids[1] = apb_push(1'b1, REG_IRQ_STATUS, IRQ_BIT_CMO_DONE | IRQ_BIT_CMO_ERR);
     ids[2] = apb_push(1'b1, REG_CMO_SETWAY, setway_of(sw_bank, sw_set, way));
@@ -577,9 +570,10 @@ task t_cmo_setway_wait_bound();
     end
     t_cmd = results[ids[3]].done_cycle;
     foreach (ids[i]) if (results[ids[i]].value[32]) tb_error($sformatf("command %0d: APB write %0d got PSLVERR", n, i));
-    in_use = sw_lines_in_use(t_cmd);
-    what = $sformatf("command %0d (%s of bank %0d set %0d way %0d, CMO_CMD at cycle %0d, %0d lines of the set in use)", n,
-                     (op == CMO_FLUSH) ? "flush" : "clean", sw_bank, sw_set, way, t_cmd, in_use);
+    holding = sw_misses_holding(t_cmd, mask_at);
+    if (holding > 0) formed++;
+    what = $sformatf("command %0d (%s of bank %0d set %0d way %0d, CMO_CMD at cycle %0d, %0d misses holding the way)", n,
+                     (op == CMO_FLUSH) ? "flush" : "clean", sw_bank, sw_set, way, t_cmd, holding);
     while (t_end < 0 && cycle - t_cmd <= cmo_bound) begin
       sw_step();
       if (poll_id == 0) poll_id = apb_push(1'b0, REG_CMO_STATUS, 0);
@@ -597,18 +591,14 @@ task t_cmo_setway_wait_bound();
       sw_drain("after the command's bound");
       cmo_wait(status, 20000);
       details = {details, $sformatf("cmd%0d_busy_after_drain=%0d ", n, cmo_done_at - t_cmd)};
-    end else begin
-      if (t_end - t_cmd > worst_busy) worst_busy = t_end - t_cmd;
-      if (t_end - t_cmd >= idle_cmo + SW_HOLD / 2) formed++;  // it waited for its way
-    end
+    end else if (t_end - t_cmd > worst_busy) worst_busy = t_end - t_cmd;
     while (poll_id != 0 && !results[poll_id].done) tick(1);
     if (status[2:1] != 2'b01) tb_error($sformatf("%s: CMO_STATUS %h, expected DONE", what, status));
     if (debug) $display("%0d SET_WAIT %s: BUSY %0d cycles", cycle, what, (t_end < 0) ? -1 : t_end - t_cmd);
   end
   sw_drain("end of the commands");
   if (!sw_failed && 2 * formed < commands)
-    tb_error($sformatf("case not formed: %0d of %0d commands were BUSY half a holder's time longer than an idle one",
-                       formed, commands));
+    tb_error($sformatf("case not formed: %0d of %0d commands started while a miss held their way", formed, commands));
   // every line out of the set: memory holds its golden data
   for (int c = 0; c < NCL; c++) write_mask(c, 32'((1 << NWAYS) - 1));
   begin
