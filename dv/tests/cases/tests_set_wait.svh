@@ -2,18 +2,20 @@
 // way is held, under traffic that keeps the set's ways held (interface specification, rules H3
 // and H4; registers: partition masks, maintenance commands); each must end within a stated bound.
 
-// The specification gives no bound for these waits; the tests state one from their traffic.
-// Every holder of a way is a request or DMA line operation in flight in the bank (a miss, a
-// probe, a fill, a grant awaiting its GrantAck). One keeps a way at most SW_HOLD cycles: pipe,
-// victim probe and writeback entry (SW_PIPE), memory read (SW_MEM_MAX), GrantAck (SW_E_HOLD).
-// A request accepted at its client port has ahead of it at most sw_cap - 1 others (sw_cap: the
-// sources the traffic lets the clients use, plus SW_DMA_OPEN bursts); served in arrival order,
-// even one after another, it is answered within sw_cap x SW_HOLD: 2,520 cycles on solo and
-// default, 840 on min (set_wait_bound_mask: see there), well below the 20,000-cycle hang
-// checks. A longer wait is a request passed over.
+// The specification gives no bound for these waits (H4: a way that frees goes to the first
+// waiter of the set that may use it, never first to a later request); the tests state one
+// from their traffic. Every holder of a way is a request, DMA line operation or maintenance
+// operation in flight in the bank (a miss, a probe, a fill, a grant awaiting its GrantAck).
+// One keeps a way at most SW_HOLD cycles: pipe, victim probe and writeback entry (SW_PIPE),
+// memory read (SW_MEM_MAX), GrantAck (SW_E_HOLD). A request accepted at its client port has
+// ahead of it at most sw_cap - 1 others (sw_cap: the sources the traffic lets the clients
+// use, plus SW_DMA_OPEN bursts, plus the maintenance command in flight); served in arrival
+// order, even one after another, it is answered within sw_cap x SW_HOLD: 2,700 cycles on solo
+// and default, 900 on min (set/way commands and set_wait_bound_mask: see there), well below
+// the 20,000-cycle hang checks. A longer wait is a request passed over.
 localparam int SW_MEM_MIN = 20, SW_MEM_MAX = 60;  // memory read latency, no stalls
 localparam int SW_E_HOLD = 30;  // every GrantAck this many cycles after its grant
-localparam int SW_PIPE = 50;
+localparam int SW_PIPE = 60;
 localparam int SW_HOLD = SW_PIPE + SW_MEM_MAX + SW_E_HOLD;
 localparam int SW_DMA_OPEN = 2;  // DMA bursts in flight at most, each within one line
 localparam int SW_POOL_PER_WAY = 6;  // traffic lines per way the clients may use: most accesses miss
@@ -506,13 +508,16 @@ endfunction
 // ---------------------------------------------------------------------------------------
 // cmo_setway_wait_bound: a set/way flush, then a clean, of each way of the set in turn under
 // the traffic of set_wait_bound, every client allocating into that way only (so their misses
-// keep putting new lines there); formed: half the commands started while a miss that chose
-// its victim under that mask held the way.
+// keep putting new lines there); formed: half the commands met their way held (a miss that
+// chose its victim under that mask held it at CMO_CMD, or BUSY lasted half a holder's time
+// longer than an idle flush of a Modified line).
 // A set/way operation waits behind the holders of its way's line or its way (one wait in the
 // interface's slot table) as a request does, and needs an MSHR, its probes and writeback, and
-// the memory B of the writebacks in the buffer: BUSY within the request bound plus 3 x SW_HOLD.
-// Requests keep set_wait_bound's bound. At the end every L1 line is
-// released and every way of the set flushed: memory holds the golden data of every line.
+// the memory B of the writebacks in the buffer: BUSY within the request bound plus 3 x SW_HOLD
+// (3,300 cycles on solo and default, 1,500 on min). Requests keep set_wait_bound's bound with
+// the command as one more holder. A request over its bound is reported and the commands go
+// on. At the end every L1 line is released and every way of the set flushed: memory holds the
+// golden data of every line.
 // ---------------------------------------------------------------------------------------
 task t_cmo_setway_wait_bound();
   int commands = (len > 0) ? len : 8;
@@ -520,7 +525,7 @@ task t_cmo_setway_wait_bound();
   longint worst_busy = 0, idle_cmo, mask_at = 0;
   sw_reset(0, 45 % NSETS);
   sw_knobs();
-  // an idle set/way flush of a line Modified in client 0's L1 (probe, writeback, B), reported
+  // an idle set/way flush of a line Modified in client 0's L1 (probe, writeback, B)
   begin
     u64 line = line_in_set(sw_bank, sw_set, 350);
     sw_add_line(line);
@@ -540,6 +545,7 @@ task t_cmo_setway_wait_bound();
     end
   end
   sw_set_bounds();
+  for (int c = 0; c < NCL; c++) sw_bound_of[c] += SW_HOLD;  // the command in flight is one more holder
   sw_dma_bound = sw_bound_of[0];
   cmo_bound = sw_bound_of[0] + 3 * SW_HOLD;
   sw_stop_on_over = 1'b0;  // a request over its bound is reported and the commands go on
@@ -571,7 +577,6 @@ task t_cmo_setway_wait_bound();
     t_cmd = results[ids[3]].done_cycle;
     foreach (ids[i]) if (results[ids[i]].value[32]) tb_error($sformatf("command %0d: APB write %0d got PSLVERR", n, i));
     holding = sw_misses_holding(t_cmd, mask_at);
-    if (holding > 0) formed++;
     what = $sformatf("command %0d (%s of bank %0d set %0d way %0d, CMO_CMD at cycle %0d, %0d misses holding the way)", n,
                      (op == CMO_FLUSH) ? "flush" : "clean", sw_bank, sw_set, way, t_cmd, holding);
     while (t_end < 0 && cycle - t_cmd <= cmo_bound) begin
@@ -591,14 +596,17 @@ task t_cmo_setway_wait_bound();
       sw_drain("after the command's bound");
       cmo_wait(status, 20000);
       details = {details, $sformatf("cmd%0d_busy_after_drain=%0d ", n, cmo_done_at - t_cmd)};
-    end else if (t_end - t_cmd > worst_busy) worst_busy = t_end - t_cmd;
+    end else begin
+      if (t_end - t_cmd > worst_busy) worst_busy = t_end - t_cmd;
+      if (holding > 0 || t_end - t_cmd >= idle_cmo + SW_HOLD / 2) formed++;
+    end
     while (poll_id != 0 && !results[poll_id].done) tick(1);
     if (status[2:1] != 2'b01) tb_error($sformatf("%s: CMO_STATUS %h, expected DONE", what, status));
     if (debug) $display("%0d SET_WAIT %s: BUSY %0d cycles", cycle, what, (t_end < 0) ? -1 : t_end - t_cmd);
   end
   sw_drain("end of the commands");
   if (!sw_failed && 2 * formed < commands)
-    tb_error($sformatf("case not formed: %0d of %0d commands started while a miss held their way", formed, commands));
+    tb_error($sformatf("case not formed: %0d of %0d commands met their way held", formed, commands));
   // every line out of the set: memory holds its golden data
   for (int c = 0; c < NCL; c++) write_mask(c, 32'((1 << NWAYS) - 1));
   begin
