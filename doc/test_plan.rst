@@ -899,3 +899,82 @@ Status from runs of each test on its builds (``python3 dv/run_tests.py
      - pass on default, min, odd and solo; failed on the RTL before (gaps
        17 to 22 on default) and at n = 1 with the first reservation (no hit
        in 400 cycles)
+
+Set waiters and set/way operations on a held way
+------------------------------------------------
+
+Top-level tests (``dv/tests/cases/tests_set_wait.svh``) written from the
+interface specification (rule H4: a way that frees goes to the first set
+waiter that may use it; registers: partition masks, maintenance commands).
+The specification gives no time bound; each test states one in its file:
+``sw_cap`` x 150 cycles, ``sw_cap`` the sources its traffic uses (min(16,
+MSHRS) in all, client 0 the most) plus two DMA bursts, plus the command in
+flight for the set/way test; 150 cycles is one holder's time (memory 20 to
+60 cycles, no stalls; every GrantAck 30 cycles after its grant). A wait is
+A handshake to the last D beat; acquires are also checked while in flight.
+Status from ``python3 dv/run_tests.py --only`` with the set-waiter claims
+of 417e376 in the RTL (testlist seeds), more seeds run by hand, and the same
+tests on a copy of the tree with the RTL of 67cf412 (before the claims), at
+the testlist seeds unless a seed is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - case
+     - test
+     - status
+   * - Every client's AcquireS, AcquireM, Atomics, Releases and drops on
+       6 x WAYS lines of one set, probes between clients and of L2 victims
+       held in an L1, DMA reads and writes of the lines; three rounds from
+       an idle bank with every partition mask one way, then two, then all;
+       each round opens with client 0's misses to fresh lines of the set
+       issued in sequence, then two bounds of traffic. Every answer within
+       the bound: 2,700 cycles (solo, default), 900 (min), 1,200 (odd),
+       1,500 (pnr). Formed: of each round's burst misses beyond the ways,
+       half read memory 30 cycles or more after their A
+     - ``set_wait_bound``
+     - pass on solo, min, default, odd and pnr (seed 16603; worst 1,616,
+       470, 1,565, 582 and 769 cycles; solo 17 s of CPU); also seeds 1 to 3
+       (solo), 1 to 12 (min) and 1 to 6 (default), worst 1,725, 418 and
+       1,921. Failed before the claims on all five: solo, an AcquireS burst
+       miss accepted at cycle 63 unanswered after 2,705 cycles while 20
+       requests of the set accepted after it were answered; min 906 cycles
+       (6 later requests answered), default 2,708 (25); also on 9 of seeds
+       1 to 10 (min), 3 of 3 (default), seeds 1 and 2 (odd, pnr)
+   * - Two partitions: the first half of the clients may use way 0 (ways
+       0, 1 in the second round), the rest way 2 (ways 2, 3), on lines of
+       their own; the second group's traffic runs first and on, so its
+       partition is full and its waiters are the oldest; then the first
+       group's traffic and client 0's burst. Where the bank has an MSHR for
+       every source and burst (default) the first group's bound counts its
+       own sources and the DMA's only (1,350 cycles); otherwise every
+       request has the bound of all (1,500 on min, 2,100 on odd, 2,700 on
+       pnr)
+     - ``set_wait_bound_mask`` (two or more clients)
+     - pass on min, default, odd and pnr (seed 42206; worst 390, 708, 833
+       and 888); also seeds 1 to 6 on min and default (worst 422 and 760).
+       Failed before the claims on default (client 0's AcquireS unanswered
+       after 1,352 cycles, 15 later requests answered; seeds 1 to 6 too)
+       and odd (seeds 1 and 2 too); passed there on pnr at 42206 and seed 1
+       (failed at seed 2) and on min at 42206 and 9 of seeds 1 to 10: it
+       does not catch that fault on min
+   * - A set/way flush, then a clean, of each way of the set in turn under
+       the traffic above, every client allocating into that way only, so
+       misses keep placing new lines there; BUSY within 3,300 cycles (solo,
+       default), 1,500 (min), 1,800 (odd), 2,100 (pnr); requests within
+       150 cycles more than above, one over its bound reported and the
+       commands going on; at the end every L1 line released and every way
+       of the set flushed, and memory holds the golden data of every line
+       of the set. Formed: the way held by a miss at CMO_CMD, or BUSY half
+       a holder's time past an idle flush of a Modified line
+     - ``cmo_setway_wait_bound``
+     - pass on solo, min, default, odd and pnr (seed 82149; worst BUSY 207,
+       303, 391, 263 and 539 cycles, an idle flush 57 to 81); also seeds 1
+       to 3 (solo), 1 to 12 (min) and 1 to 6 (default), worst BUSY 1,719,
+       363 and 1,539. Failed before the claims on all five, by requests
+       over their bound (solo 2,854 cycles, min 1,214, default 2,858), and
+       by a command BUSY past its bound on solo (command 4, 3,908 cycles)
+       and odd (command 7, 2,280), on default at seeds 1 to 3 (4,335 to
+       4,562; not at 82149, worst 3,135) and on pnr at seed 1 (2,775); on
+       min no command went past its bound in 11 runs

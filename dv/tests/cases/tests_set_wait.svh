@@ -11,8 +11,9 @@
 // ahead of it at most sw_cap - 1 others (sw_cap: the sources the traffic lets the clients
 // use, plus SW_DMA_OPEN bursts, plus the maintenance command in flight); served in arrival
 // order, even one after another, it is answered within sw_cap x SW_HOLD: 2,700 cycles on solo
-// and default, 900 on min (set/way commands and set_wait_bound_mask: see there), well below
-// the 20,000-cycle hang checks. A longer wait is a request passed over.
+// and default, 900 on min, 1,200 on odd, 1,500 on pnr (set/way commands and
+// set_wait_bound_mask: see there), well below the 20,000-cycle hang checks. A longer wait is a
+// request passed over.
 localparam int SW_MEM_MIN = 20, SW_MEM_MAX = 60;  // memory read latency, no stalls
 localparam int SW_E_HOLD = 30;  // every GrantAck this many cycles after its grant
 localparam int SW_PIPE = 60;
@@ -174,7 +175,8 @@ function void sw_push_one(input int c);
   else if (p < 70) o = mk_op(OP_STORE, line, 8 * $urandom_range(7), 8, {$urandom(), $urandom()});
   else if (p < 85) begin
     logic dbl = $urandom_range(1);
-    o = mk_op(OP_AMO, line, dbl ? 8 * $urandom_range(7) : 4 * $urandom_range(15), dbl ? 8 : 4, {$urandom(), $urandom()});
+    o = mk_op(OP_AMO, line, dbl ? 8 * $urandom_range(7) : 4 * $urandom_range(15), dbl ? 8 : 4,
+              {$urandom(), $urandom()});
     o.amo_op = $urandom_range(8);
   end else if (p < 93) o = mk_op(OP_RELEASE, line);
   else o = mk_op(OP_DROP, line);
@@ -229,7 +231,8 @@ function void sw_dma_step();
       end
       continue;
     end
-    if (results[id].done_cycle - sw_dma_pushed[id] > sw_worst_dma) sw_worst_dma = results[id].done_cycle - sw_dma_pushed[id];
+    if (results[id].done_cycle - sw_dma_pushed[id] > sw_worst_dma)
+      sw_worst_dma = results[id].done_cycle - sw_dma_pushed[id];
     sw_dma_done++;
     sw_dma_open.delete(i);
   end
@@ -418,7 +421,8 @@ endtask
 // way freed in A's partition can serve only A's waiters, so A's waits must stay bounded while
 // B's partition is kept full. Where the bank has an MSHR for every source and burst, no
 // request of B is ahead of one of A (B's lines never go into A's ways), and A's bound counts
-// A's sources and the DMA's only; otherwise (min) every request keeps the bound of all of them.
+// A's sources and the DMA's only (default); otherwise (min, odd, pnr) every request keeps the
+// bound of all of them.
 // ---------------------------------------------------------------------------------------
 task t_set_wait_bound_mask();
   int rounds = (len > 0) ? len : 2;
@@ -514,10 +518,10 @@ endfunction
 // A set/way operation waits behind the holders of its way's line or its way (one wait in the
 // interface's slot table) as a request does, and needs an MSHR, its probes and writeback, and
 // the memory B of the writebacks in the buffer: BUSY within the request bound plus 3 x SW_HOLD
-// (3,300 cycles on solo and default, 1,500 on min). Requests keep set_wait_bound's bound with
-// the command as one more holder. A request over its bound is reported and the commands go
-// on. At the end every L1 line is released and every way of the set flushed: memory holds the
-// golden data of every line.
+// (3,300 cycles on solo and default, 1,500 on min, 1,800 on odd, 2,100 on pnr). Requests keep
+// set_wait_bound's bound with the command as one more holder. A request over its bound is
+// reported and the commands go on. At the end every L1 line is released and every way of the
+// set flushed: memory holds the golden data of every line.
 // ---------------------------------------------------------------------------------------
 task t_cmo_setway_wait_bound();
   int commands = (len > 0) ? len : 8;
@@ -577,8 +581,8 @@ task t_cmo_setway_wait_bound();
     t_cmd = results[ids[3]].done_cycle;
     foreach (ids[i]) if (results[ids[i]].value[32]) tb_error($sformatf("command %0d: APB write %0d got PSLVERR", n, i));
     holding = sw_misses_holding(t_cmd, mask_at);
-    what = $sformatf("command %0d (%s of bank %0d set %0d way %0d, CMO_CMD at cycle %0d, %0d misses holding the way)", n,
-                     (op == CMO_FLUSH) ? "flush" : "clean", sw_bank, sw_set, way, t_cmd, holding);
+    what = $sformatf("command %0d (%s of bank %0d set %0d way %0d, CMO_CMD at cycle %0d, %0d misses holding the way)",
+                     n, (op == CMO_FLUSH) ? "flush" : "clean", sw_bank, sw_set, way, t_cmd, holding);
     while (t_end < 0 && cycle - t_cmd <= cmo_bound) begin
       sw_step();
       if (poll_id == 0) poll_id = apb_push(1'b0, REG_CMO_STATUS, 0);
