@@ -1180,8 +1180,9 @@ SCRUB_INTERVAL), each with a test that fails on that RTL.
        goes to the first waiter that may take it; a claimed way takes no new
        holder (a hit that would hold it parks on the set); a claim that ends
        wakes the waiters parked for it when a way it drops is free.
-     - top: ``set_wait_bound``, ``set_wait_bound_mask`` (solo, min,
-       default); mshr: ``set_waiters_in_order``, ``set_claim_partition``,
+     - top: ``set_wait_bound`` (solo, min, default, odd, pnr; fails on
+       all five on 7195d6a), ``set_wait_bound_mask`` (min, default, odd,
+       pnr; fails on default and odd); mshr: ``set_waiters_in_order``, ``set_claim_partition``,
        ``claim_freed_wakes``; pipe: ``park_set_claim``; checkers
        ``miss_takes_no_claimed_way``, ``hit_holds_no_claimed_way`` and the
        claim-state assertions; formal: the same two properties in the lock
@@ -1196,7 +1197,8 @@ SCRUB_INTERVAL), each with a test that fails on that RTL.
      - A set/way operation's first-pass park claims its way from every op:
        no miss places a line there and no request takes a new hold on it
        until the operation's next outcome.
-     - top: ``cmo_setway_wait_bound`` (solo, min, default); mshr:
+     - top: ``cmo_setway_wait_bound`` (solo, min, default, odd, pnr; fails
+       on all five on 7195d6a); mshr:
        ``setway_claim_victim``; pipe: ``cmo_park_claim``
    * - S2
      - Three-client build, SCRUB_EN with SCRUB_INTERVAL 32 under traffic;
