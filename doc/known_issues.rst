@@ -62,7 +62,13 @@ Missed targets and unfinished checks
   finds its entry and every memory beat is taken. The tag-array and fill-queue models
   stand for the RTL's tag array, row forwarding and ``pyl2_fillq`` by
   argument, not by proof, and the lock harness admits outcome codes up to
-  ``OUT_PARK_WAY`` only, so joins and adopts are not in that proof. Inclusion
+  ``OUT_PARK_WAY`` only, so joins and adopts are not in that proof. The
+  way claims are in it (``miss_takes_no_claimed_way``,
+  ``hit_holds_no_claimed_way``, by k-induction at MSHRS 2 and 4) except for a
+  replay that keeps its way, which the cam gives no claim: that such a replay
+  never misses is argued, not proved (Formal checks, Replays that keep their
+  way); that every set waiter is served within a bound is checked in
+  simulation only (``set_wait_bound``). Inclusion
   (the directory a superset of the holders) is checked by the bank BMC only
   (depths 21, 18 and 28, no eviction reached) and in simulation
   (``directory_includes_holders`` in every test), not unboundedly. The data
