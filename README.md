@@ -56,8 +56,9 @@ per bank), the bank (six-stage pipe with sub-bank booking, same-set
 forwarding and skip counters for fairness, tag/directory arrays with parity
 and tree PLRU under partition masks, data arrays with (72,64) SECDED, poison,
 read-modify-write and scrub rewrites, MSHRs with line lock, secondary-miss
-merging (AcquireS joins of an AcquireS miss, demand adopts of a prefetch) and
-ordered wakeup, fill queue, grant-ack table, probes with back-invalidation,
+merging (AcquireS joins of an AcquireS miss, demand adopts of a prefetch),
+ordered wakeup and set waiters served in arrival order within their
+partitions (way claims), fill queue, grant-ack table, probes with back-invalidation,
 writeback buffer with read-after-evict forwarding, background scrub), far
 atomics through the bank, the two AXI4 memory ports with ID pools (R beats
 counted per ID: a wrong RLAST is answered with error beats or dropped beats
