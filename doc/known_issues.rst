@@ -234,14 +234,12 @@ Missed targets and unfinished checks
   97.7 %. Unit benches are not merged. Control-state toggles of the min build only;
   continuous assignments carry no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
-  modules) meets setup on f6c2bab: worst setup slack WC +212.1 ps, BC
-  +1207.9 ps, register to register WC +741.6 ps (syn/, Results); the RTL of
-  this tree (ca83d5b) differs from it only in the scrub interval's clamp to
-  SCRUB_MIN (a compare on the register value in ``pyl2_pipe_scrub``), which is
-  not timed.
-  The worst paths are still the memory R hand-off, ``mem_rid_i`` through 49
-  levels into the writeback buffer's ``dep_q``; earlier runs: -382.2 ps on
-  604ff53, -177.3 ps on 1c06dd7, +149.5 ps on c2321a4, +191.7 ps on ce8766f.
+  modules) meets setup on 9c3029b, the RTL of this tree: worst setup slack WC
+  +62.8 ps, BC +1127.8 ps, register to register WC +473.9 ps (syn/,
+  Results). The worst paths are still the memory R hand-off, ``mem_rid_i``
+  through 51 levels into the writeback buffer's ``dep_q``; earlier runs:
+  +212.1 ps on f6c2bab (before the way claims), -382.2 ps on 604ff53,
+  -177.3 ps on 1c06dd7, +149.5 ps on c2321a4, +191.7 ps on ce8766f.
   Netlist timing has pin loads only, no wires and an ideal clock, so a layout
   adds to it. Hold is not met in the netlist, which has no clock tree and no
   hold repair: BC -35.6 ps on the paths between units, ``pyl2_data``'s read
@@ -251,7 +249,7 @@ Missed targets and unfinished checks
   covered by the unit layouts' input checks only (Synthesis and layout, Hold
   between units); evict's layout, the receiver of that path, misses BC hold
   by 1.1 ps (``pnr``). No run times the stitched design with a clock tree.
-- ``pnr``: the pnr build (378,700 cells on f6c2bab, the gate-level run's
+- ``pnr``: the pnr build (380,075 cells on 9c3029b, the gate-level run's
   synthesis) is laid out unit by unit, and mshr (123,759 cells on 604ff53) and
   fabric with the I/O adapter (143,125) in parts cut at module boundaries; the
   fill queue and the adapter's read and write sides are single modules past
@@ -263,7 +261,8 @@ Missed targets and unfinished checks
   minimum input delays of hold between units (Synthesis and layout); the
   README's layout table gives each run's commit, SDC and figures. Pass (0
   router DRC violations, 0 unrouted nets, positive setup and hold slack at WC
-  and BC): cmo, pf, csr, dma_issue, mem and tagdir (10 ps hold margin).
+  and BC): cmo, pf, csr, dma_issue, mem, tagdir (10 ps hold margin) and
+  mshr_ctrl (9c3029b, the way claims).
   Failing or not finished:
 
   - evict: hold at BC -1.1 ps, the write-enable port ``wr_valid_i`` into a
@@ -271,13 +270,9 @@ Missed targets and unfinished checks
     resizer's buffer limit), 5 ps left -3.2 ps (write-data ports), 10 ps -1.2
     ps (``w_beat_q`` to a read address), 12 ps -1.1 ps; detailed routing
     takes a few ps from the macros' pin channel. Setup and routing pass.
-  - mshr_ctrl (e7f8b11, the wrapper now connecting the retry-replay hold):
-    global route estimated setup +15.7 ps at WC with d26be84's SDC, +289.2 ps
-    and hold +5.4 ps with cb39ff4's on that database; detailed routing was in
-    its optimization iterations at 11.4 GB when this entry was written. The run
-    before it was stopped by the memory limit in detailed routing at 8 GB.
   - pipe (whole, core at 18 % for its port bits), on f6c2bab (the scrub and
-    arrival-order changes): global route ends at -487.3 ps at WC
+    arrival-order changes; not laid out since its S2 decision took the way
+    claims, which read a registered cam answer): global route ends at -487.3 ps at WC
     (``tagdir_rd_set_o[2]``, 51 endpoints) under the SDC of d26be84, whose
     port budgets counted from the pipe's own clock arrival; timed again on
     the global-route database with the SDC of cb39ff4 (budgets from the
@@ -310,20 +305,19 @@ Missed targets and unfinished checks
   outcome, ``gack_take`` and ``fill_wr_*``; fill and DMA write data into
   ``data_req_wdata_o`` through a 3:1 select. Whether the pipe's unit layout
   now closes is in ``pnr``.
-- ``gatesim``: ``make pnr-gatesim`` passes on f6c2bab (pnr build, 378,700
-  cells with 55 macros; 37 minutes wall with its synthesis; no unknown
+- ``gatesim``: ``make pnr-gatesim`` passes on 9c3029b (pnr build, 380,075
+  cells with 55 macros; 53 minutes wall with its synthesis; no unknown
   control output in the 2,000 cycles after reset from X, one AcquireS miss
   with its four GrantData beats checked), but it covers reset and that one
   miss only: no probe, writeback, DMA transfer, APB access or error, no SDF
   timing, and no run of the default build's netlist (Synthesis and layout,
-  Gate-level simulation); the scrub interval's clamp (ca83d5b) came after it.
+  Gate-level simulation).
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
-  f6c2bab with hold left to the unit layouts (``synth``); ``make pnr``
-  passes for cmo, dma_issue, pf, csr, mem and tagdir, evict misses BC hold by
-  1.1 ps, mshr_ctrl did not finish detailed routing, the pipe misses setup at a port, and
-  data and the other parts of mshr and fabric are not run with the hold
-  constraints between units (``pnr``); the gate-level test passes on f6c2bab
-  (``gatesim``); completion of every acquire is proved only under assumptions
+  9c3029b with hold left to the unit layouts (``synth``); ``make pnr``
+  passes for cmo, dma_issue, pf, csr, mem, tagdir and mshr_ctrl, evict misses
+  BC hold by 1.1 ps, the pipe misses setup at a port, and data and the other
+  parts of mshr and fabric are not run with the hold constraints between
+  units (``pnr``); the gate-level test passes on 9c3029b (``gatesim``); completion of every acquire is proved only under assumptions
   (``formal-progress``) and the protocol model's full configuration has not
   run to completion (``protocol-model``); a tag parity error can be erased
   unlogged by a row write of another way (``tag-parity-rewrite``).

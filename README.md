@@ -84,22 +84,24 @@ UNIT_FOLDERS=none` in place of `make test` (the same top-level tests,
 verdicts and known-failure matching, on builds that also count coverage);
 coverage starts once elab is done, the rest side by side; it prints each
 stage's wall and CPU time. Release 1.0 is not claimed (known issue
-`release`). `make synth` meets setup on f6c2bab (WC +212.1 ps), with hold
+`release`). `make synth` meets setup on 9c3029b (WC +62.8 ps), with hold
 left to the layouts (`synth`). `make pnr` passes for cmo, dma_issue, pf, csr,
-mem and tagdir with the hold constraints between units; evict misses BC hold
-by 1.1 ps, the pipe misses setup at a port at global route and its
-detailed routing was stopped at 12.2 GB, mshr_ctrl did not finish detailed routing, and data and the
-other parts of fabric and mshr are not run with these constraints (`pnr`).
-The gate-level test (`make pnr-gatesim`) passes on f6c2bab (`gatesim`). Completion of every
+mem, tagdir and mshr_ctrl with the hold constraints between units; evict
+misses BC hold by 1.1 ps, the pipe misses setup at a port at global route and
+its detailed routing was stopped at 12.2 GB (not laid out since its S2
+decision took the way claims), and data and the other parts of fabric and
+mshr are not run with these constraints (`pnr`). The gate-level test (`make
+pnr-gatesim`) passes on 9c3029b (`gatesim`). Completion of every
 acquire is proved only under assumptions that the two proofs do not
 discharge for each other (`formal-progress`), and the protocol model's full
 configuration has not run to the end (`protocol-model`). Reviews of the RTL
 as built found a retried hit starved by fill entries for grant-ack entries,
 B delivery's bank priority frozen under a full B queue and a ReleaseData's
 data lost one stage behind a prefetch miss that takes its line as victim,
-all fixed with tests (design review, last five sections, with a forced scrub
-slot that hardly took slots under load and line waiters ranked by MSHR
-allocation instead of arrival at the line); a tag parity error
+all fixed with tests (design review, last seven sections, with a forced scrub
+slot that hardly took slots under load, line waiters ranked by MSHR
+allocation instead of arrival at the line, and requests waiting on a full set,
+and set/way operations on a held way, passed over without bound); a tag parity error
 erased by a row write of another way is open (`tag-parity-rewrite`). The
 known-issues list (doc/) is the list.
 
@@ -135,9 +137,9 @@ its tests.
 
 Performance figures are printed by the benchmarks of `make test` (default
 build unless noted); CI runs the same tests under `make coverage`. The
-benchmark rows are from `make test` on a clean clone of 23fe7d9 (the RTL of
-this README) unless their row names another RTL or run; other rows name their
-run.
+benchmark rows are from `make test`'s runs (`dv/run_tests.py`, all builds but
+max) on the tree of 53cd048 (the RTL of this README) unless their row names
+another RTL or run; other rows name their run.
 
 | figure | target | result |
 |---|---|---|
@@ -152,15 +154,15 @@ run.
 | max build elaboration (`make elab`, yosys's figures in the `.ci/run` of 3f05cb3) | reported | 888 s (556 s CPU) and 11.52 GB peak (solo 438 s, 332 s and 8.17 GB, run after max; the other builds under 3 GB); with the elab sequence before this RTL's 2,880 s (1,017 s) and 10.32 GB in a two-core run |
 | worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 351 cycles |
 | worst wait, crowd build | reported | 1,611 cycles (`bench_worst_wait_report`) |
-| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,800 cycles; odd 909 / 4,128; pnr 807 / 8,313; solo 120 / 213; default 798 / 4,263 (before the row walk 59,958 under traffic); crowd 231 / 13,278 (before 137,433); max 1,566 / 7,845 on e2ab5c4 (before: over the runner's limit) |
+| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,800 cycles; odd 909 / 4,128; pnr 807 / 8,313; solo 120 / 213; default 798 / 4,545 (before the row walk 59,958 under traffic); crowd 231 / 13,278 (before 137,433); max 1,566 / 7,845 on e2ab5c4 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (2 threads, 6.0 GB cap) stopped on its memory cap (rumur's out of memory) after 4,449 s at 72,620,000 states explored, 395.9 million rules fired, 15.7 million queued and growing, 5.98 GB peak, no violation in the states expanded; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
 | formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 664 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once; with the lock proof's 265-cycle MSHR bound every acquire within 929 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal-deep` and `make formal` pass by their parts on this RTL (Formal checks, Results); `make formal` on the grant harness's tree: pass, 16.7 CPU minutes at a load of about 27 |
 | line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.5% of lines (702 of 713), 98.2% of branches (1,168 of 1,190), 16 of 16 cover points (the eight-core `.ci/run` of 91560a8, eight of the nine builds: solo stopped at verilation, fixed since); 98.9% and 98.5% with all nine on 6ce61ce |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 91560a8, clean clone, empty HOME, beside small test builds: 45.8 minutes wall and 227.5 CPU minutes without the solo build (stopped at verilation, fixed since; its builds and runs 25.6 CPU minutes by hand): lint 4.6, elab 15.6, units 31.8, protocol 2.7, formal 15.8, mutants 24.2, test and coverage 132.8; 784 top-level runs passed, 6 known |
-| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on f6c2bab (the RTL of this README but for the scrub interval's clamp to SCRUB_MIN): worst setup slack WC +212.1 ps, BC +1207.9 ps; register to register WC +741.6 ps; hold, with no clock tree or hold repair, WC -6.3 ps at the ports (40 ps minimum input delay) and BC -35.6 ps between units (`pyl2_data` read data to the writeback buffer's macro; known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the writeback buffer's `dep_q` (49 levels); 1,885,896 cells with 440 macros, 1,144,111.7 um^2; a clean clone beside layouts and test builds, 64 minutes, 11.3 GB peak in timing; earlier runs -382.2 ps (604ff53), -177.3 ps (1c06dd7), +149.5 ps (c2321a4); cells and area per unit in "Synthesis and layout", section Results (syn/) |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, dma_issue, pf, csr, mem and tagdir pass (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); evict fails hold at BC by 1.1 ps; mshr_ctrl did not finish detailed routing; the pipe's global route misses setup by 175.3 ps at a port and its detailed routing was stopped at 12.2 GB; data, fabric_only, fillq, dma_read and dma_write not run with these constraints |
-| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on f6c2bab (known issue `gatesim`; the scrub interval's clamp came after): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 378,700 cells, 55 macros; 37 minutes wall with its synthesis; reset and one miss only) |
+| synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on 9c3029b (the RTL of this README): worst setup slack WC +62.8 ps, BC +1127.8 ps; register to register WC +473.9 ps (`pyl2_pipe`'s `s4_wr_valid` to `pyl2_pf`'s `next_q`, 53 levels); hold, with no clock tree or hold repair, WC -6.3 ps at the ports (40 ps minimum input delay) and BC -35.6 ps between units (`pyl2_data` read data to the writeback buffer's macro; known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the writeback buffer's `dep_q` (51 levels); 1,913,112 cells with 440 macros, 1,147,424.8 um^2; a clean clone beside a unit layout and test builds, 104 minutes with its netlist timing held 28 minutes for that layout's memory, 11.6 GB peak; earlier runs +212.1 ps (f6c2bab), -382.2 ps (604ff53), -177.3 ps (1c06dd7), +149.5 ps (c2321a4); cells and area per unit in "Synthesis and layout", section Results (syn/) |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, dma_issue, pf, csr, mem, tagdir and mshr_ctrl pass (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); evict fails hold at BC by 1.1 ps; the pipe's global route misses setup by 175.3 ps at a port and its detailed routing was stopped at 12.2 GB (on f6c2bab, before the way claims); data, fabric_only, fillq, dma_read and dma_write not run with these constraints |
+| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on 9c3029b (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 380,075 cells, 55 macros; 53 minutes wall with its synthesis, beside `make synth` and a layout; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port budgets 30% of the cycle, minimum input delay 40 ps
@@ -180,8 +182,8 @@ unit):
 | mem | d26be84 | 20,457 | 2,734 | +1092.5 / +1632.0 | +22.0 / +4.0 | 0 | 0 | passes (laid out with d26be84's SDC: +204.6 / +691.4, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=mem`) |
 | evict | 545ab4b | 7,826 with 3 macros | 1,269 | +1521.6 / +1863.9 | +39.2 / -1.1 | 0 | 0 | fails hold at BC (`wr_valid_i` into a macro) after four hold margins, best 12 ps (laid out with d26be84's SDC, timed again with cb39ff4's) (`make pnr-check PNR_UNIT=evict`) |
 | tagdir | 13d7507 | 4,095 with 20 macros | 7,367 | +1578.8 / +1897.1 | +70.7 / +3.0 | 0 | 0 | passes with a 10 ps hold margin (5 ps: -1.3 ps at BC, `wr_row_i` into a macro; laid out with d26be84's SDC: +597.5 / +982.5, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=tagdir`) |
-| mshr_ctrl | e7f8b11 | 31,782 | 4,102 |  |  |  |  | not finished: global route estimated setup +15.7 ps WC with d26be84's SDC, +289.2 ps (`fill_work_ready_i` to `wb_rsv_line_o`) and hold +5.4 ps when that database is timed with cb39ff4's; detailed routing was in its optimization iterations (14,285 violations after the first pass, 11.4 GB) when this README was written; a run before it, without the wrapper's retry-replay connection, was stopped by the memory limit in detailed routing (`make pnr-check PNR_UNIT=mshr_ctrl`) |
-| pipe | f6c2bab | 27,395 | 4,039 |  |  |  |  | not finished: global route -487.3 ps WC at `tagdir_rd_set_o[2]` with d26be84's SDC; that database timed with cb39ff4's: -175.3 ps (`s4_wr_valid` through S0's pick into `tagdir_rd_set_o`, against the port's 30% budget); detailed routing stopped at 12.2 GB, 30 % of its first iteration (`make pnr-check PNR_UNIT=pipe`) |
+| mshr_ctrl | 9c3029b | 33,204 | 4,233 | +1090.6 / +1664.8 | +32.2 / +3.9 | 0 | 0 | passes (core at 32 % for its ports; part of mshr; 1 hour 41 minutes at `NUM_CORES=4`, 14.2 GB peak in detailed routing) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
+| pipe | f6c2bab | 27,395 | 4,039 |  |  |  |  | not run on this RTL (its S2 decision took the way claims after it); on f6c2bab not finished: global route -487.3 ps WC at `tagdir_rd_set_o[2]` with d26be84's SDC; that database timed with cb39ff4's: -175.3 ps (`s4_wr_valid` through S0's pick into `tagdir_rd_set_o`, against the port's 30% budget); detailed routing stopped at 12.2 GB, 30 % of its first iteration (`make pnr-check PNR_UNIT=pipe`) |
 | data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not run with these constraints; on 604ff53 global route converged with 20 um channels and detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
 | fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not run with these constraints; on 604ff53 detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
 | fillq (4 of 12 entries) | 604ff53 | 30,129 | 3,504 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
