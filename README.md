@@ -156,7 +156,7 @@ another RTL or run; other rows name their run.
 | worst wait, crowd build | reported | 1,611 cycles (`bench_worst_wait_report`) |
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,800 cycles; odd 909 / 4,128; pnr 807 / 8,313; solo 120 / 213; default 798 / 4,545 (before the row walk 59,958 under traffic); crowd 231 / 13,278 (before 137,433); max 1,566 / 7,845 on e2ab5c4 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (2 threads, 6.0 GB cap) stopped on its memory cap (rumur's out of memory) after 4,449 s at 72,620,000 states explored, 395.9 million rules fired, 15.7 million queued and growing, 5.98 GB peak, no violation in the states expanded; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
-| formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 664 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once; with the lock proof's 265-cycle MSHR bound every acquire within 929 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal-deep` and `make formal` pass by their parts on this RTL (Formal checks, Results); `make formal` on the grant harness's tree: pass, 16.7 CPU minutes at a load of about 27 |
+| formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; the way claims (no miss takes, and no hit newly holds, a way claimed against it) in the lock and directory harnesses, a replay that keeps its way argued only; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 664 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once; with the lock proof's 265-cycle MSHR bound every acquire within 929 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal` passes on this RTL (6 minutes 15 seconds, 8.6 CPU minutes) and the `make formal-deep` tasks that read the changed harnesses (lock4, progress, cover, walk; victim-ahead fails at step 22 as it must), the others on the RTL before (Formal checks, Results) |
 | line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.5% of lines (702 of 713), 98.2% of branches (1,168 of 1,190), 16 of 16 cover points (the eight-core `.ci/run` of 91560a8, eight of the nine builds: solo stopped at verilation, fixed since); 98.9% and 98.5% with all nine on 6ce61ce |
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of e2ab5c4: 9.9 minutes wall, 31.0 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements) | not met (known issue `ci-time`): eight cores, 91560a8, clean clone, empty HOME, beside small test builds: 45.8 minutes wall and 227.5 CPU minutes without the solo build (stopped at verilation, fixed since; its builds and runs 25.6 CPU minutes by hand): lint 4.6, elab 15.6, units 31.8, protocol 2.7, formal 15.8, mutants 24.2, test and coverage 132.8; 784 top-level runs passed, 6 known |
