@@ -1002,3 +1002,23 @@ the testlist seeds unless a seed is named.
        and odd (command 7, 2,280), on default at seeds 1 to 3 (4,335 to
        4,562; not at 82149, worst 3,135) and on pnr at seed 1 (2,775); on
        min no command went past its bound in 11 runs
+   * - Set waiters parked in the reverse of their MSHR index order, holders
+       freeing one way at a time while new misses arrive: each freed way
+       goes to the first waiter to arrive, a waiter with k ahead served by
+       the (k + 1)-th free after its park, within 16 cycles of it; a way
+       freed in partition B goes to B's waiter past an older waiter of A; a
+       parked set/way operation keeps its way from new misses; a waiter
+       parked for a claim is woken when the claim ends (MSHR unit bench,
+       the bench playing the pipe's victim choice, expected winners from
+       its own arrival record)
+     - ``set_waiters_in_order``, ``set_claim_partition``,
+       ``setway_claim_victim``, ``claim_freed_wakes``
+     - pass on the MSHR bench's builds (default, min, odd); all four failed
+       on the RTL before the claims (min: 19 of 94 and 10 of 64 checks in
+       the first two)
+   * - The only free way claimed: the op parks on the set with
+       ``claim_blocked`` and its partition as ``claim_ways`` (also with an
+       empty mask, and an invalid way passed over when claimed); set/way
+       parks claim their way (pipe unit bench)
+     - ``park_set_claim``, ``cmo_park_claim``
+     - pass on default, min, odd and solo; both failed on the RTL before
