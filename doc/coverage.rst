@@ -171,8 +171,9 @@ under-count.
 Measured
 ~~~~~~~~
 
-``make coverage`` in the clean-clone ``.ci/run`` of 3f05cb3 (all seven
-builds merged, 771 top-level test runs, unit benches not merged; target 90 %):
+``make coverage`` in the clean-clone ``.ci/run`` of 0c0c390 (the seven
+builds and the two size builds merged, 897 top-level test runs, unit benches
+not merged; target 90 %):
 
 ======  ================  ==================
 unit    lines             branches
@@ -182,17 +183,18 @@ bank    26/26 100.0 %     27/28 96.4 %
 cmo     21/21 100.0 %     38/38 100.0 %
 common  9/9 100.0 %       24/24 100.0 %
 csr     62/62 100.0 %     63/66 95.5 %
-fabric  106/106 100.0 %   184/186 98.9 %
-mem     23/23 100.0 %     36/38 94.7 %
-mshr    196/196 100.0 %   355/358 99.2 %
+fabric  109/110 99.1 %    200/204 98.0 %
+mem     26/26 100.0 %     56/56 100.0 %
+mshr    207/207 100.0 %   402/404 99.5 %
 pf      23/23 100.0 %     21/22 95.5 %
-pipe    157/164 95.7 %    277/284 97.5 %
-all     681/688 99.0 %    1093/1112 98.3 %
+pipe    165/172 95.9 %    295/302 97.7 %
+pkg     13/16 81.2 %      3/6 50.0 %
+all     719/730 98.5 %    1197/1218 98.3 %
 ======  ================  ==================
 
 All 16 cover points are hit (the fewest: ``cover_ue_victim_poisoned`` 7,
-``cover_reset_under_traffic`` 12, ``cover_amo_shared3`` 96). Control-state
-toggles on the min build: 205 of 250 bits in 66 registers, none stuck.
+``cover_reset_under_traffic`` 12, ``cover_amo_shared3`` 110). Control-state
+toggles on the min build: 214 of 259 bits in 68 registers, none stuck.
 Continuous assignments carry no Verilator line point (their ``?:`` arms are
 branch points), so these figures are coarser than a simulator's statement
 coverage.

@@ -93,146 +93,25 @@ Missed targets and unfinished checks
   until the FILL pass, a superset of the RTL's window (which closes at the
   first R beat); the model merges some bank passes into single steps
   (Protocol model, Reductions).
-- ``ci-time``: CI aims at half an hour (requirements, verification and
-  sign-off); it takes 45 minutes to one and a half hours on eight cores and
-  over 200 CPU minutes. Measured on clean clones with an empty HOME (stage
-  CPU minutes, user + sys; wall in brackets):
-
-  - eight cores, 91560a8 (the unit benches and testbench builds rolled, the
-    bank bench at ``-Og``), beside small test builds: 45.8 minutes and 227.5
-    CPU minutes: lint 4.6 (1.9), elab 15.6 (16.5), units 31.8 (14.2),
-    protocol 2.7 (2.2), formal 15.8 (11.0), mutants 24.2 (10.6), test and
-    coverage 132.8 (27.3); the solo build stopped at verilation (a test's
-    constant index past one client, fixed in ed86925), so solo's share is
-    missing: by hand, its coverage build and 80 runs took 25.6 CPU minutes
-    (79 passed, ``dma_random`` failed, listed since); 784 top-level runs
-    passed, 6 known; coverage of the other eight builds 98.5 % of lines and
-    98.2 % of branches, all 16 cover points hit;
-
-  - eight cores, 6ce61ce (the size builds, this round's tests and CI
-    levers; ``cmo_flush_addr_traffic@min`` not yet listed), beside ``make
-    synth``, the gate-level run's synthesis, a layout and other test builds
-    (load 15 to 27): 98.7 minutes and 397.9 CPU minutes: lint 5.1 (3.5),
-    elab 18.7 (23.7), units 51.9 (27.5), protocol 3.3 (4.2), formal 20.1
-    (16.5), mutants 25.9 (19.4), test and coverage 272.9 (71.5); 851
-    top-level runs passed, 1 failed (listed since), 7 known;
-  - eight cores, e2ab5c4 (these tests, the RTL before 10216b9), beside
-    ``make synth`` and the
-    end of the run below: passed in 67.2 minutes and 341.4 CPU minutes: lint
-    5.1 (3.7), elab 17.7 (20.1), units 46.2 (23.1), protocol 3.4 (4.7),
-    formal 9.2 (7.0), mutants 31.0 (9.9), test and coverage 228.8 (43.5);
-    775 top-level runs passed, 6 known, 609 unit tests passed;
-  - eight cores, ec946d8 (this RTL but for the set/way park and 10216b9;
-    new tests and unit tests), beside ``make synth``, a layout and five
-    other builds:
-    passed in 81.2 minutes and 356.9 CPU minutes: lint 5.5 (2.8), elab 18.1
-    (22.5), units 47.9 (24.7), protocol 3.7 (3.7), formal 10.7 (7.1),
-    mutants 31.5 (12.4), test and coverage 239.5 (55.9); 772 top-level runs
-    passed, 6 known, 609 unit tests passed;
-  - eight cores, 2453dbe (the RTL before; lint with the illegal and
-    lint-only builds), beside one layout for its first half: passed in 54.6
-    minutes and 317.8 CPU minutes: lint 4.9 (1.7), elab 17.2 (16.4), units
-    45.4 (17.5), protocol 3.4 (2.2), formal 9.3 (4.7), mutants 31.4 (9.3),
-    test and coverage 206.2 (36.4: builds 125.3, runs 79.9); 765 top-level
-    runs passed, 6 known; 11.8 GB peak;
-  - eight cores, 3f05cb3, beside two layouts and a synthesis: passed in 62.8
-    minutes wall and 302.3 CPU minutes (lint 3.5, elab 17.8, units 46.2,
-    protocol 3.4, formal 9.8, mutants 33.0, test and coverage 188.6: builds
-    116.2, runs 71.5); 765 top-level runs passed, 6 known, 570 unit tests
-    passed;
-  - eight cores, earlier RTL with the current elab sequence and clang++ for
-    the testbench builds (since taken out), beside the two-core run and a
-    layout: 75.7 minutes and 308.9 CPU minutes (lint 3.5, elab 17.5 (26.3),
-    units 44.7, protocol 3.3, formal 9.9, mutants 30.4, coverage 199.6:
-    builds 118.8, runs 79.8); 737 top-level runs passed, 6 known;
-  - eight cores, earlier RTL and the elab sequence before, beside layout and
-    formal runs: 55.3 minutes and 264.5 CPU minutes (lint 3.4, elab 30.8,
-    units 40.1, protocol 3.1, formal 8.7, mutants 27.2, coverage 151.2:
-    builds 91.6, runs about 59);
-  - pinned to two cores (``taskset -c 0,1 bash .ci/run``), the same RTL and
-    scripts, with five other jobs on the other six cores and, for its last
-    80 minutes, an eight-core ``.ci/run``: passed in 191.8 minutes wall and
-    356.1 CPU minutes: lint 3.4 (4.8), elab 34.3 (49.0), units 40.9 (65.8),
-    protocol 3.2 (5.0), formal 10.4 (14.4), mutants 28.1 (32.7), coverage
-    235.8 (138.0; the seven testbench builds 124.5, the 736 runs 110.4).
-
-  The same work took 37 % more CPU time pinned beside other jobs than on
-  eight cores (the builds 5,497 and 7,468 CPU seconds), so the figures
-  measure the machine's load as much as the checks. The current elab
-  sequence halved elab's CPU (30.8 and 34.3 to 17.5; ``elab-max``).
-  Levers taken before: elab with ``demuxmap`` and without ``opt_clean``,
-  unit folders at ``-O0`` and as their own stage, ccache shared between the
-  mutants' baseline and the unit folders, ``victim_choice_ahead`` at 20
-  rounds on max. Tried and not taken: clang++ for the testbench builds
-  (faster on default and solo, slower on the five others; Coverage and
-  mutants, CI time), the fill queue's line payload behind a register-file
-  wrapper (3.9 % less C++ on max). What is left is the bank's code, which
-  Verilator emits once per bank instance (its functions reach the
-  interfaces by absolute reference; in the default build's generated C++
-  the four banks' copies are 82 of 161 MB); building it once needs
-  Verilator's hierarchical verilation of a bank with flat ports and
-  testbench monitors without package state or references out of the bank.
-  The four copies differ in their coverage-counter indices and in absolute
-  references to the interface instances (``d_bus[0]`` 306 times), so no
-  Verilator option short of that shares them. Taken since: one g++ run per
-  generated file (``--output-groups 0``) in the builds of four or more banks
-  (default, max, solo); measured by hand on the default build's generated
-  C++ (g++ 12, no ccache), 1,304.8 to 1,184.6 CPU seconds, six default runs
-  with the same verdicts and coverage data; max and solo not measured alone.
-  Tried and not taken: the same on min (287.7 to 339.9 s); ``-O0`` for the
-  model on min (C++ 287.7 to 157.1 s, ten runs 8.0 to 33.8 s);
-  ``--output-split-cfuncs 20000`` (the same C++). The slow files already
-  compile without ``-O``, the runtime library comes from ccache and Verilator
-  5.052 precompiles its headers. Taken since: the mutants' unit baseline
-  runs the binaries of ``make units`` (``.ci/run``: ``make mutants
-  MUTANT_BASELINE=tree`` after ``make units``); measured by hand on its ten
-  benches, ccache warmed by the same builds, 298.5 to 23.3 CPU seconds, about
-  154 s less in the stage as the first mutant of each bench then compiles
-  what the baseline's copy did; the unit benches' ``OPT_SLOW`` left empty
-  (g++'s ``-O0``) so that ccache keeps their fast and slow precompiled
-  headers apart (g++ headers are not reproducible, and one key for both made
-  a second build of a bench miss every compile against the other: csr min 7
-  of 17 compiles; the saving not measured); the testbench model's C++ at
-  ``-Og`` instead of ``-O1``: min (coverage and toggles) hot groups 234.0 to
-  143.2 s user, its 125 runs 113.5 and 114.7 s, the same verdicts and
-  coverage data byte for byte; default, six hot files 47.1 to 30.2 s;
-  default, max and solo whole builds and their runs not measured alone. The
-  two size builds add about 37 CPU minutes at ``-Og`` (measured by hand on a
-  loaded machine), now built at ``-O0``. ``make formal`` builds the bank
-  bench's min build again (``build/formal/bank_tb``, 40 s after ``make
-  units`` with ccache). Not done: hierarchical verilation of the bank (a
-  flat-port bank wrapper; the cover points and three testbench monitors read
-  or write package state across the bank boundary). Of the 2453dbe run's 318
-  CPU minutes, the
-  max build is 92 (its build 49, its runs 43), solo 38 and default 40.
-  Taken since: Verilator's ``--unroll-count 4`` (loops of more than four
-  iterations stay loops in the C++) in the testbench builds (the default
-  build's C++ 171 to 56 MB) and in the unit benches but csr and pipe;
-  measured by hand per unit folder (``make -C dv/unit/<folder>``, build and
-  runs, both sides at once on the loaded machine, ccache empty per side and
-  folder, the same verdict lines), CPU seconds default to rolled: fabric
-  593.4 to 370.8, bank 465.2 to 380.0 (again 533.5 to 445.4; its runs alone
-  are slower rolled, 248.7 to 314.4), dma 264.4 to 212.6, arrays 227.5 to
-  204.1, mem 180.5 to 131.8, mshr 162.1 to 123.0, pf 96.0 to 91.3 (again
-  140.8 to 130.1), cmo 83.7 to 63.4: 2,072.8 to 1,577.0 s; csr 164.2 to
-  165.8 and again 190.8 to 186.7, so left at the default; pipe not measured.
-  The bank bench's model at ``-Og`` instead of ``-O0`` (rolled, measured the
-  same way): 484.7 to 259.8 CPU s, the same 74 passes; tried and not
-  taken, the fabric bench's at ``-Og``: 430.7 to 499.9 s. The eight-core
-  ``.ci/run`` of e097ddd (the testbench builds rolled, the unit benches not),
-  beside other builds: lint 3.6 (1.4), elab 13.8 (48.1), units 39.9 (51.8),
-  protocol 2.3 (1.7), formal 14.8 (36.7) CPU minutes; its test and coverage
-  and mutants stages were stopped by hand for the run on the next tree.
+- ``ci-time``: met on eight cores. CI aims at half an hour (requirements,
+  verification and sign-off) and must stay within 200 CPU minutes (100
+  minutes on two cores). ``.ci/run`` on a clean clone of 0c0c390 (the RTL of
+  this tree) with an empty HOME, eight cores, the machine otherwise idle:
+  passed in 18.9 minutes wall and 122.8 CPU minutes (user + sys), 12.1 GB
+  peak. Per stage, CPU minutes with wall in brackets: lint 2.7 (0.9), elab
+  7.7 (6.5), units 18.0 (6.2), protocol 1.7 (1.1), formal 7.2 (3.9), mutants
+  12.5 (4.4), test and coverage 73.0 (11.4). 891 top-level runs passed, 6
+  known; 699 unit tests passed. Earlier runs beside layouts and syntheses
+  took 45 to 99 minutes on eight cores, and one pinned to two cores beside
+  five other jobs, on RTL whose CI took about 356 CPU minutes, 191.8
+  minutes. TWO_CORE
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
-  91560a8, eight builds merged (solo stopped at verilation, fixed since):
-  98.5 % of lines (702 of 713) and 98.2 % of branches (1,168 of 1,190), all
-  16 cover points hit. In that of
-  6ce61ce (the seven builds and the two size builds merged): 98.9 % of lines
-  (691 of 699) and 98.5 % of branches (1,158 of 1,176), all 16 cover points
-  hit (``cover_flush_under_traffic_mask_change`` 127 times,
-  ``cover_inject_two_array_writes`` 616); in that of e2ab5c4 98.7 % and
-  97.7 %. Unit benches are not merged. Control-state toggles of the min build only;
-  continuous assignments carry no line point.
+  0c0c390, the seven builds and the two size builds merged (897 test runs):
+  98.5 % of lines (719 of 730) and 98.3 % of branches (1,197 of 1,218), all
+  16 cover points hit (``cover_flush_under_traffic_mask_change`` 122 times,
+  ``cover_inject_two_array_writes`` 671). Unit benches are not merged.
+  Control-state toggles of the min build only; continuous assignments carry
+  no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
   modules) meets setup on 9c3029b, the RTL of this tree: worst setup slack WC
   +62.8 ps, BC +1127.8 ps, register to register WC +473.9 ps (syn/,
