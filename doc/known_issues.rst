@@ -104,7 +104,7 @@ Missed targets and unfinished checks
   known; 699 unit tests passed. Earlier runs beside layouts and syntheses
   took 45 to 99 minutes on eight cores, and one pinned to two cores beside
   five other jobs, on RTL whose CI took about 356 CPU minutes, 191.8
-  minutes. TWO_CORE
+  minutes. On two cores this tree has not been timed.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
   0c0c390, the seven builds and the two size builds merged (897 test runs):
   98.5 % of lines (719 of 730) and 98.3 % of branches (1,197 of 1,218), all
