@@ -94,8 +94,8 @@ module pyl2_mshr_file
     output b_opcode_e [MSHRS-1:0] probe_op_o,  // opcode of the request line's probes
     output logic [MSHRS-1:0][MSHRS-1:0] older_o,
     output logic [MSHRS-1:0][MSHRS-1:0] arrived_o,  // [i][j]: i took its place at its line first
-    output way_mask_t [MSHRS-1:0] claim_ways_o,  // ways a parked waiter keeps from victim choice
-    output logic [MSHRS-1:0] claim_ordered_o,  // a set waiter's claim: misses behind it only
+    output way_mask_t [MSHRS-1:0] claim_ways_o,  // ways a parked waiter keeps from other ops
+    output logic [MSHRS-1:0] claim_ordered_o,  // a set waiter's claim: ops behind it only
     output logic [MSHRS-1:0] claim_blocked_o,  // parked on the set for a claim ahead, not a holder
     // a claim shrank or ended: waiters parked for it may find a way now
     output logic claim_freed_valid_o,
@@ -643,8 +643,8 @@ module pyl2_mshr_file
   end
 
   // Way claims of parked waiters, from each outcome until the next: a set waiter keeps its
-  // partition's ways from the misses behind it, so a way that frees goes to the first waiter
-  // that may take it; a parked set/way operation keeps its way from every miss
+  // partition's ways from the ops behind it, so a way that frees goes to the first waiter that
+  // may take it; a parked set/way operation keeps its way from every op
   way_mask_t [MSHRS-1:0] claim_ways_q;
   logic [MSHRS-1:0] claim_ordered_q;
   logic [MSHRS-1:0] claim_blocked_q;

@@ -31,7 +31,7 @@ module pyl2_mshr_lock
     input logic [MSHRS-1:0][MSHRS-1:0] arrived_i,  // [i][j]: i took its place at its line first
     input logic [MSHRS-1:0] mshr_lead_i,  // a miss that can still take secondaries
     input way_mask_t [MSHRS-1:0] mshr_claim_ways_i,  // ways a parked waiter keeps (or none)
-    input logic [MSHRS-1:0] mshr_claim_ordered_i,  // a set waiter: kept from misses behind it only
+    input logic [MSHRS-1:0] mshr_claim_ordered_i,  // a set waiter: kept from ops behind it only
 
     // fill entries
     input logic [FILLQ-1:0] fill_live_i,
@@ -136,9 +136,9 @@ module pyl2_mshr_lock
     end
   end
 
-  // Ways kept from this op's victim choice: a set waiter's partition if it took its place before
-  // the op (a new op is behind every waiter), a parked set/way operation's way from every miss.
-  // This cycle's outcome replaces its MSHR's claim.
+  // Ways claimed against this op (no victim choice there, no new hold): a set waiter's
+  // partition if it took its place before the op (a new op is behind every waiter), a parked
+  // set/way operation's way against every op. This cycle's outcome replaces its MSHR's claim.
   way_mask_t claimed;
   always_comb begin
     logic out_claim_ahead;

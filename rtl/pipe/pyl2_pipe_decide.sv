@@ -151,7 +151,7 @@ module pyl2_pipe_decide
   client_mask_t requester_bit;
   way_mask_t part_ways;
   way_mask_t unlocked_ways;  // may take: no holder, no op ahead
-  way_mask_t candidates;  // and kept for no set waiter ahead or parked set/way operation
+  way_mask_t candidates;  // and claimed by no set waiter ahead or parked set/way operation
   way_mask_t invalid_candidates;
   way_t invalid_way;
   logic plru_any;
@@ -458,8 +458,8 @@ module pyl2_pipe_decide
               end
             end
           end else if (candidates == '0) begin
-            // Waits on the set, in arrival order: its partition is kept from the victim
-            // choice of every miss behind it
+            // Waits on the set, in arrival order: its partition is kept from every op
+            // behind it
             outcome_o.kind = OUT_PARK_SET;
             outcome_o.claim_ways = part_ways;
             outcome_o.claim_blocked = (unlocked_ways != '0);
@@ -506,7 +506,7 @@ module pyl2_pipe_decide
               // line queue behind this op and cannot keep the way held; repeat this pass
               outcome_o.kind = OUT_PARK;
               outcome_o.line = line_of_tag(bank_id_i, cmo_way_entry.tag, op_set);
-              outcome_o.claim_ways = way_mask_t'(1) << op_i.req.way;  // no miss takes the way now
+              outcome_o.claim_ways = way_mask_t'(1) << op_i.req.way;  // no other op takes the way
               lock_o.line = outcome_o.line;
               lock_o.line_valid = 1'b1;
               lock_o.line_waits = 1'b1;

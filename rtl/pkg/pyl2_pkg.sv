@@ -408,7 +408,7 @@ package pyl2_pkg;
     wb_id_t wb_id;
     mshr_id_t lead;  // OUT_JOIN, OUT_ADOPT: the MSHR of the miss merged into
     way_mask_t claim_ways;  // OUT_PARK_SET: the ways the request may take (its partition);
-                            // a set/way operation's park: its way. Kept from victim choice
+                            // a set/way operation's park: its way. Kept from other ops
     logic claim_blocked;  // OUT_PARK_SET: a way was free but claimed, or a hit's way is claimed
   } outcome_t;
 
