@@ -149,16 +149,14 @@ Missed targets and unfinished checks
     resizer's buffer limit), 5 ps left -3.2 ps (write-data ports), 10 ps -1.2
     ps (``w_beat_q`` to a read address), 12 ps -1.1 ps; detailed routing
     takes a few ps from the macros' pin channel. Setup and routing pass.
-  - pipe (whole, core at 18 % for its port bits), on f6c2bab (the scrub and
-    arrival-order changes; not laid out since its S2 decision took the way
-    claims, which read a registered cam answer): global route ends at -487.3 ps at WC
-    (``tagdir_rd_set_o[2]``, 51 endpoints) under the SDC of d26be84, whose
-    port budgets counted from the pipe's own clock arrival; timed again on
-    the global-route database with the SDC of cb39ff4 (budgets from the
-    ideal edge), -175.3 ps, a flop (``s4_wr_valid``) through S0's pick into
-    ``tagdir_rd_set_o`` against that port's 30% budget (before: -0.3 ps at
-    global route on 89e664a). Detailed routing reached 12.2 GB at 30 % of
-    its first iteration and was stopped to leave the machine its memory.
+  - pipe (whole, core at 18 % for its port bits), on da6b26e (the way
+    claims; its logic that of 9c3029b): global route ends at -10.8 ps at WC
+    (estimated parasitics), ``mshr_work_i`` through S0's pick into
+    ``tagdir_rd_valid_o``, a port-to-port path against both ports' 30%
+    budgets (``pipe-port-paths``), 23 endpoints; hold +5.1 ps. Detailed
+    routing reached 16.4 GB at 20 % of its first iteration (11,548
+    violations) and was stopped to leave ``.ci/run`` its memory. On f6c2bab
+    the same step gave -175.3 ps at ``tagdir_rd_set_o``.
   - data, fabric_only, fillq, dma_read and dma_write: not run on this RTL
     or with these constraints; each reached 8.0 to 11.1 GB in detailed
     routing in earlier runs (data on 604ff53, the others on 604ff53 or the
@@ -194,10 +192,11 @@ Missed targets and unfinished checks
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
   9c3029b with hold left to the unit layouts (``synth``); ``make pnr``
   passes for cmo, dma_issue, pf, csr, mem, tagdir and mshr_ctrl, evict misses
-  BC hold by 1.1 ps, the pipe misses setup at a port, and data and the other
-  parts of mshr and fabric are not run with the hold constraints between
-  units (``pnr``); the gate-level test passes on 9c3029b (``gatesim``); completion of every acquire is proved only under assumptions
-  (``formal-progress``) and the protocol model's full configuration has not
+  BC hold by 1.1 ps, the pipe misses setup port to port at global route, and
+  data and the other parts of mshr and fabric are not run with the hold
+  constraints between units (``pnr``); the gate-level test passes on 9c3029b
+  (``gatesim``); completion of every acquire is proved only under
+  assumptions (``formal-progress``) and the protocol model's full configuration has not
   run to completion (``protocol-model``); a tag parity error can be erased
   unlogged by a row write of another way (``tag-parity-rewrite``).
 

@@ -87,9 +87,8 @@ stage's wall and CPU time. Release 1.0 is not claimed (known issue
 `release`). `make synth` meets setup on 9c3029b (WC +62.8 ps), with hold
 left to the layouts (`synth`). `make pnr` passes for cmo, dma_issue, pf, csr,
 mem, tagdir and mshr_ctrl with the hold constraints between units; evict
-misses BC hold by 1.1 ps, the pipe misses setup at a port at global route and
-its detailed routing was stopped at 12.2 GB (not laid out since its S2
-decision took the way claims), and data and the other parts of fabric and
+misses BC hold by 1.1 ps, the pipe misses setup by 10.8 ps port to port at
+global route and its detailed routing was stopped at 16.4 GB, and data and the other parts of fabric and
 mshr are not run with these constraints (`pnr`). The gate-level test (`make
 pnr-gatesim`) passes on 9c3029b (`gatesim`). Completion of every
 acquire is proved only under assumptions that the two proofs do not
@@ -161,7 +160,7 @@ another RTL or run; other rows name their run.
 | mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of 0c0c390: 4.4 minutes wall, 12.5 CPU minutes; Coverage and mutants, Mutants) |
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements); at most 200 CPU minutes | met (known issue `ci-time`): eight cores, clean clone of 0c0c390, empty HOME, machine otherwise idle: 18.9 minutes wall and 122.8 CPU minutes: lint 2.7, elab 7.7, units 18.0, protocol 1.7, formal 7.2, mutants 12.5, test and coverage 73.0; 891 top-level runs passed, 6 known; 12.1 GB peak |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on 9c3029b (the RTL of this README): worst setup slack WC +62.8 ps, BC +1127.8 ps; register to register WC +473.9 ps (`pyl2_pipe`'s `s4_wr_valid` to `pyl2_pf`'s `next_q`, 53 levels); hold, with no clock tree or hold repair, WC -6.3 ps at the ports (40 ps minimum input delay) and BC -35.6 ps between units (`pyl2_data` read data to the writeback buffer's macro; known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the writeback buffer's `dep_q` (51 levels); 1,913,112 cells with 440 macros, 1,147,424.8 um^2; a clean clone beside a unit layout and test builds, 104 minutes with its netlist timing held 28 minutes for that layout's memory, 11.6 GB peak; earlier runs +212.1 ps (f6c2bab), -382.2 ps (604ff53), -177.3 ps (1c06dd7), +149.5 ps (c2321a4); cells and area per unit in "Synthesis and layout", section Results (syn/) |
-| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, dma_issue, pf, csr, mem, tagdir and mshr_ctrl pass (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); evict fails hold at BC by 1.1 ps; the pipe's global route misses setup by 175.3 ps at a port and its detailed routing was stopped at 12.2 GB (on f6c2bab, before the way claims); data, fabric_only, fillq, dma_read and dma_write not run with these constraints |
+| layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, dma_issue, pf, csr, mem, tagdir and mshr_ctrl pass (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); evict fails hold at BC by 1.1 ps; the pipe's global route misses setup by 10.8 ps port to port (estimated) and its detailed routing was stopped at 16.4 GB; data, fabric_only, fillq, dma_read and dma_write not run with these constraints |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on 9c3029b (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 380,075 cells, 55 macros; 53 minutes wall with its synthesis, beside `make synth` and a layout; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
@@ -183,7 +182,7 @@ unit):
 | evict | 545ab4b | 7,826 with 3 macros | 1,269 | +1521.6 / +1863.9 | +39.2 / -1.1 | 0 | 0 | fails hold at BC (`wr_valid_i` into a macro) after four hold margins, best 12 ps (laid out with d26be84's SDC, timed again with cb39ff4's) (`make pnr-check PNR_UNIT=evict`) |
 | tagdir | 13d7507 | 4,095 with 20 macros | 7,367 | +1578.8 / +1897.1 | +70.7 / +3.0 | 0 | 0 | passes with a 10 ps hold margin (5 ps: -1.3 ps at BC, `wr_row_i` into a macro; laid out with d26be84's SDC: +597.5 / +982.5, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=tagdir`) |
 | mshr_ctrl | 9c3029b | 33,204 | 4,233 | +1090.6 / +1664.8 | +32.2 / +3.9 | 0 | 0 | passes (core at 32 % for its ports; part of mshr; 1 hour 41 minutes at `NUM_CORES=4`, 14.2 GB peak in detailed routing) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
-| pipe | f6c2bab | 27,395 | 4,039 |  |  |  |  | not run on this RTL (its S2 decision took the way claims after it); on f6c2bab not finished: global route -487.3 ps WC at `tagdir_rd_set_o[2]` with d26be84's SDC; that database timed with cb39ff4's: -175.3 ps (`s4_wr_valid` through S0's pick into `tagdir_rd_set_o`, against the port's 30% budget); detailed routing stopped at 12.2 GB, 30 % of its first iteration (`make pnr-check PNR_UNIT=pipe`) |
+| pipe | da6b26e | 27,587 | 4,068 |  |  |  |  | not finished: global route -10.8 ps WC (estimated; `mshr_work_i` through S0's pick to `tagdir_rd_valid_o`, port to port against both 30% budgets, 23 endpoints; known issue `pipe-port-paths`), hold +5.1 ps; detailed routing reached 16.4 GB at 20 % of its first iteration (11,548 violations) and was stopped to leave `.ci/run` the memory; on f6c2bab -175.3 ps at `tagdir_rd_set_o` (`make pnr-check PNR_UNIT=pipe`) |
 | data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not run with these constraints; on 604ff53 global route converged with 20 um channels and detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
 | fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not run with these constraints; on 604ff53 detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
 | fillq (4 of 12 entries) | 604ff53 | 30,129 | 3,504 |  |  |  |  | not run on this RTL; on the RTL before, detailed routing stopped at 8.2 GB in its first iteration for memory (part of mshr) (`make pnr-check PNR_UNIT=fillq`) |
