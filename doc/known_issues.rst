@@ -93,7 +93,7 @@ Missed targets and unfinished checks
   until the FILL pass, a superset of the RTL's window (which closes at the
   first R beat); the model merges some bank passes into single steps
   (Protocol model, Reductions).
-- ``ci-time``: met on eight cores. CI aims at half an hour (requirements,
+- ``ci-time``: met. CI aims at half an hour (requirements,
   verification and sign-off) and must stay within 200 CPU minutes (100
   minutes on two cores). ``.ci/run`` on a clean clone of 0c0c390 (the RTL of
   this tree) with an empty HOME, eight cores, the machine otherwise idle:
@@ -104,7 +104,11 @@ Missed targets and unfinished checks
   known; 699 unit tests passed. Earlier runs beside layouts and syntheses
   took 45 to 99 minutes on eight cores, and one pinned to two cores beside
   five other jobs, on RTL whose CI took about 356 CPU minutes, 191.8
-  minutes. On two cores this tree has not been timed.
+  minutes. Pinned to two cores (``taskset -c 0,1``), a clean clone of
+  538ea31 (the same RTL), beside a layout on the other cores for its first
+  half: passed in 62.2 minutes wall and 123.7 CPU minutes, 12.2 GB peak:
+  lint 2.8 (4.1), elab 7.3 (10.7), units 16.5 (21.2), protocol 1.7 (2.6),
+  formal 7.2 (9.5), mutants 13.2 (17.2), test and coverage 75.0 (47.3).
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
   0c0c390, the seven builds and the two size builds merged (897 test runs):
   98.5 % of lines (719 of 730) and 98.3 % of branches (1,197 of 1,218), all
