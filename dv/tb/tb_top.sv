@@ -449,6 +449,7 @@ module tb_top;
     if (inclusion_on && rst_n && cycle % 1024 == 0) ref_check_inclusion(1'b0, 400);
     tb_test_pkg::tb_runner::irq_level = irq;
     tb_test_pkg::tb_runner::c_stream_sample(c_valid, c_ready, c_opcode, c_address);  // C waits of c_stream_wait
+    tb_test_pkg::tb_runner::fill_release_sample(c_valid, c_ready, c_opcode, c_address);  // Releases of fill_release_stream
     // interface specification, reset: every output valid is 0 from the first edge with reset low
     rst_seen_low <= !rst_n;
     if (!rst_n && rst_seen_low && cycle > 1 && ((|b_valid) || (|d_valid) || dma_bvalid || dma_rvalid || (|mem_awvalid) ||
