@@ -8,7 +8,7 @@
 // FR_PASSES pipe passes, a probe round trip (FR_PROBE) and its beats on the D lane. A pass waits at
 // S0 at most for one C and one A head of every client, NBEATS cycles each, with S0 left free by the
 // stream at least one cycle in FR_GAP_MAX, plus the pipe and fabric (FR_PIPE). fr_bound(): 192
-// cycles on min, 480 on default, 1,688 on crowd, well below the 20,000-cycle hang checks.
+// cycles on min, 480 on default, 1,640 on crowd, well below the 20,000-cycle hang checks.
 // The stream: each client but 0 (client 0 too where there are fewer than three others) holds lines
 // of the bank, acquired before, and the test releases one of them every 2 or 3 cycles in turn, a
 // little below what the bank's D pool answers (hits and ReleaseAcks, about one in two cycles), so
