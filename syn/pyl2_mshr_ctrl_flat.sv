@@ -166,7 +166,11 @@ module pyl2_mshr_ctrl_flat
   logic         [       MSHRS-1:0] park_line;
   logic         [       MSHRS-1:0] park_set;
   logic         [       MSHRS-1:0] retry;
-  logic                            retry_replay;  // a woken retry waiter not yet at S2
+  logic         [       MSHRS-1:0] retry_woken;  // woken retry waiters not yet at S2
+  logic                            retry_wake;  // the grant-ack table keeps an entry: wake one
+  logic                            retry_waits;
+  logic                            retry_due;
+  logic                            cam_due;  // the S1 op is the woken retry waiter's replay
   logic         [       MSHRS-1:0] replay_ready;
   logic         [       MSHRS-1:0] victim_ready;
   logic         [       MSHRS-1:0] replay_load;
@@ -187,7 +191,6 @@ module pyl2_mshr_ctrl_flat
   logic         [       MSHRS-1:0] claim_blocked;
   logic                            claim_freed_valid;
   line_t                           claim_freed_line;
-  logic                            gack_freed_any;
 
   logic         [GACK_ENTRIES-1:0] gack_live;
   gack_entry_t  [GACK_ENTRIES-1:0] gack_entry;
@@ -239,11 +242,10 @@ module pyl2_mshr_ctrl_flat
       .probe_done_i(probe_done),
       .wake_i(wake),
       .set_hit_i(set_hit),
-      .gack_freed_i(gack_freed_any),
       .park_line_o(park_line),
       .park_set_o(park_set),
       .retry_o(retry),
-      .retry_replay_o(retry_replay),
+      .retry_woken_o(retry_woken),
       .last_beat_i(last_beat_i),
       .written_i(written_i),
       .handoff_o(handoff_o),
@@ -347,7 +349,7 @@ module pyl2_mshr_ctrl_flat
       .rst_ni(rst_ni),
       .ev_valid_i(ev_valid),
       .ev_line_i(ev_line),
-      .gack_freed_i(gack_freed_o),
+      .retry_wake_i(retry_wake),
       .claim_freed_i(claim_freed_valid),
       .claim_freed_line_i(claim_freed_line),
       .mshr_line_i(wake_line),
@@ -357,8 +359,7 @@ module pyl2_mshr_ctrl_flat
       .claim_blocked_i(claim_blocked),
       .arrived_i(mshr_arrived),
       .wake_o(wake),
-      .set_hit_o(set_hit),
-      .gack_freed_o(gack_freed_any)
+      .set_hit_o(set_hit)
   );
 
   pyl2_probe u_probe (
@@ -414,7 +415,10 @@ module pyl2_mshr_ctrl_flat
       .fill_entry_i(fill_gack_entry_i),
       .fill_id_i(fill_gack_fill_i),
       .fill_grant_o(fill_gack_grant_o),
-      .retry_replay_i(retry_replay),
+      .retry_wait_i(retry_waits),
+      .retry_due_i(retry_due),
+      .cam_due_i(cam_due),
+      .retry_wake_o(retry_wake),
       .e_valid_i(e_valid_i),
       .e_client_i(e_client_i),
       .e_entry_i(e_entry_i),
@@ -429,6 +433,10 @@ module pyl2_mshr_ctrl_flat
       .err_valid_o(gack_err_valid_o),
       .err_client_o(gack_err_client_o)
   );
+
+  assign retry_waits = (retry != '0);
+  assign retry_due = (retry_woken != '0);
+  assign cam_due = cam_valid_i && cam_is_replay_i && retry_woken[cam_mshr_i];
 
   pyl2_mshr_dma u_dma (
       .clk_i(clk_i),

@@ -1,8 +1,8 @@
 // Grant-ack table of one bank: an entry {line, way, client} per grant not yet
 // acknowledged. Taken by the pipe (clean hits, S2) and by fill entries, the two sides
-// in turn when both wait (a woken retry waiter's replay counts as waiting); freed only by E,
-// which is always taken. A live entry locks its line. A fill entry may take several (one per
-// merged grant); each remembers its taker.
+// in turn when both wait; a free entry is kept for one woken retry waiter at a time, from
+// every other taker. Freed only by E, which is always taken. A live entry locks its line.
+// A fill entry may take several (one per merged grant); each remembers its taker.
 
 module pyl2_gack
   import pyl2_pkg::*;
@@ -10,7 +10,7 @@ module pyl2_gack
     input logic clk_i,
     input logic rst_ni,
 
-    // pipe, S2: the entry index is the grant's sink
+    // pipe, S2: the entry index is the grant's sink; avail_o answers for the op that was in S1
     output logic        avail_o,
     output gack_id_t    free_id_o,
     input  logic        pipe_take_i,
@@ -22,8 +22,11 @@ module pyl2_gack
     input  fill_id_t    fill_id_i,
     output logic        fill_grant_o,
 
-    // a retry waiter is woken and its replay has not reached S2: a free entry is kept for it
-    input logic retry_replay_i,
+    // retry waiters (MSHR file): one is woken at a time, when a free entry can be kept for it
+    input  logic retry_wait_i,  // some MSHR waits for an entry
+    input  logic retry_due_i,   // the woken one's replay has not reached S2
+    input  logic cam_due_i,     // the op in S1 is that replay
+    output logic retry_wake_o,  // wake the first retry waiter now
 
     // E channel
     input logic     e_valid_i,
@@ -39,7 +42,7 @@ module pyl2_gack
     input  fill_id_t unchain_fill_i,
     output logic     unchain_open_o,   // one of them still waits for its E
 
-    // an entry freed by E this cycle (wakes its line and the retry waiters)
+    // an entry freed by E this cycle (wakes its line)
     output logic  freed_o,
     output line_t freed_line_o,
     output logic  freed_chained_o, // taken by a fill entry that still lives
@@ -56,15 +59,27 @@ module pyl2_gack
   gack_entry_t [GACK_ENTRIES-1:0] entry_q;
   logic avail_q;
   gack_id_t free_id_q;
-  // set when the pipe took an entry while a fill entry waited: the next free entry is
-  // the fill side's, so fills wait at most one pipe take per fill grant
+  // set when another op took an entry, or a retry waiter was woken, while a fill entry waited:
+  // the next free entry is the fill side's, so the two sides alternate
   logic fill_turn_q;
   logic fill_turn_d;
-  logic pipe_avail_q;  // avail_q && !fill_turn_q, registered: gack_avail is early in S2
-  // the pipe's turn: a woken retry replay is due and the fill side does not hold its turn, so a
-  // free entry waits for the replay's S2 (a fill entry that took the one freed for it would
-  // send the replay back to retry, each time a fill entry waits)
-  logic fill_hold;
+  logic fill_owed;  // fill_turn_d before this cycle's wake
+  logic s2_due_q;  // the op in S2 is the woken replay: its take was given at its wake
+  logic pipe_avail_q;  // the answer for the op now in S2, registered: gack_avail is early in S2
+  // Free entries, counted so that "one beyond the kept one" is a compare; avail_q and
+  // spare_q are this count's >= 1 and >= 2, registered
+  logic [GACK_CNT_W-1:0] free_cnt_q;
+  logic [GACK_CNT_W-1:0] free_cnt_base;
+  logic spare_q;
+  logic spare_next;
+  // Retry waiters: a free entry is kept from the cycle one is woken to its replay's S2 outcome,
+  // so an op already in the pipe or a fill entry cannot take it first. One at a time, and only
+  // when no fill entry holds the turn, so fill entries and retry waiters share freed entries
+  logic retry_wake_q;
+  logic retry_wake_d;
+  logic kept;  // a free entry is kept now
+  logic kept_next;  // may be kept next cycle (a due replay at S2 now counts as still due)
+  logic fill_hold;  // the only free entry is the kept one
 
   logic take;
   gack_entry_t take_entry;
@@ -75,11 +90,13 @@ module pyl2_gack
   logic any_free_next;
   gack_id_t pick_next;
 
-  assign fill_hold = retry_replay_i && !fill_turn_q;
+  assign kept = retry_due_i || retry_wake_q;
+  assign fill_hold = kept && !spare_q;
   assign fill_grant_o = fill_take_i && avail_q && !pipe_take_i && !fill_hold;
   assign take = (pipe_take_i && avail_q) || fill_grant_o;
   // a waiting fill entry keeps asking until granted, so a turn it holds is never idle
-  assign fill_turn_d = fill_grant_o ? 1'b0 : ((take && fill_take_i) || fill_turn_q);
+  assign fill_owed = !fill_grant_o && (fill_turn_q || (take && !s2_due_q && fill_take_i));
+  assign fill_turn_d = fill_owed || (!fill_grant_o && retry_wake_d && fill_take_i);
   assign take_entry = pipe_take_i ? pipe_entry_i : fill_entry_i;
 
   always_comb begin
@@ -124,18 +141,31 @@ module pyl2_gack
       if (free_base[i]) pick_any = gack_id_t'(i);
       if (free_other[i]) pick_other = gack_id_t'(i);
     end
-    any_free_next = take ? (free_other != '0) : (free_base != '0);
     pick_next = take ? pick_other : pick_any;
   end
+
+  // count after this cycle's E and take; the take is late, so it only selects
+  assign free_cnt_base = free_cnt_q + GACK_CNT_W'(e_hit);
+  assign any_free_next = take ? (free_cnt_base >= GACK_CNT_W'(2)) : (free_cnt_base != '0);
+  assign spare_next = take ? (free_cnt_base >= GACK_CNT_W'(3)) : (free_cnt_base >= GACK_CNT_W'(2));
+
+  // wake the next retry waiter once nothing is kept, an entry is free after this cycle and the
+  // fill side is not owed it
+  assign retry_wake_d = retry_wait_i && !kept && any_free_next && !fill_owed;
+  assign kept_next = kept || retry_wake_d;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       live_q <= '0;
       chained_q <= '0;
-      avail_q <= 1'b0;
+      avail_q <= 1'b1;  // every entry free
       free_id_q <= '0;
       fill_turn_q <= 1'b0;
       pipe_avail_q <= 1'b0;
+      free_cnt_q <= GACK_CNT_W'(GACK_ENTRIES);
+      spare_q <= (GACK_ENTRIES > 1);
+      retry_wake_q <= 1'b0;
+      s2_due_q <= 1'b0;
     end else begin
       live_q <= live_d;
       chained_q <= chained_q & ~unchain;
@@ -143,7 +173,14 @@ module pyl2_gack
       avail_q <= any_free_next;
       free_id_q <= pick_next;
       fill_turn_q <= fill_turn_d;
-      pipe_avail_q <= any_free_next && !fill_turn_d;
+      free_cnt_q <= take ? (free_cnt_base - 1'b1) : free_cnt_base;
+      spare_q <= spare_next;
+      retry_wake_q <= retry_wake_d;
+      s2_due_q <= cam_due_i;
+      // the due replay takes the kept entry; any other op needs one beyond it, off the fill
+      // side's turn
+      pipe_avail_q <= cam_due_i ? any_free_next :
+          ((kept_next ? spare_next : any_free_next) && !fill_turn_d);
     end
   end
 
@@ -154,6 +191,7 @@ module pyl2_gack
   end
 
   assign avail_o = pipe_avail_q;
+  assign retry_wake_o = retry_wake_q;
   assign free_id_o = free_id_q;
   assign live_o = live_q;
   assign entry_o = entry_q;

@@ -15,17 +15,19 @@ module pyl2_gack_sva
     input logic                        fill_take,
     input logic                        fill_grant,
     input logic                        avail,       // the table has a free entry this cycle
-    input logic                        fill_hold,   // kept for a woken retry replay
-    input logic                        pipe_avail,  // the pipe may take it
+    input logic                        fill_hold,   // the only free entry is kept for a retry
     input logic                        fill_turn,
+    input logic                        s2_due,      // the S2 op is the woken retry replay
     input logic     [GACK_ENTRIES-1:0] live
 );
-  // A waiting fill entry keeps asking until granted; each cycle with a free entry not held for a
-  // retry replay takes one (the pipe or a fill entry). Round-robin puts at most FILL_ENTRIES-1
-  // fill grants before it, and the turn bit at most one pipe take before each fill grant and its
-  // own: so at most 2*FILL_ENTRIES-1 such cycles pass it by, and it is granted in the next. A
-  // hold lasts until the replay's S2 (pyl2_gack_turn_sva).
-  localparam int unsigned WAIT_BOUND = 2 * FILL_ENTRIES - 1;
+  // A waiting fill entry keeps asking until granted; each cycle with a free entry beyond the one
+  // kept for a retry replay takes one (the pipe or a fill entry). Round-robin puts at most
+  // FILL_ENTRIES-1 fill grants before it, and at most two pipe takes come before each fill grant
+  // and its own: the one that gives the fill side its turn, then the kept entry's replay, woken
+  // before it (the turn stops other ops and new wakes). So at most 3*FILL_ENTRIES-1 such cycles
+  // pass it by, and it is granted in the next. A hold lasts until the replay's S2
+  // (pyl2_gack_turn_sva).
+  localparam int unsigned WAIT_BOUND = 3 * FILL_ENTRIES - 1;
   localparam int unsigned COUNT_W = $clog2(WAIT_BOUND + 2);
 
   logic [FILL_ENTRIES-1:0][COUNT_W-1:0] passed_q;  // free-entry cycles that passed it by
@@ -52,9 +54,6 @@ module pyl2_gack_sva
                      fill_want[f] |-> (32'(passed_q[f]) <= WAIT_BOUND));
   end
 
-  pipe_sees_free_entry_off_fill_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_avail == (avail && !fill_turn));
-
   // the turn is only held while a fill entry asks, so it never leaves a free entry idle
   fill_turn_only_while_fill_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_turn |-> fill_take);
@@ -63,10 +62,11 @@ module pyl2_gack_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fill_take |-> (32'(fill_pick) < FILL_ENTRIES) && fill_want[fill_pick]);
 
-  // with a free entry and a fill entry asking, someone takes it
+  // with a free entry and a fill entry asking, someone takes it; any taker but the woken
+  // replay (whose entry its wake gave it) gives the fill side its turn
   free_entry_taken_while_fill_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   avail && fill_take && !fill_grant && !fill_hold |=> fill_turn);
+                   avail && fill_take && !fill_grant && !fill_hold && !s2_due |=> fill_turn);
 
   // Entry life, a hang bound as acquire_done_in_bound's: an entry frees only on its client's E,
   // which the protocol does not bound (the grant's beats wait on the client's d_ready, then the
@@ -105,7 +105,7 @@ bind pyl2_mshr pyl2_gack_sva u_gack_sva (
     .fill_grant(u_gack.fill_grant_o),
     .avail(u_gack.avail_q),
     .fill_hold(u_gack.fill_hold),
-    .pipe_avail(u_gack.avail_o),
     .fill_turn(u_gack.fill_turn_q),
+    .s2_due(u_gack.s2_due_q),
     .live(u_gack.live_q)
 );

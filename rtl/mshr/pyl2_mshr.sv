@@ -67,7 +67,11 @@ module pyl2_mshr
   logic      [MSHRS-1:0]            park_line;
   logic      [MSHRS-1:0]            park_set;
   logic      [MSHRS-1:0]            retry;
-  logic                             retry_replay;  // a woken retry waiter not yet at S2
+  logic      [MSHRS-1:0]            retry_woken;  // woken retry waiters not yet at S2
+  logic                             retry_wake;  // the grant-ack table keeps an entry: wake one
+  logic                             retry_waits;  // some MSHR waits for a grant-ack entry
+  logic                             retry_due;  // a woken retry waiter's replay is on its way
+  logic                             cam_due;  // the S1 op is that replay
   logic      [MSHRS-1:0]            replay_ready;
   logic      [MSHRS-1:0]            replay_missed;
   logic      [MSHRS-1:0]            victim_ready;
@@ -117,7 +121,6 @@ module pyl2_mshr
   logic [MSHRS-1:0] claim_blocked;
   logic claim_freed_valid;
   line_t claim_freed_line;
-  logic gack_freed_any;
   logic alloc_s1_valid;
   mshr_id_t alloc_s1_id;
   line_t [MSHRS-1:0] wake_line;
@@ -236,11 +239,10 @@ module pyl2_mshr
       .probe_done_i(probe_done),
       .wake_i(wake),
       .set_hit_i(set_hit),
-      .gack_freed_i(gack_freed_any),
       .park_line_o(park_line),
       .park_set_o(park_set),
       .retry_o(retry),
-      .retry_replay_o(retry_replay),
+      .retry_woken_o(retry_woken),
       .last_beat_i(last_beat),
       .written_i(written),
       .handoff_o(handoff),
@@ -359,7 +361,7 @@ module pyl2_mshr
       .rst_ni(rst_ni),
       .ev_valid_i(ev_valid),
       .ev_line_i(ev_line),
-      .gack_freed_i(gack_freed),
+      .retry_wake_i(retry_wake),
       .claim_freed_i(claim_freed_valid),
       .claim_freed_line_i(claim_freed_line),
       .mshr_line_i(wake_line),
@@ -369,8 +371,7 @@ module pyl2_mshr
       .claim_blocked_i(claim_blocked),
       .arrived_i(mshr_arrived),
       .wake_o(wake),
-      .set_hit_o(set_hit),
-      .gack_freed_o(gack_freed_any)
+      .set_hit_o(set_hit)
   );
 
   pyl2_probe u_probe (
@@ -426,7 +427,10 @@ module pyl2_mshr
       .fill_entry_i(fill_gack_entry),
       .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
-      .retry_replay_i(retry_replay),
+      .retry_wait_i(retry_waits),
+      .retry_due_i(retry_due),
+      .cam_due_i(cam_due),
+      .retry_wake_o(retry_wake),
       .e_valid_i(e_in.valid),
       .e_client_i(e_in.client),
       .e_entry_i(e_in.entry),
@@ -442,6 +446,9 @@ module pyl2_mshr
       .err_client_o(gack_err_client)
   );
   assign pipe.gack_id = gack_free_id;
+  assign retry_waits = (retry != '0);
+  assign retry_due = (retry_woken != '0);
+  assign cam_due = pipe.cam_valid && pipe.cam_is_replay && retry_woken[pipe.cam_mshr];
 
   // S2: may the op join or adopt the miss its cam found as lead? Checked against this
   // cycle's state, since the lead's first R beat may have come since the cam; a beat

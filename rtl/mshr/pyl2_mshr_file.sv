@@ -33,11 +33,10 @@ module pyl2_mshr_file
     // wakeup
     input  logic [MSHRS-1:0] wake_i,
     input  logic [MSHRS-1:0] set_hit_i,
-    input  logic             gack_freed_i,
     output logic [MSHRS-1:0] park_line_o,
     output logic [MSHRS-1:0] park_set_o,
     output logic [MSHRS-1:0] retry_o,
-    output logic             retry_replay_o, // a retry waiter woken, its S2 outcome not yet in
+    output logic [MSHRS-1:0] retry_woken_o, // left M_RETRY, its S2 outcome not yet in
 
     // fill queue
     input  logic  [MSHRS-1:0] last_beat_i,
@@ -142,7 +141,6 @@ module pyl2_mshr_file
   logic          [MSHRS-1:0]            waits_q;
   logic          [MSHRS-1:0]            waylock_q;
   logic          [MSHRS-1:0]            pend_set_q;
-  logic          [MSHRS-1:0]            pend_gack_q;
   logic          [MSHRS-1:0]            retry_woken_q;  // left M_RETRY, replay not yet at S2
   logic          [MSHRS-1:0]            rd_pend_q;
   logic          [MSHRS-1:0]            r_done_q;
@@ -384,7 +382,6 @@ module pyl2_mshr_file
       waits_q <= '0;
       waylock_q <= '0;
       pend_set_q <= '0;
-      pend_gack_q <= '0;
       retry_woken_q <= '0;
       rd_pend_q <= '0;
       r_done_q <= '0;
@@ -399,7 +396,6 @@ module pyl2_mshr_file
         // in the pipe: remember frees that the op's cam could not see
         if (state_q[i] == M_PIPE) begin
           if (set_hit_i[i]) pend_set_q[i] <= 1'b1;
-          if (gack_freed_i) pend_gack_q[i] <= 1'b1;
         end
 
         unique case (state_q[i])
@@ -483,7 +479,7 @@ module pyl2_mshr_file
             if (wake_i[i] || pend_set_q[i]) state_q[i] <= M_READY;
           end
           M_RETRY: begin
-            if (wake_i[i] || pend_gack_q[i]) begin
+            if (wake_i[i]) begin
               state_q[i] <= M_READY;
               retry_woken_q[i] <= 1'b1;
             end
@@ -492,7 +488,6 @@ module pyl2_mshr_file
             if (replay_load_i[i]) begin
               state_q[i] <= M_PIPE;
               pend_set_q[i] <= 1'b0;
-              pend_gack_q[i] <= 1'b0;
             end
           end
           M_PROBE: begin
@@ -568,7 +563,6 @@ module pyl2_mshr_file
           waits_q[i] <= 1'b0;
           waylock_q[i] <= 1'b0;
           pend_set_q[i] <= 1'b0;
-          pend_gack_q[i] <= 1'b0;
           retry_woken_q[i] <= 1'b0;
           r_done_q[i] <= 1'b0;
           joined_q[i] <= 1'b0;
@@ -700,11 +694,8 @@ module pyl2_mshr_file
     end
   end
 
-  // A retry replay is due from the cycle its waiter is woken (a freed grant-ack entry wakes the
-  // oldest retry waiter, so one is woken whenever any waits) to its S2 outcome: the grant-ack
-  // table keeps a free entry for it then
-  assign retry_replay_o = (retry_woken_q != '0) || ((retry_o & pend_gack_q) != '0) ||
-      (gack_freed_i && (retry_o != '0));
+  // the grant-ack table keeps a free entry for a woken retry waiter until its S2 outcome
+  assign retry_woken_o = retry_woken_q;
 
   assign join_members_o = join_members_q;
   assign join_clients_o = join_clients_q;

@@ -1,6 +1,7 @@
 // Waiter wakeup of one bank. Lock holders that free report their line; one cycle
-// later each report wakes the first to arrive of the waiters parked on that line, every
-// waiter parked on that set, and (for a freed grant-ack entry) the first retry waiter.
+// later each report wakes the first to arrive of the waiters parked on that line and every
+// waiter parked on that set. The grant-ack table wakes the first retry waiter when it keeps an
+// entry for it.
 // A way claim that ends wakes the set's waiters that parked for a claim, not for a holder.
 // MSHRs still in the pipe are flagged so that a park decided there replays at once.
 
@@ -14,7 +15,7 @@ module pyl2_mshr_wake
 
     input logic  [EVENTS-1:0] ev_valid_i,
     input line_t [EVENTS-1:0] ev_line_i,
-    input logic               gack_freed_i,       // a grant-ack entry freed (retry waiters)
+    input logic               retry_wake_i,       // a grant-ack entry is kept for a retry waiter
     input logic               claim_freed_i,      // a waiter's way claim shrank or ended
     input line_t              claim_freed_line_i,
 
@@ -25,24 +26,20 @@ module pyl2_mshr_wake
     input logic [MSHRS-1:0] claim_blocked_i,
     input logic [MSHRS-1:0][MSHRS-1:0] arrived_i,  // [i][j]: i took its place at its line first
 
-    output logic [MSHRS-1:0] wake_o,       // parked waiters to replay
-    output logic [MSHRS-1:0] set_hit_o,    // a holder of the MSHR's set freed
-    output logic             gack_freed_o
+    output logic [MSHRS-1:0] wake_o,    // parked waiters to replay
+    output logic [MSHRS-1:0] set_hit_o  // a holder of the MSHR's set freed
 );
   logic  [EVENTS-1:0] ev_valid_q;
   line_t [EVENTS-1:0] ev_line_q;
-  logic               gack_freed_q;
   logic               claim_freed_q;
   line_t              claim_freed_line_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ev_valid_q    <= '0;
-      gack_freed_q  <= 1'b0;
       claim_freed_q <= 1'b0;
     end else begin
       ev_valid_q    <= ev_valid_i;
-      gack_freed_q  <= gack_freed_i;
       claim_freed_q <= claim_freed_i;
     end
   end
@@ -88,8 +85,7 @@ module pyl2_mshr_wake
         set_hit_o[i] = 1'b1;
       end
     end
-    gack_freed_o = gack_freed_q;
-    if (gack_freed_o) wake_o = wake_o | oldest_of(retry_i, arrived_before);
+    if (retry_wake_i) wake_o = wake_o | oldest_of(retry_i, arrived_before);
   end
 
 endmodule

@@ -100,6 +100,7 @@ package pyl2_pkg;
   parameter int unsigned MSHR_ID_W = width_of(MSHRS);
   parameter int unsigned GACK_ENTRIES = MSHRS;  // grant-ack entries per bank
   parameter int unsigned GACK_ID_W = width_of(GACK_ENTRIES);
+  parameter int unsigned GACK_CNT_W = $clog2(GACK_ENTRIES + 1);  // a count of free entries
   parameter int unsigned WB_ENTRIES = MSHRS;  // writeback-buffer lines per bank
   parameter int unsigned WB_ID_W = width_of(WB_ENTRIES);
   parameter int unsigned FILLQ_ID_W = width_of(FILLQ);

@@ -980,7 +980,10 @@ module tb_mshr;
     wait_for_work(WORK_FILL, 100, w, ok);
     check(ok, "retry: FILL issued");
     tick(20);
-    check(works.size() == 0, "set and retry: both wait while the grant is open");
+    // the retry waiter is woken at once, as the table has free entries (the bench's pipe said
+    // retry); the set waiter waits for the fill's grant
+    check((works.size() == 1) && (works[0].mshr == retry_id),
+          "set and retry: the set waiter waits while the grant is open");
     hold_e = 1'b0;
     wait_for_work(WORK_REPLAY, 50, w, ok);
     check(ok && (w.mshr == set_id || w.mshr == retry_id), "set or retry: a waiter replays");
