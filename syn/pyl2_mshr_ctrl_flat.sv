@@ -169,8 +169,7 @@ module pyl2_mshr_ctrl_flat
   logic         [       MSHRS-1:0] retry_woken;  // woken retry waiters not yet at S2
   logic                            retry_wake;  // the grant-ack table keeps an entry: wake one
   logic                            retry_waits;
-  logic                            retry_due;
-  logic                            cam_due;  // the S1 op is the woken retry waiter's replay
+  logic                            cam_due;  // the S1 op is a woken retry waiter's replay
   logic         [       MSHRS-1:0] replay_ready;
   logic         [       MSHRS-1:0] victim_ready;
   logic         [       MSHRS-1:0] replay_load;
@@ -416,7 +415,6 @@ module pyl2_mshr_ctrl_flat
       .fill_id_i(fill_gack_fill_i),
       .fill_grant_o(fill_gack_grant_o),
       .retry_wait_i(retry_waits),
-      .retry_due_i(retry_due),
       .cam_due_i(cam_due),
       .retry_wake_o(retry_wake),
       .e_valid_i(e_valid_i),
@@ -435,7 +433,6 @@ module pyl2_mshr_ctrl_flat
   );
 
   assign retry_waits = (retry != '0);
-  assign retry_due = (retry_woken != '0);
   assign cam_due = cam_valid_i && cam_is_replay_i && retry_woken[cam_mshr_i];
 
   pyl2_mshr_dma u_dma (

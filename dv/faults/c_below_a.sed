@@ -2,4 +2,4 @@
 # file: rtl/pipe/pyl2_pipe_s0_arb.sv
 # run: top min rand_mix
 # expect: c_head_taken_in_bound
-232s/assign c_ok = init_done_i && c_valid_i && /assign c_ok = init_done_i \&\& c_valid_i \&\& (acand.valid == '0) \&\& /
+236s/assign c_ok = init_done_i && c_valid_i && /assign c_ok = init_done_i \&\& c_valid_i \&\& (acand.valid == '0) \&\& /

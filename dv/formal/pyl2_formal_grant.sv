@@ -299,7 +299,6 @@ module pyl2_formal_grant
       .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
       .retry_wait_i(RETRY_REPLAY && retry_replay_go),
-      .retry_due_i(1'b0),
       .cam_due_i(1'b0),
       .retry_wake_o(),
       .e_valid_i(e_valid),

@@ -324,11 +324,20 @@ module pyl2_evict
       aw_ready[e] = live_q[e] && used_q[e] && !aw_done_q[e] &&
           (beats_q[e] == COUNT_W'(BEATS)) && ((dep_q[e] & live_q) == '0);
     end
-    aw_pick = '0;
-    for (int e = WB_ENTRIES - 1; e >= 0; e--) begin
-      if (aw_ready[e]) aw_pick = wb_id_t'(e);
-    end
   end
+
+  // round robin, so an entry ready to write is not passed over by entries readied after it
+  logic [WB_ENTRIES-1:0] aw_grant;
+  pyl2_rr_arb #(
+      .N(WB_ENTRIES)
+  ) u_aw_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(aw_ready),
+      .advance_i(aw_load),
+      .grant_o(aw_grant),
+      .grant_index_o(aw_pick)
+  );
   assign aw_load = !aw_valid_q && (aw_ready != '0) && (32'(order_count) < ORDER_DEPTH);
   assign aw_fire = aw_valid_q && wr_req_ready_i;
 
@@ -442,5 +451,7 @@ module pyl2_evict
   logic unused_ready;
   assign unused_ready = ^{fwd_req_in_ready, fwd_req_count, fwd_fifo_in_ready, w_fifo_in_ready,
                           order_in_ready};
+  logic unused_aw_grant;  // the index is used
+  assign unused_aw_grant = ^aw_grant;
 
 endmodule

@@ -1,8 +1,8 @@
 // Grant-ack table of one bank: an entry {line, way, client} per grant not yet
 // acknowledged. Taken by the pipe (clean hits, S2) and by fill entries, the two sides
-// in turn when both wait; a free entry is kept for one woken retry waiter at a time, from
-// every other taker. Freed only by E, which is always taken. A live entry locks its line.
-// A fill entry may take several (one per merged grant); each remembers its taker.
+// in turn when both wait; a free entry is kept for each woken retry waiter, from every other
+// taker, until its replay's S2. Freed only by E, which is always taken. A live entry locks
+// its line. A fill entry may take several (one per merged grant); each remembers its taker.
 
 module pyl2_gack
   import pyl2_pkg::*;
@@ -22,10 +22,9 @@ module pyl2_gack
     input  fill_id_t    fill_id_i,
     output logic        fill_grant_o,
 
-    // retry waiters (MSHR file): one is woken at a time, when a free entry can be kept for it
+    // retry waiters (MSHR file): the first is woken when a free entry can be kept for it
     input  logic retry_wait_i,  // some MSHR waits for an entry
-    input  logic retry_due_i,   // the woken one's replay has not reached S2
-    input  logic cam_due_i,     // the op in S1 is that replay
+    input  logic cam_due_i,     // the op in S1 is a woken waiter's replay
     output logic retry_wake_o,  // wake the first retry waiter now
 
     // E channel
@@ -59,27 +58,29 @@ module pyl2_gack
   gack_entry_t [GACK_ENTRIES-1:0] entry_q;
   logic avail_q;
   gack_id_t free_id_q;
+  logic pipe_avail_q;  // the answer for the op now in S2, registered: gack_avail is early in S2
+
+  // Free entries and kept entries, counted: a replay woken from retry (or being woken now)
+  // keeps one free entry until its S2 outcome, so free_cnt_q >= kept_cnt_q always
+  logic [GACK_CNT_W-1:0] free_cnt_q;
+  logic [GACK_CNT_W-1:0] free_cnt_base;  // after this cycle's E, before its take
+  logic [GACK_CNT_W-1:0] kept_cnt_q;
+  logic kept;  // some entry is kept
+  logic retry_wake_q;
+  logic retry_wake_d;
+  logic s2_due_q;  // the op in S2 is a woken replay: its entry was kept at its wake
+  // free entries after this cycle beyond the kept ones (+0, +1): the take is late, so the
+  // compares are made for both and the take selects
+  logic beyond_kept;
+  logic beyond_kept_and_one;
+  logic [2:0] base_over_kept;  // [k]: free_cnt_base > kept_cnt_q + k
+  logic fill_hold;  // every free entry is kept
+
   // set when another op took an entry, or a retry waiter was woken, while a fill entry waited:
   // the next free entry is the fill side's, so the two sides alternate
   logic fill_turn_q;
   logic fill_turn_d;
   logic fill_owed;  // fill_turn_d before this cycle's wake
-  logic s2_due_q;  // the op in S2 is the woken replay: its take was given at its wake
-  logic pipe_avail_q;  // the answer for the op now in S2, registered: gack_avail is early in S2
-  // Free entries, counted so that "one beyond the kept one" is a compare; avail_q and
-  // spare_q are this count's >= 1 and >= 2, registered
-  logic [GACK_CNT_W-1:0] free_cnt_q;
-  logic [GACK_CNT_W-1:0] free_cnt_base;
-  logic spare_q;
-  logic spare_next;
-  // Retry waiters: a free entry is kept from the cycle one is woken to its replay's S2 outcome,
-  // so an op already in the pipe or a fill entry cannot take it first. One at a time, and only
-  // when no fill entry holds the turn, so fill entries and retry waiters share freed entries
-  logic retry_wake_q;
-  logic retry_wake_d;
-  logic kept;  // a free entry is kept now
-  logic kept_next;  // may be kept next cycle (a due replay at S2 now counts as still due)
-  logic fill_hold;  // the only free entry is the kept one
 
   logic take;
   gack_entry_t take_entry;
@@ -90,8 +91,8 @@ module pyl2_gack
   logic any_free_next;
   gack_id_t pick_next;
 
-  assign kept = retry_due_i || retry_wake_q;
-  assign fill_hold = kept && !spare_q;
+  assign kept = (kept_cnt_q != '0);
+  assign fill_hold = (free_cnt_q <= kept_cnt_q);
   assign fill_grant_o = fill_take_i && avail_q && !pipe_take_i && !fill_hold;
   assign take = (pipe_take_i && avail_q) || fill_grant_o;
   // a waiting fill entry keeps asking until granted, so a turn it holds is never idle
@@ -144,15 +145,22 @@ module pyl2_gack
     pick_next = take ? pick_other : pick_any;
   end
 
-  // count after this cycle's E and take; the take is late, so it only selects
   assign free_cnt_base = free_cnt_q + GACK_CNT_W'(e_hit);
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      base_over_kept[k] = ({1'b0, free_cnt_base} > ({1'b0, kept_cnt_q} + (GACK_CNT_W + 1)'(k)));
+    end
+  end
   assign any_free_next = take ? (free_cnt_base >= GACK_CNT_W'(2)) : (free_cnt_base != '0);
-  assign spare_next = take ? (free_cnt_base >= GACK_CNT_W'(3)) : (free_cnt_base >= GACK_CNT_W'(2));
+  assign beyond_kept = take ? base_over_kept[1] : base_over_kept[0];
+  assign beyond_kept_and_one = take ? base_over_kept[2] : base_over_kept[1];
 
-  // wake the next retry waiter once nothing is kept, an entry is free after this cycle and the
-  // fill side is not owed it
-  assign retry_wake_d = retry_wait_i && !kept && any_free_next && !fill_owed;
-  assign kept_next = kept || retry_wake_d;
+  // Wake the first retry waiter when an entry beyond the kept ones is free after this cycle
+  // and the fill side is not owed it; while a fill entry asks, only when nothing is kept (so
+  // the two sides alternate). One wake every other cycle: the one woken now leaves M_RETRY
+  // at this cycle's end.
+  assign retry_wake_d = retry_wait_i && !retry_wake_q && beyond_kept && !fill_owed &&
+      (!fill_take_i || !kept);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -163,7 +171,7 @@ module pyl2_gack
       fill_turn_q <= 1'b0;
       pipe_avail_q <= 1'b0;
       free_cnt_q <= GACK_CNT_W'(GACK_ENTRIES);
-      spare_q <= (GACK_ENTRIES > 1);
+      kept_cnt_q <= '0;
       retry_wake_q <= 1'b0;
       s2_due_q <= 1'b0;
     end else begin
@@ -174,13 +182,14 @@ module pyl2_gack
       free_id_q <= pick_next;
       fill_turn_q <= fill_turn_d;
       free_cnt_q <= take ? (free_cnt_base - 1'b1) : free_cnt_base;
-      spare_q <= spare_next;
+      // a woken replay's S2 outcome, whatever it is, ends its keep
+      kept_cnt_q <= kept_cnt_q + GACK_CNT_W'(retry_wake_d) - GACK_CNT_W'(s2_due_q);
       retry_wake_q <= retry_wake_d;
       s2_due_q <= cam_due_i;
-      // the due replay takes the kept entry; any other op needs one beyond it, off the fill
-      // side's turn
+      // A woken replay takes its kept entry. Any other op needs one beyond the kept ones and
+      // this cycle's wake, off the fill side's turn; a replay at S2 now still counts as kept.
       pipe_avail_q <= cam_due_i ? any_free_next :
-          ((kept_next ? spare_next : any_free_next) && !fill_turn_d);
+          ((retry_wake_d ? beyond_kept_and_one : beyond_kept) && !fill_turn_d);
     end
   end
 

@@ -15,19 +15,20 @@ module pyl2_gack_sva
     input logic                        fill_take,
     input logic                        fill_grant,
     input logic                        avail,       // the table has a free entry this cycle
-    input logic                        fill_hold,   // the only free entry is kept for a retry
+    input logic                        fill_hold,   // every free entry is kept for a retry
     input logic                        fill_turn,
     input logic                        s2_due,      // the S2 op is the woken retry replay
     input logic     [GACK_ENTRIES-1:0] live
 );
-  // A waiting fill entry keeps asking until granted; each cycle with a free entry beyond the one
-  // kept for a retry replay takes one (the pipe or a fill entry). Round-robin puts at most
-  // FILL_ENTRIES-1 fill grants before it, and at most two pipe takes come before each fill grant
-  // and its own: the one that gives the fill side its turn, then the kept entry's replay, woken
-  // before it (the turn stops other ops and new wakes). So at most 3*FILL_ENTRIES-1 such cycles
-  // pass it by, and it is granted in the next. A hold lasts until the replay's S2
-  // (pyl2_gack_turn_sva).
-  localparam int unsigned WAIT_BOUND = 3 * FILL_ENTRIES - 1;
+  // A waiting fill entry keeps asking until granted; each cycle with a free entry beyond those
+  // kept for retry replays takes one (the pipe or a fill entry). Round-robin puts at most
+  // FILL_ENTRIES-1 fill grants before it. Pipe takes before each fill grant: at most one by an
+  // op that is not a woken replay (it gives the fill side its turn, which stops such ops and new
+  // wakes) and one woken replay (a wake while a fill entry asks needs nothing kept), plus once
+  // the replays woken before the fill entry asked, at most MSHRS. So at most
+  // 3*FILL_ENTRIES-1+MSHRS such cycles pass it by, and it is granted in the next. A hold lasts
+  // until the replays' S2 (pyl2_gack_turn_sva).
+  localparam int unsigned WAIT_BOUND = 3 * FILL_ENTRIES - 1 + MSHRS;
   localparam int unsigned COUNT_W = $clog2(WAIT_BOUND + 2);
 
   logic [FILL_ENTRIES-1:0][COUNT_W-1:0] passed_q;  // free-entry cycles that passed it by

@@ -70,8 +70,7 @@ module pyl2_mshr
   logic      [MSHRS-1:0]            retry_woken;  // woken retry waiters not yet at S2
   logic                             retry_wake;  // the grant-ack table keeps an entry: wake one
   logic                             retry_waits;  // some MSHR waits for a grant-ack entry
-  logic                             retry_due;  // a woken retry waiter's replay is on its way
-  logic                             cam_due;  // the S1 op is that replay
+  logic                             cam_due;  // the S1 op is a woken retry waiter's replay
   logic      [MSHRS-1:0]            replay_ready;
   logic      [MSHRS-1:0]            replay_missed;
   logic      [MSHRS-1:0]            victim_ready;
@@ -428,7 +427,6 @@ module pyl2_mshr
       .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
       .retry_wait_i(retry_waits),
-      .retry_due_i(retry_due),
       .cam_due_i(cam_due),
       .retry_wake_o(retry_wake),
       .e_valid_i(e_in.valid),
@@ -447,7 +445,6 @@ module pyl2_mshr
   );
   assign pipe.gack_id = gack_free_id;
   assign retry_waits = (retry != '0);
-  assign retry_due = (retry_woken != '0);
   assign cam_due = pipe.cam_valid && pipe.cam_is_replay && retry_woken[pipe.cam_mshr];
 
   // S2: may the op join or adopt the miss its cam found as lead? Checked against this

@@ -219,6 +219,10 @@ module pyl2_pipe_s0_arb
   needs_t c_needs;
   logic c_ok;
   reserve_t c_reserve;
+  // A FILL pass held for a Release goes before C from then on: Releases of any line hold it
+  // (fill_hold_i) and C outranks work, so Releases in a row would keep it out for ever.
+  // Registered, to keep the work port off the C take path.
+  logic fill_waits_q;
 
   always_comb begin
     c_needs.tag = 1'b1;
@@ -229,12 +233,12 @@ module pyl2_pipe_s0_arb
     c_needs.dslot = (c_hdr_i.opcode == C_RELEASE) || (c_hdr_i.opcode == C_RELEASE_DATA);
     c_needs.subbank = subbank_of_line(c_hdr_i.line);
   end
-  assign c_ok = init_done_i && c_valid_i && resources_free(
+  assign c_ok = init_done_i && c_valid_i && !fill_waits_q && resources_free(
       c_needs, port_free_busy, subbank_free_busy, s3_wr_valid_i, s3_wr_set_i, dslot_avail_i
   );
   // Reserved whether or not C goes: nothing below C issues in a cycle that takes it, and the
   // take conditions stay off the A-side path
-  assign c_reserve = reserve_of(c_valid_i, c_needs);
+  assign c_reserve = reserve_of(c_valid_i && !fill_waits_q, c_needs);
 
   // ---------------------------------------------------------------------------
   // MSHR work
@@ -421,6 +425,15 @@ module pyl2_pipe_s0_arb
   assign a_class_issue = a_pick || pf_pick;
   assign pf_take_o = pf_pick;
   assign scrub_take_o = scrub_pick;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fill_waits_q <= 1'b0;
+    end else begin
+      fill_waits_q <= work_valid_i && (work_i.kind == WORK_FILL) && !work_ready_o &&
+          (fill_waits_q || work_held);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
