@@ -923,6 +923,29 @@ Status from runs of each test on its builds (``python3 dv/run_tests.py
      - pass on default, min, odd and solo; failed on the RTL before (gaps
        17 to 22 on default) and at n = 1 with the first reservation (no hit
        in 400 cycles)
+   * - AcquireS hits waiting for a grant-ack entry: every line of one bank
+       present, Clean, in no L1; client 1 sends a hit every 16 cycles until
+       it holds all MSHRS sinks of the bank, each GrantAck 16 x MSHRS cycles
+       after its grant; then client 0 (mix: every client but 1) sends a hit,
+       and client 1 sends each GrantAck in the same cycle as its next hit,
+       releasing each line after its GrantAck. Bound, the test's own (the
+       specification gives none): (ceil(W / MSHRS) + 1) x (16 x MSHRS +
+       40) cycles for W waiters, from the first cycle A is valid to the
+       first cycle the grant is; 208 (min), 592 (default), 272 (odd), 336
+       (pnr, crowd) for one waiter, 504 for crowd's fifteen. Golden data,
+       one grant per acquire (port monitor); formed: every sink held by
+       client 1 and no GrantAck before the waiters' A
+     - ``gack_wait_bound``, ``gack_wait_bound_mix`` (three or more
+       clients)
+     - pass on min, default, odd, pnr and crowd at the testlist seeds and
+       seeds 1 to 6 (mix: not on min, seeds 1 to 4); worst 23 (min), 24
+       (default), 27 (odd, pnr, crowd); mix 130 (default), 41 (odd), 54
+       (pnr), 279 (crowd). Failed on the RTL before the kept grant-ack
+       entry at every seed, on its bound: ``gack_wait_bound`` on all five
+       builds, the mix on default, odd and pnr (crowd's mix passed there:
+       its waiters outnumber the sinks and take them from client 1). With
+       the stop at the bound taken out (min, one run), client 0 waited
+       15,000 cycles while 790 of client 1's hits were granted
 
 Set waiters and set/way operations on a held way
 ------------------------------------------------
