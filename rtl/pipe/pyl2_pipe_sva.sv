@@ -161,16 +161,18 @@ module pyl2_pipe_sva
   ) || (c_beat == beat_t'(BEATS - 1))));
 
   // ---------------------------------------------------------------------------
-  // C is always sunk. The head C message has top priority at S0 and, while it waits,
-  // its reservation holds back every later op that would use its tag sub-bank, the
-  // data port or a D slot. So it waits only for the ops already in S1..S3 on its tag
-  // sub-bank (3 cycles) and for data cycles booked before it waited (BOOK_LEN - 1):
-  // at most BOOK_LEN cycles. Cycles in which a Release finds the D pool full are not
+  // C is always sunk. The head C message has top priority at S0 but for a FILL pass held
+  // for a Release and, while it waits, its reservation holds back every later op that would
+  // use its tag sub-bank, the data port or a D slot. So it waits for such a FILL (the Releases
+  // ahead of it leave S1, S2 and their late acks in BEATS + 1 cycles, then it waits at most
+  // BOOK_LEN for data cycles booked before), then for the ops already in S1..S3 on its tag
+  // sub-bank (3 cycles) and for data cycles booked before it waited (BOOK_LEN - 1): at most
+  // 2 * BOOK_LEN + BEATS + 1 cycles. Cycles in which a Release finds the D pool full are not
   // counted: the pool drains through the fabric's D return, not through S0. The
   // ingress then frees the head's entry at its take (dataless) or once its beats are
   // read (S2 + BEATS), so C is refused for at most C_WAIT_BOUND + BEATS + 3 cycles.
   // ---------------------------------------------------------------------------
-  localparam int unsigned C_WAIT_BOUND = BOOK_LEN;
+  localparam int unsigned C_WAIT_BOUND = 2 * BOOK_LEN + BEATS + 1;
   localparam int unsigned C_READY_BOUND = C_WAIT_BOUND + BEATS + 3;
   localparam int unsigned C_COUNT_W = 8;
   logic [C_COUNT_W-1:0] c_wait;
