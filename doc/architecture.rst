@@ -324,7 +324,8 @@ alloc         S1       pipe->mshr   ``alloc_req``: that request, from the S1 reg
                                     that MSHR's line from it during S1
 work          S0       mshr->pipe   ``work_valid``, ``work`` (REPLAY, VICTIM, FILL); taken with
                                     ``work_ready``; S0 takes no FILL while a Release is
-                                    between S1 and its ack report
+                                    between S1 and its ack report, and a FILL so held goes
+                                    before C from the next cycle until it is taken
 cam           S1       pipe->mshr   ``cam_valid``, ``cam_line``, ``cam_is_replay``, ``cam_mshr``
 cam result    S2       mshr->pipe   ``cam_result``: line locked, locked ways of the set, probe,
                                     fill and writeback matches
@@ -357,7 +358,8 @@ itself covers the ops one and two stages ahead of S2.
 stage   work
 ======  ==================================================================================
 S0      pick one op: C message > MSHR work (replay, victim, fill) > round-robin over A
-        candidates, DMA and CMO > prefetch > scrub; book its tag sub-bank, data sub-bank
+        candidates, DMA and CMO > prefetch > scrub, but a FILL held for a Release goes
+        before C (below); book its tag sub-bank, data sub-bank
         beats and D slot; tag read address out; A-side ops reserve their MSHR here
 S1      tag/dir/PLRU row read (one macro read); cam of the line and set against every
         lock holder
@@ -419,7 +421,13 @@ slots are busy; after two skips it is urgent, and while any candidate is
 urgent S0 issues only urgent candidates (no other A, DMA, CMO, prefetch or
 idle-slot scrub) until it has issued. C, MSHR work and forced scrub slots keep
 their priority, so a periodic sub-bank pattern (two clients on one tag
-sub-bank, a third on another) cannot starve a client.
+sub-bank, a third on another) cannot starve a client. A FILL pass waits for
+every Release (of any line) between S1 and its merge report, and C outranks
+MSHR work, so Releases every other cycle would keep the FILL, and the work
+register behind it, out for ever: once a FILL has been held for a Release, C
+waits (its reservation dropped) until the FILL is taken; the Releases ahead
+drain in BEATS + 1 cycles. C then waits at most 2·BOOK_LEN + BEATS + 1 cycles
+(``c_head_taken_in_bound``).
 
 Scrub (``pyl2_pipe_scrub``, one per bank):
 
@@ -535,23 +543,44 @@ victim choice while it waits) and replays when one frees.
 
 Allocation, one entry a cycle from the next-free register: fill entries ask
 through a round robin in the fill queue (the pointer passes each entry served),
-and the pipe and the fill side take turns when both wait. A pipe take while a
-fill entry asks gives the next free entry to the fill side: ``gack_avail``
-(a flop) is low to the pipe until a fill entry takes one, and the hit retries as
-above. A fill entry asks until served, so the turn never leaves an entry idle,
-and with no fill entry asking the pipe takes every free entry (hit bandwidth
-unchanged). The pipe's turn is for retry waiters: an E that frees an entry
-wakes the oldest one, whose replay reaches S2 a few cycles later; from that
-wake to the replay's S2 outcome (``retry_replay``, from the MSHR file) a free
-entry is kept from the fill side unless the fill side holds its turn, so fill
-grants and pipe takes alternate while a replay is due
-(``one_fill_grant_per_pipe_take_while_replay_due``, ``pyl2_gack_turn_sva``).
-An entry is kept only while a woken replay is on its way, never for a waiter
-still asleep, and the replay's outcome ends the hold whatever it is. Not
-ordered: a fresh clean hit at S2 may take the kept entry first, and the replay
-then retries. A waiting fill entry sees at most FILLQ-1 fill grants and FILLQ
-pipe takes before its own: it is served within 2·FILLQ cycles that have a free
-entry not kept for a replay (``fill_gack_wait_in_bound``, ``pyl2_gack_sva``).
+and the pipe and the fill side take turns when both wait.
+
+Retry waiters. An entry is kept for each woken retry waiter, from its wake to
+its replay's S2 outcome, whatever that outcome is. The table counts free and
+kept entries (F, K) and wakes the oldest retry waiter (arrival order) when an
+entry beyond the kept ones is free after this cycle and the fill side is not
+owed it; while a fill entry asks, only when nothing is kept. One wake every
+other cycle, so a burst of frees wakes that many waiters in turn.
+``gack_avail`` is a flop written while the op is in S1, from the S1 cam
+request (replay, MSHR):
+
+=====================  ===================================================
+S2 op                  ``gack_avail``
+=====================  ===================================================
+woken retry replay     F >= 1 after this cycle (its kept entry)
+any other op           F > K + this cycle's wake, and no fill turn
+                       (a replay at S2 now still counts in K)
+fill entry (same       F > K, and the pipe does not take this cycle
+cycle, not registered)
+=====================  ===================================================
+
+So no fresh hit, other replay or fill entry takes a kept entry, a woken replay
+never retries for want of one (``due_replay_finds_its_entry``,
+``kept_entries_are_free``, ``pyl2_gack_turn_sva``), and no waiter is left
+asleep beside a free entry that is neither kept nor owed
+(``retry_waiter_woken_for_free_entry``). The fill turn: a take by any op but a
+woken replay (whose entry its wake gave it), or a wake, while a fill entry
+asks gives the next free entry to the fill side; a fill grant ends it. A fill
+entry asks until served, so the turn never leaves an entry idle, and with no
+fill entry asking the pipe takes every free entry (hit bandwidth unchanged).
+With nothing kept, at most one fill grant comes between two wakes
+(``one_fill_grant_per_retry_wake``): a waiter with n waiters ahead is woken
+within n + 1 wakes, each after at most two frees made while nothing is kept,
+plus the replay trips of the waiters ahead. A waiting fill entry sees at most
+FILLQ-1 fill grants, two pipe takes before each fill grant (the one that gives
+the turn and one woken replay) and, once, the replays woken before it asked
+(at most MSHRS): it is served within 3·FILLQ-1+MSHRS cycles that have a free
+entry beyond the kept ones (``fill_gack_wait_in_bound``, ``pyl2_gack_sva``).
 How soon entries free depends on the clients' E.
 
 Races the lock resolves:
@@ -646,7 +675,8 @@ beats, write-miss W beats and B dones; once one of these three users has
 waited 8 cycles, S0 takes no new DMA request until it is served
 (``pyl2_bank_dma``). Memory writes
 of the writeback buffer and of DMA write misses share the bank's write port,
-AW alternating when both wait, W in AW order.
+AW alternating when both wait, W in AW order. Writeback entries whose data is
+complete send AW in round robin, so an entry waits at most WB_ENTRIES-1 AWs.
 
 Secondary misses. A *lead* is an MSHR in M_MISS for an AcquireS or a
 prefetch whose fill has taken no R beat yet. The cam reports the line's lead

@@ -802,19 +802,15 @@ and 16), DATA_BITS 128 and 256. One finding; line numbers are of e097ddd.
        3.4, H3; the architecture gives a bound for the fill side only).
      - major
      - Fixed: from a retry waiter's wake to its replay's S2 outcome
-       (``retry_replay``, ``pyl2_mshr_file``: a flag per MSHR set on
-       M_RETRY to M_READY) ``pyl2_gack`` keeps free entries from fill
-       entries unless the fill side holds its turn, so fill grants and pipe
-       takes alternate while a replay is due; a waiter still asleep holds
-       nothing, and any outcome ends the hold. Left: a fresh clean hit at S2
-       may take the kept entry first (known issue
-       ``gack-retry-fresh-hits``).
+       ``pyl2_gack`` keeps a free entry for it from every other taker, and
+       a wake while a fill entry asks gives the fill side the next entry,
+       so the two sides alternate (architecture, grant-ack table; row G1
+       below).
      - ``gack_retry_vs_fill`` (the probe, bounded to two freed entries;
        failed on min before the fix, 18 of 18 to fills), with
        ``gack_retry_two_freed`` and ``gack_retry_two_waiters`` (MSHR unit
        bench, min, odd, default, max); ``pyl2_gack_turn_sva``
-       (``one_fill_grant_per_pipe_take_while_replay_due``, shown by
-       ``gack_hold_dropped``)
+       (``one_fill_grant_per_retry_wake``)
 
 Checked without a finding (by reading):
 
@@ -1281,3 +1277,130 @@ lines, hit ways of the ops ahead count as held; claim order within the pipe,
 lost wakeups, partition masks changed while waiters are parked, shared and
 empty masks, prefetches, atomics, DMA, joins, adopts and grant-ack retries.
 Not done: the claim logic's timing was not reviewed (see the layout results).
+
+Waits passed over by later requests, as built
+---------------------------------------------
+
+A hit waiting for a grant-ack entry was passed over by later hits (G1). The
+design was then read, with the RTL, for every resource that frees for a
+waiter and that a later request can take first: line locks and waiters, set
+ways and claims, MSHR allocation and the prefetch threshold, fill credits and
+entries, writeback entries and the write port, C ingress, D slots and lanes,
+data-path bookings, DMA slots, memory IDs, B and E routing, and the S0 work
+port. G2 and G3 are its findings; the rest were found ordered (arrival
+matrix, round robin, a reservation at the wake, or a waiting op's
+reservation).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - Min build: client 1 holds every grant-ack entry of bank 0 and sends
+       each E with its next AcquireS hit of a present line; client 0's hit,
+       waiting for an entry (OUT_RETRY), is woken by each freed entry, but
+       client 1's hit already in the pipe reaches S2 first and takes it.
+       Client 0 is never answered (``a_answered_in_time``); the same on
+       default and odd.
+     - critical
+     - The table keeps one free entry per woken retry waiter until its
+       replay's S2 outcome; ``gack_avail`` is answered per op from the S1
+       cam (the woken replay takes its kept entry; any other op and the fill
+       side only an entry beyond the kept ones); a waiter is woken whenever
+       such an entry is free and the fill side is not owed it.
+     - top: ``gack_wait_bound`` (min, default, odd, pnr, crowd),
+       ``gack_wait_bound_mix`` (default, odd, pnr, crowd; crowd passes on
+       the RTL before too); checkers ``due_replay_finds_its_entry``,
+       ``due_replay_never_retries``, ``kept_entries_are_free``,
+       ``retry_waiter_woken_for_free_entry``; MSHR bench
+       ``gack_retry_two_waiters``
+   * - G2
+     - Default build, bank 0: clients 1 to 7 loop on present lines (hit,
+       E, clean Release), so a Release is in S1 or S2 in every cycle; the
+       FILL pass of client 0's miss waits for a cycle with none, and C
+       outranks MSHR work at S0. The FILL, and every replay behind it in
+       the work register, waits as long as the loop runs; client 0's next
+       acquire of the line waits with it.
+     - major
+     - A FILL held for a Release goes before C from the next cycle until
+       it is taken (C's reservation dropped meanwhile); C's wait bound
+       becomes 2·BOOK_LEN + BEATS + 1 (``c_head_taken_in_bound``).
+     - top: ``fill_release_stream``; pipe bench ``release_before_fill``;
+       bank bench ``release``
+   * - G3
+     - Default build: dirty victims in every bank, memory taking write
+       data about half the time with B 64 cycles later; writeback entries
+       send AW lowest index first and freed entries are refilled lowest
+       first, so entry 15 of a bank waits as long as the traffic lasts; a
+       DMA write or a later writeback of its line waits behind it.
+     - major
+     - AW from the writeback buffer in round robin over the entries whose
+       data is complete.
+     - ``wb_write_order``
+
+Review of the grant-ack keep
+----------------------------
+
+One reviewer, from the requirements, the architecture and interface
+specifications and a description of the change, without the RTL, worked
+cases through the first version (one woken waiter at a time) by hand and in
+a cycle model of the description. Rows K1 to K4 are its findings as checked
+against the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 36 12
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - K1
+     - Four entries taken, three retry waiters, an E in each of four
+       cycles: with one waiter woken at a time, the second and third sleep
+       beside free entries for a replay trip each, and fresh hits that came
+       later take those entries first.
+     - medium
+     - Each woken waiter keeps its own entry (a count); a waiter is woken
+       every other cycle while an entry beyond the kept ones is free and
+       the fill side is not owed it; while a fill entry asks, only when
+       nothing is kept.
+     - checkers ``kept_count_matches_woken``,
+       ``retry_waiter_woken_for_free_entry``; top ``gack_wait_bound_mix``
+   * - K2
+     - The first version's bound "served within (waiters ahead) x 2
+       frees" fails: frees made while a replay is due go to others, and a
+       lone waiter behind an owed fill turn needs two frees.
+     - low
+     - Restated: woken within n + 1 wakes with n waiters ahead, each after
+       at most two frees made while nothing is kept, plus the replay trips
+       ahead (architecture, grant-ack table).
+     - ``one_fill_grant_per_retry_wake``
+   * - K3
+     - A fill entry asks while a clean hit takes an entry; the next hit,
+       in S1, is answered "none" by the fill turn and retries with 13 of 16
+       entries free (a second pipe pass, about 5 cycles).
+     - low (before the change too)
+     - None: the turn is what bounds the fill side; listed
+       (``gack-turn-retry``).
+     - known issue ``gack-turn-retry``
+   * - K4
+     - A hit decides RETRY in the cycle an E frees an entry; it is not yet
+       in M_RETRY, nothing is woken, and the fresh op behind it takes the
+       entry.
+     - low
+     - None: one overtake per retry; the next free wakes the waiter, as
+       it then is in M_RETRY. Listed with K3.
+     - ``retry_waiter_woken_for_free_entry``
+
+Checked without a finding: a woken replay always finds its entry, nothing
+else takes a kept entry, two pipe takes at most before each fill grant,
+an E in the same cycle as a take, the S1 answer against every take and E up
+to the end of that cycle, reset of the new state. Not reviewed: the count
+version's timing, and the two audit fixes (G2, G3).

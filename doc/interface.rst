@@ -275,7 +275,9 @@ H1. C and E are always sunk. ``c_ready``/``e_ready`` may be low while the
 H2. No probe goes to client X for line L while X has a grant of L not yet
     acknowledged by E. At most one probe per line is outstanding to a client.
 H3. A bank accepts an A only with an MSHR reserved for it; an accepted A is
-    never refused for lack of resources.
+    never refused for lack of resources. An A that finds every sink of its
+    bank taken waits for one; freed sinks go to such waiters oldest first,
+    in turn with misses' grants.
 H4. One transaction per line at a time (line lock); waiters are served in
     arrival order. A miss that finds every way it may use held waits on its
     set; a way that frees goes to the first such waiter that may use it

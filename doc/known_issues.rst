@@ -416,9 +416,9 @@ Implementation and test weaknesses
   ``pyl2_evict``) and the walks by row (``pyl2_cmo``): L1. M1 and M7 are
   fixed; P2, P3, M2, M4 and P6 were fixed in the documents; the others are listed
   here. L1 (a clean hit that found no grant-ack entry lost every entry freed
-  while a fill entry asked) is fixed: a free entry is kept from fill entries
-  for a woken retry replay (MSHR bench ``gack_retry_vs_fill``); what is left
-  is ``gack-retry-fresh-hits``. Read in full on 2ae42ed (the last two
+  while a fill entry asked) is fixed (MSHR bench ``gack_retry_vs_fill``).
+  Read for waits that later requests pass over (design review, Waits passed
+  over by later requests): G1 to G3 fixed. Read in full on 2ae42ed (the last two
   sections): the fabric's A, B, C and E paths and ``pyl2_mem_wr`` (F1: B
   delivery's bank priority froze while a client's B queue was full; fixed,
   fabric bench ``b_bank_rr``), and the rest of the pipe with the arrays (PA1:
@@ -657,20 +657,13 @@ Implementation and test weaknesses
   with this pipe's timing either before or after S0's skip counters; the
   counters are a guard no test has shown to be needed. No top-level build
   has one bank, 256-bit data and three clients, the finding's case.
-- ``gack-retry-fresh-hits``: the grant-ack table keeps a free entry from the
-  fill side for a woken retry waiter's replay (architecture, grant-ack table),
-  not from other ops in the pipe: a fresh clean hit that reaches S2 before the
-  replay takes the entry, the replay retries and waits for the next freed
-  entry, so a retry waiter's wait has no bound while fresh clean hits keep
-  taking every freed entry first (interface specification 3.4). Found by
-  reasoning; no test forms it. The checker bound
-  (``one_fill_grant_per_pipe_take_while_replay_due``) counts any pipe take,
-  not the replay's. The fill-side proof (``grant.sby`` ``fill_ind``) ties the
-  retry replay input low (proved so); with it free its induction fails, and
-  the bound needs a bound on the replay's path from its wake to S2 (Formal
-  checks, Grant delivery), not done.
-  The hold adds a path from the MSHR file's retry state to the fill queue's
-  grant (``retry_replay``), not timed (``synth``).
+- ``gack-turn-retry``: a clean hit answered "no grant-ack entry" by the fill
+  side's turn (a fill entry asked while another op took an entry) retries
+  with other entries free (a second pipe pass, about 5 cycles); and a hit
+  that decides RETRY in the cycle an E frees an entry is not yet a retry
+  waiter, so the op behind it may take that entry, and the hit waits for the
+  next E (design review, K3, K4). The turn is what bounds the fill side's
+  wait. Found by review; no test measures it.
 - ``tag-row``: the tag row carries one ``prefetched`` bit per way
   (PF_USEFUL): in the default build a tag sub-bank is 591 bits wide instead of
   575, 10 macros of 128x64 instead of 9 by the RAM wrapper's table.
