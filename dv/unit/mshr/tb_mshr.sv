@@ -2091,6 +2091,60 @@ module tb_mshr;
     release_all("two freed");
   endtask
 
+  // Three retry waiters, three entries freed in a row: each waiter keeps one, all three are woken
+  // before any replay reaches S2 (oldest first), a fresh hit meanwhile finds none free for it,
+  // and each replay finds its entry
+  task automatic test_gack_retry_burst();
+    mshr_id_t rid[3];
+    mshr_id_t fresh_id;
+    line_t hit_line[3];
+    line_t fresh_line;
+    work_t replay[3];
+    cam_result_t cr;
+    outcome_t o;
+    gack_id_t gack;
+    bit ok;
+    e_delay = 1000000;
+    grants.delete();
+    works.delete();
+    fill_table_with_hits(90);
+    for (int k = 0; k < 3; k++) begin
+      hit_line[k] = line_in_set(91 + k, 1200 + k);
+      alloc(make_req(REQ_ACQUIRE_S, 0, source_t'(10 + k), hit_line[k]), rid[k]);
+      cam(hit_line[k], 1'b0, rid[k], cr);
+      check(!pipe.gack_avail, "burst: table full at the hit's S2");
+      o = '0;
+      o.mshr = rid[k];
+      o.kind = OUT_RETRY;
+      o.line = hit_line[k];
+      o.way = way_t'(2);
+      outcome(o, 1'b0, '0, gack);
+    end
+    for (int k = 0; k < 3; k++) free_one();
+    for (int k = 0; k < 3; k++) begin
+      wait_for_work(WORK_REPLAY, 40, replay[k], ok);
+      check(ok, $sformatf("burst: waiter %0d woken before any replay's S2", k));
+    end
+    check((replay[0].mshr == rid[0]) && (replay[1].mshr == rid[1]) && (replay[2].mshr == rid[2]),
+          "burst: woken oldest first");
+    // a fresh hit while the three freed entries are kept
+    fresh_line = line_in_set(95, 1210);
+    alloc(make_req(REQ_ACQUIRE_S, 0, source_t'(14), fresh_line), fresh_id);
+    cam(fresh_line, 1'b0, fresh_id, cr);
+    check(!pipe.gack_avail, "burst: a fresh hit takes no kept entry");
+    o = '0;
+    o.mshr = fresh_id;
+    o.kind = OUT_DONE;
+    o.line = fresh_line;
+    outcome(o, 1'b0, '0, gack);
+    for (int k = 0; k < 3; k++) begin
+      cam(hit_line[k], 1'b1, rid[k], cr);
+      check(pipe.gack_avail, $sformatf("burst: waiter %0d finds its entry at S2", k));
+      hit_grant(rid[k], hit_line[k]);
+    end
+    release_all("burst");
+  endtask
+
   // Two retry waiters and two fill entries; entries free two at once, then one a round. While
   // a replay is due fill grants and pipe takes alternate: each waiter within three freed entries
   task automatic test_gack_retry_two_waiters();
@@ -3460,6 +3514,9 @@ module tb_mshr;
     end_test();
     start_test("gack_retry_two_freed");
     test_gack_retry_two_freed();
+    end_test();
+    start_test("gack_retry_burst");
+    test_gack_retry_burst();
     end_test();
     start_test("gack_retry_two_waiters");
     test_gack_retry_two_waiters();
