@@ -233,14 +233,18 @@ poisoned.
        waiting; the woken replay must get an entry within two freed entries.
        Two entries freed in consecutive cycles: the replay takes one, a fill
        entry the other. Two retry waiters: each served within three freed
-       entries. ``pyl2_gack_turn_sva`` checks the hold and, while a woken
-       replay is due, at most one fill grant per pipe take
+       entries. Three retry waiters and three entries freed in a row: all
+       three woken, oldest first, before any replay's S2; a fresh hit then
+       finds no entry; each replay finds its own. ``pyl2_gack_turn_sva``
+       checks the kept entries and, with nothing kept, at most one fill
+       grant per wake
      - ``gack_retry_vs_fill``, ``gack_retry_two_freed``,
-       ``gack_retry_two_waiters`` (dv/unit/mshr)
+       ``gack_retry_two_waiters``, ``gack_retry_burst`` (dv/unit/mshr)
      - ``gack_retry_vs_fill`` failed on the RTL before the fix (min: 18 of
-       18 freed entries to fill entries, the hit retried at each); all three
-       pass on min, odd, default and max (the first served at the first
-       freed entry)
+       18 freed entries to fill entries, the hit retried at each); all
+       pass on min, odd and default (max not run this round);
+       ``gack_retry_burst`` fails on the RTL before (the fresh hit takes a
+       freed entry) and on a version that woke one waiter at a time
    * - Response rules: legal bursts of every kind, exclusive ones and other
        AxCACHE/AxPROT values included, get OKAY on every beat (never EXOKAY
        or DECERR); each refused kind gets SLVERR on every R beat or on B, with
