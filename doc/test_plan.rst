@@ -950,6 +950,29 @@ Status from runs of each test on its builds (``python3 dv/run_tests.py
        its waiters outnumber the sinks and take them from client 1). With
        the stop at the bound taken out (min, one run), client 0 waited
        15,000 cycles while 790 of client 1's hits were granted
+   * - A request waiting for a miss's fill to be written while other
+       clients stream clean Releases into bank 0: each client of the
+       stream holds lines of the bank and the test releases one every 2 or
+       3 cycles in turn (one per 2.5 cycles at the C ports, no gap over 3
+       or 4); client 0's AcquireS of a fresh line misses (GrantData E from
+       the fill), then client 0 drops it and sends AcquireM (ProbeI,
+       GrantData M), or another client sends AcquireS (ProbeS, GrantData
+       S). Bound, the test's own (the specification gives none): 4 pipe
+       passes, each behind one C and one A head of every client with S0
+       free one cycle in 3, a probe round trip and the grant's beats; 192
+       (min), 392 (odd), 480 (default), 488 (pnr), 1,640 (crowd); the
+       stream lasts past it. Golden data in every grant and in memory
+       after a whole-cache flush; formed: one Release per 3 cycles or more
+       from the miss to the answer, the stream's acquires all hits
+     - ``fill_release_stream`` (two or more clients)
+     - pass on min, default, odd, pnr and crowd at the testlist seeds and
+       seeds 1 to 3 with four rounds; worst 36 (min), 42 (odd), 36
+       (default), 42 (pnr), 46 (crowd). Failed on the RTL before the FILL
+       went before C (bdf1266) at every testlist seed on all five: the
+       AcquireM unanswered at its bound, answered 24 to 30 cycles after the
+       stream stopped. A loop of hit, Release and re-acquire as fast as the
+       clients go gave one Release per 4 cycles at bank 0 and did not catch
+       it (the FILL went in within a few cycles)
 
 Set waiters and set/way operations on a held way
 ------------------------------------------------
