@@ -966,7 +966,7 @@ Status from runs of each test on its builds (``python3 dv/run_tests.py
        from the miss to the answer, the stream's acquires all hits
      - ``fill_release_stream`` (two or more clients)
      - pass on min, default, odd, pnr and crowd at the testlist seeds and
-       seeds 1 to 3 with four rounds; worst 36 (min), 42 (odd), 36
+       seeds 1 to 3 with four rounds; worst 37 (min), 43 (odd), 36
        (default), 42 (pnr), 46 (crowd). Failed on the RTL before the FILL
        went before C (bdf1266) at every testlist seed on all five: the
        AcquireM unanswered at its bound, answered 24 to 30 cycles after the
