@@ -130,8 +130,8 @@ Missed targets and unfinished checks
   (50 ps hold time), and WC -6.3 ps at the ports (``apb_psel_i`` to
   ``pslverr_o``, the 40 ps minimum input delay). Hold between units is
   covered by the unit layouts' input checks only (Synthesis and layout, Hold
-  between units); evict's layout, the receiver of that path, misses BC hold
-  by 1.1 ps (``pnr``). No run times the stitched design with a clock tree.
+  between units); evict's layout, the receiver of that path, meets BC hold
+  (+6.8 ps, ``pnr``). No run times the stitched design with a clock tree.
 - ``pnr``: the pnr build (380,075 cells on 9c3029b, the gate-level run's
   synthesis) is laid out unit by unit, and mshr (123,759 cells on 604ff53) and
   fabric with the I/O adapter (143,125) in parts cut at module boundaries; the
@@ -144,23 +144,19 @@ Missed targets and unfinished checks
   minimum input delays of hold between units (Synthesis and layout); the
   README's layout table gives each run's commit, SDC and figures. Pass (0
   router DRC violations, 0 unrouted nets, positive setup and hold slack at WC
-  and BC): cmo, pf, csr, dma_issue, mem, tagdir (10 ps hold margin) and
-  mshr_ctrl (9c3029b, the way claims).
+  and BC): cmo, pf, csr, dma_issue, mem, tagdir (10 ps hold margin),
+  evict (e8690ab, round-robin AW; 12 ps hold margin) and mshr_ctrl.
   Failing or not finished:
 
-  - evict: hold at BC -1.1 ps, the write-enable port ``wr_valid_i`` into a
-    register-file macro, after four hold margins: 15 ps stalled in CTS (the
-    resizer's buffer limit), 5 ps left -3.2 ps (write-data ports), 10 ps -1.2
-    ps (``w_beat_q`` to a read address), 12 ps -1.1 ps; detailed routing
-    takes a few ps from the macros' pin channel. Setup and routing pass.
-  - pipe (whole, core at 18 % for its port bits), on da6b26e (the way
-    claims; its logic that of 9c3029b): global route ends at -10.8 ps at WC
-    (estimated parasitics), ``mshr_work_i`` through S0's pick into
-    ``tagdir_rd_valid_o``, a port-to-port path against both ports' 30%
-    budgets (``pipe-port-paths``), 23 endpoints; hold +5.1 ps. Detailed
-    routing reached 16.4 GB at 20 % of its first iteration (11,548
-    violations) and was stopped to leave ``.ci/run`` its memory. On f6c2bab
-    the same step gave -175.3 ps at ``tagdir_rd_set_o``.
+  - pipe (whole, core at 18 % for its port bits), on e8690ab (a FILL held
+    for a Release goes before C): global route ends at -0.1 ps at WC
+    (estimated parasitics, -0.076 ps), ``tagdir_rd_set_o``, a port-to-port
+    path through S0's pick against both ports' 30% budgets
+    (``pipe-port-paths``); hold repaired to +5.0 ps. The run was stopped at
+    the end of global route: its detailed routing needs over 16 GB (16.4 GB
+    at 20 % of its first iteration on da6b26e, which ended global route at
+    -10.8 ps), more than was free beside ``make synth`` and the mshr_ctrl
+    layout. On f6c2bab global route gave -175.3 ps.
   - data, fabric_only, fillq, dma_read and dma_write: not run on this RTL
     or with these constraints; each reached 8.0 to 11.1 GB in detailed
     routing in earlier runs (data on 604ff53, the others on 604ff53 or the
