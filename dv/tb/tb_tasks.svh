@@ -291,5 +291,6 @@ task run_test(input string name);
   if (!found) run_amo_park_test(name, found);
   if (!found) run_scrub_rate_test(name, found);
   if (!found) run_set_wait_test(name, found);
+  if (!found) run_wb_order_test(name, found);
   if (!found) tb_error($sformatf("unknown test %s", name));
 endtask

@@ -32,6 +32,7 @@ package tb_test_pkg;
 `include "tests_amo_park.svh"
 `include "tests_scrub_rate.svh"
 `include "tests_set_wait.svh"
+`include "tests_wb_order.svh"
   endclass
 
 endpackage
