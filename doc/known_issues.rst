@@ -20,6 +20,18 @@ Failing tests
   came before the rejoin's grant at 916). The live sharer vector it aims at is
   checked by the MSHR unit bench (``join``) and ``fill_sharers_cover_requesters``.
 
+- ``test:wb_write_order@default``, ``test:wb_write_order@min``,
+  ``test:wb_write_order@odd``: with dirty evictions in every bank and a
+  memory that takes beats in half the cycles (B 64 cycles after the data),
+  a victim whose ProbeAckData is in waits for its writeback entry (VICTIM
+  pass: its line stays in the directory) while later victims of its bank
+  take the entries that free, until the evictions stop: 2,478 cycles on
+  default (seed 41520, line ``0x6ca51`` of bank 1 evicted at cycle 1812, no
+  AW by 3813 while 202 later evictions of the bank were written), 2,841 on
+  min and 2,473 on odd (same seed), against the test's bound of 2,000. Once
+  in an entry a writeback reaches its AW within 184 cycles (seeds 41520, 2,
+  3).
+
 Missed targets and unfinished checks
 ------------------------------------
 

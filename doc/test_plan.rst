@@ -839,6 +839,24 @@ builds (``python3 dv/run_tests.py --only``) and ``make test BUILDS=min``.
        a fixed-priority C arbiter, lowest or highest client first (a
        release waited 4,529 cycles), and of a client whose C is never
        taken; no RTL fault run (known issue ``c-stream-wait``)
+   * - Dirty evictions in every bank against a memory slow to take writes
+       (every channel's beats taken in half the cycles, B 64 cycles after
+       the data): each client stores to fresh lines of 8 sets per bank, so
+       every miss past the fills evicts a Modified line (ProbeI,
+       ProbeAckData, writeback), for 6,000 cycles. Every evicted line's AW
+       within 2,000 cycles of its eviction probe (the test's bound, as the
+       specification gives none; traffic stops at the first over), one
+       write per line, memory holding the latest data after its B, every
+       line read back; the directory shadow splits each wait into eviction
+       to writeback entry and entry to AW
+     - ``wb_write_order``
+     - fails on min, default and odd, seeds 41520, 2 and 3 (known issues,
+       failing tests): a victim waits for its writeback entry up to 2,478
+       cycles (default), 2,869 (min) and 2,483 (odd) while 93 to 257 later
+       evictions of its bank are written; entry to AW at most 184, 19 and
+       48 cycles. On the RTL before the writeback
+       buffer's round-robin AW it also failed on default by entry to AW
+       (up to 2,547 cycles, 199 writebacks that entered later going first)
 
 Waiter order at the line and scrub's forced slot
 ------------------------------------------------

@@ -2,15 +2,17 @@
 // the wait of each writeback from its eviction to its memory AW, against a stated bound
 // (interface specification, memory ports; architecture, writeback buffer).
 
-// The specification gives no bound for a writeback. Memory takes W beats in half the cycles and
-// answers B 64 cycles after the data, so the writes, not the reads, set the pace and every bank
-// keeps its writeback buffer full. A write takes about 2*BEATS cycles of its port; a port carries
-// the writes of every bank, so a bank's next write comes about every NBANKS*BEATS cycles. Served
-// in turn, a writeback waits for its bank's other MSHRS-1 entries and for as many victims waiting
-// for an entry, then for an entry to free (its write, 64 cycles and the B): about
-// 2*MSHRS*NBANKS*BEATS + 100 cycles, 356 on the default build, with the probe answer and VICTIM
-// pass some tens more. WO_BOUND allows five times that; the stores keep coming for WO_SPAN cycles,
-// three bounds, so a writeback that goes only once the evictions stop fails it.
+// The specification gives no bound for a writeback. Memory takes beats on every channel in half
+// the cycles and answers B 64 cycles after the data. A bank has one write in its data phase at a
+// time while its reads overlap, so the writes set the pace and every bank keeps its writeback
+// buffer full. A write takes about 2*BEATS cycles of its port and the two ports carry the writes
+// of every bank, so a bank's next write comes about every NBANKS*BEATS cycles. Served in turn, a
+// writeback waits for its bank's other MSHRS-1 entries and as many victims waiting for an entry,
+// then for an entry to free (its write, 64 cycles and the B): about 2*MSHRS*NBANKS*BEATS + 100
+// cycles, 356 on the default build, plus some tens for the probe answer and VICTIM pass. WO_BOUND
+// allows five times that; the stores keep coming for WO_SPAN cycles, three bounds, so a writeback
+// that goes only once the evictions stop fails it. The directory shadow splits a wait into
+// eviction to writeback entry (the VICTIM pass clears the way) and entry to AW.
 localparam int WO_BOUND = 2000;
 localparam int WO_SPAN = 3 * WO_BOUND;
 localparam int WO_SETS = 8;  // sets per bank the stores go to: every store misses, each miss past
@@ -23,6 +25,7 @@ typedef struct {
   int bank;
   int client;
   longint evicted;  // ProbeI taken by the holder
+  longint left;  // the directory shadow lost the line: its VICTIM pass took a writeback entry; -1 until then
   longint aw;  // -1 until the AW
   longint b;  // -1 until the B
   logic flagged;
@@ -38,6 +41,8 @@ int wo_open_peak[NBANKS];
 longint wo_writes[NBANKS];
 longint wo_worst;
 u64 wo_worst_line;
+longint wo_worst_entry;  // eviction to writeback entry (VICTIM pass)
+longint wo_worst_aw;  // writeback entry to AW
 int wo_over;
 logic wo_stop;
 int wo_next;  // lines handed out
@@ -55,6 +60,8 @@ function void wo_reset();
   end
   wo_worst = 0;
   wo_worst_line = 0;
+  wo_worst_entry = 0;
+  wo_worst_aw = 0;
   wo_over = 0;
   wo_stop = 1'b0;
   wo_next = 0;
@@ -69,12 +76,29 @@ function u64 wo_line();
   return line_in_set(bank, set, u64'(WO_TAG0 + n / (NBANKS * WO_SETS)));
 endfunction
 
+// Is the line still in its bank's directory shadow?
+function logic wo_in_dir(input u64 line);
+  int key = bank_of(line) * NSETS + set_of(line);
+  if (!dir_rows.exists(key)) return 1'b0;
+  for (int w = 0; w < NWAYS; w++)
+    if (dir_rows[key].ways[w].state != pyl2_pkg::L2_INVALID && u64'(dir_rows[key].ways[w].tag) == tag_of(line))
+      return 1'b1;
+  return 1'b0;
+endfunction
+
 function void wo_report(input wo_wb_t w, input string how, input longint waited);
-  int later = 0;
+  int later = 0, later_in = 0;
+  string where = "still in the directory (no writeback entry yet)";
   foreach (wo_wbs[l])
-    if (wo_wbs[l].bank == w.bank && wo_wbs[l].evicted > w.evicted && wo_wbs[l].aw >= 0) later++;
-  tb_error($sformatf("writeback of line %h (bank %0d, evicted from client %0d at cycle %0d): %s %0d cycles, bound %0d; %0d writebacks of the bank evicted after it went first",
-                     w.line, w.bank, w.client, w.evicted, how, waited, WO_BOUND, later));
+    if (wo_wbs[l].bank == w.bank && wo_wbs[l].evicted > w.evicted && wo_wbs[l].aw >= 0) begin
+      later++;
+      if (w.left >= 0 && wo_wbs[l].left > w.left) later_in++;
+    end
+  if (w.left >= 0)
+    where = $sformatf("in a writeback entry from cycle %0d, %0d writebacks of the bank entered after it went first",
+                      w.left, later_in);
+  tb_error($sformatf("writeback of line %h (bank %0d, evicted from client %0d at cycle %0d): %s %0d cycles, bound %0d; %0d writebacks of the bank evicted after it went first; %s",
+                     w.line, w.bank, w.client, w.evicted, how, waited, WO_BOUND, later, where));
 endfunction
 
 // One cycle of the monitor: evictions from the probes the client models took, AW and B from
@@ -96,6 +120,7 @@ function void wo_sample();
     w.bank = bank_of(p.line);
     w.client = p.client;
     w.evicted = p.at;
+    w.left = -1;
     w.aw = -1;
     w.b = -1;
     w.flagged = 1'b0;
@@ -105,6 +130,8 @@ function void wo_sample();
     wo_open[w.bank]++;
     if (wo_open[w.bank] > wo_open_peak[w.bank]) wo_open_peak[w.bank] = wo_open[w.bank];
   end
+  foreach (wo_waiting[i])
+    if (wo_wbs[wo_waiting[i]].left < 0 && !wo_in_dir(wo_waiting[i])) wo_wbs[wo_waiting[i]].left = cycle;
   while (wo_event_at < mem_events.size()) begin
     mem_ev_t e = mem_events[wo_event_at];
     wo_event_at++;
@@ -117,6 +144,9 @@ function void wo_sample();
       wo_wb_t w = wo_wbs[e.line];
       if (w.aw >= 0) tb_error($sformatf("second memory write of line %h", e.line));
       w.aw = e.at;
+      if (w.left < 0) w.left = e.at;
+      if (w.left - w.evicted > wo_worst_entry) wo_worst_entry = w.left - w.evicted;
+      if (e.at - w.left > wo_worst_aw) wo_worst_aw = e.at - w.left;
       wo_writes[w.bank]++;
       if (e.at - w.evicted > wo_worst) begin
         wo_worst = e.at - w.evicted;
@@ -150,7 +180,7 @@ endfunction
 // ---------------------------------------------------------------------------------------
 // wb_write_order: every client stores to fresh lines of WO_SETS sets in every bank, keeping its
 // sources busy, so each miss past the first fills evicts a Modified line (ProbeI, ProbeAckData,
-// writeback); memory takes AW and W in half the cycles and sends B 64 cycles after the data.
+// writeback); memory takes beats in half the cycles and sends B 64 cycles after the data.
 // Checked: every evicted line reaches the memory AW within WO_BOUND cycles of its eviction probe
 // (the traffic stops at the first one that does not), exactly one write per evicted line, memory
 // holding the line's latest data after its B, every grant golden (client model), every line read
@@ -169,8 +199,8 @@ task t_wb_write_order();
   mem_lat_max = 40;
   mem_b_lat_max = 1;
   mem_b_extra = 63;  // B 64 cycles after the write's data
-  // a fill's FILL pass waits for its victim's writeback entry, here for longer than the periodic
-  // inclusion check's quiet window; end_check checks inclusion once every fill is written
+  // a fill's FILL pass waits for its victim's writeback entry, under this memory for longer than
+  // the periodic inclusion check's 400-cycle quiet window; end_check checks it once all are written
   inclusion_on = 1'b0;
   wo_reset();
   while (n < span && !wo_stop) begin
@@ -190,7 +220,7 @@ task t_wb_write_order();
     tick(1);
     n++;
   end
-  if (!(&l1_idle)) tb_error("stores not finished 20000 cycles after the traffic stopped");
+  if (!(&l1_idle && dq_empty())) tb_error("stores not finished 20000 cycles after the traffic stopped");
   n = 0;
   while (wo_pending > 0 && n < 20000) begin
     wo_sample();
@@ -211,8 +241,9 @@ task t_wb_write_order();
       tb_error($sformatf("case not formed: bank %0d had at most %0d writebacks open, under MSHRS %0d", b,
                          wo_open_peak[b], NMSHRS));
   end
-  details = {details, $sformatf("stores=%0d writebacks=%0d worst_wait=%0d (line %h) bound=%0d over=%0d open_peak=%s ",
-                                wo_next, flushed, wo_worst, wo_worst_line, WO_BOUND, wo_over, peaks)};
+  details = {details, $sformatf("stores=%0d writebacks=%0d worst_wait=%0d (line %h; to entry %0d, entry to AW %0d) ",
+                                wo_next, flushed, wo_worst, wo_worst_line, wo_worst_entry, wo_worst_aw),
+             $sformatf("bound=%0d over=%0d open_peak=%s ", WO_BOUND, wo_over, peaks)};
   // end check at full memory speed
   mem_stall_pct = 0;
   mem_b_extra = 0;
