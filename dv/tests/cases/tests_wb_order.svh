@@ -76,25 +76,34 @@ function u64 wo_line();
   return line_in_set(bank, set, u64'(WO_TAG0 + n / (NBANKS * WO_SETS)));
 endfunction
 
-// Is the line still in its bank's directory shadow?
-function logic wo_in_dir(input u64 line);
+// Way of the line in its bank's directory shadow, -1 if absent
+function int wo_dir_way(input u64 line);
   int key = bank_of(line) * NSETS + set_of(line);
-  if (!dir_rows.exists(key)) return 1'b0;
+  if (!dir_rows.exists(key)) return -1;
   for (int w = 0; w < NWAYS; w++)
     if (dir_rows[key].ways[w].state != pyl2_pkg::L2_INVALID && u64'(dir_rows[key].ways[w].tag) == tag_of(line))
-      return 1'b1;
-  return 1'b0;
+      return w;
+  return -1;
+endfunction
+
+function logic wo_in_dir(input u64 line);
+  return wo_dir_way(line) >= 0;
 endfunction
 
 function void wo_report(input wo_wb_t w, input string how, input longint waited);
   int later = 0, later_in = 0;
-  string where = "still in the directory (no writeback entry yet)";
+  int way = wo_dir_way(w.line);
+  string where = "no writeback entry yet";
   foreach (wo_wbs[l])
     if (wo_wbs[l].bank == w.bank && wo_wbs[l].evicted > w.evicted && wo_wbs[l].aw >= 0) begin
       later++;
       if (w.left >= 0 && wo_wbs[l].left > w.left) later_in++;
     end
-  if (w.left >= 0)
+  if (way >= 0)
+    where = $sformatf("still in the directory, way %0d, state %s, sharers %b (no writeback entry yet)", way,
+                      dir_rows[bank_of(w.line) * NSETS + set_of(w.line)].ways[way].state.name(),
+                      dir_rows[bank_of(w.line) * NSETS + set_of(w.line)].ways[way].sharers);
+  else if (w.left >= 0)
     where = $sformatf("in a writeback entry from cycle %0d, %0d writebacks of the bank entered after it went first",
                       w.left, later_in);
   tb_error($sformatf("writeback of line %h (bank %0d, evicted from client %0d at cycle %0d): %s %0d cycles, bound %0d; %0d writebacks of the bank evicted after it went first; %s",
