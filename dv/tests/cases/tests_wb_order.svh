@@ -38,7 +38,6 @@ int wo_probe_at;  // next probe_log entry to read
 int wo_event_at;  // next mem_events entry to read
 int wo_open[NBANKS];  // evicted, B not seen
 int wo_open_peak[NBANKS];
-longint wo_writes[NBANKS];
 longint wo_worst;
 u64 wo_worst_line;
 longint wo_worst_entry;  // eviction to writeback entry (VICTIM pass)
@@ -56,7 +55,6 @@ function void wo_reset();
   for (int b = 0; b < NBANKS; b++) begin
     wo_open[b] = 0;
     wo_open_peak[b] = 0;
-    wo_writes[b] = 0;
   end
   wo_worst = 0;
   wo_worst_line = 0;
@@ -156,7 +154,6 @@ function void wo_sample();
       if (w.left < 0) w.left = e.at;
       if (w.left - w.evicted > wo_worst_entry) wo_worst_entry = w.left - w.evicted;
       if (e.at - w.left > wo_worst_aw) wo_worst_aw = e.at - w.left;
-      wo_writes[w.bank]++;
       if (e.at - w.evicted > wo_worst) begin
         wo_worst = e.at - w.evicted;
         wo_worst_line = e.line;
