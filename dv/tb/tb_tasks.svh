@@ -293,5 +293,6 @@ task run_test(input string name);
   if (!found) run_set_wait_test(name, found);
   if (!found) run_gack_wait_test(name, found);
   if (!found) run_fill_release_test(name, found);
+  if (!found) run_wb_order_test(name, found);
   if (!found) tb_error($sformatf("unknown test %s", name));
 endtask

@@ -34,6 +34,7 @@ package tb_test_pkg;
 `include "tests_set_wait.svh"
 `include "tests_gack_wait.svh"
 `include "tests_fill_release.svh"
+`include "tests_wb_order.svh"
   endclass
 
 endpackage
