@@ -1289,7 +1289,8 @@ entries, writeback entries and the write port, C ingress, D slots and lanes,
 data-path bookings, DMA slots, memory IDs, B and E routing, and the S0 work
 port. G2 and G3 are its findings; the rest were found ordered (arrival
 matrix, round robin, a reservation at the wake, or a waiting op's
-reservation).
+reservation), but G4, which that reading missed, was then shown by G3's
+test.
 
 .. list-table::
    :header-rows: 1
@@ -1341,7 +1342,19 @@ reservation).
      - major
      - AW from the writeback buffer in round robin over the entries whose
        data is complete.
-     - ``wb_write_order``
+     - ``wb_write_order`` (its entry-to-AW part: 2,547 cycles on default
+       before, at most 184 after)
+   * - G4
+     - Same traffic: a victim whose data is in (V_READY) asks the MSHR work
+       port for its VICTIM pass only while a writeback entry is free, so
+       its round-robin turn passes while none is; when one frees, the
+       pointer is wherever other work left it and a later victim takes the
+       entry. Default, seed 41520: a victim of bank 1 waits 2,478 cycles
+       while 202 later evictions of the bank are written; min and odd too.
+     - major
+     - Open: known issue ``test:wb_write_order``. A freed entry should go
+       to the oldest waiting victim (the MSHR file's age matrix).
+     - ``wb_write_order`` (fails on default, min and odd)
 
 Review of the grant-ack keep
 ----------------------------
