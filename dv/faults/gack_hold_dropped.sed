@@ -1,5 +1,5 @@
-# Deliberate test bug: the grant-ack table keeps no free entry for a woken retry waiter's replay, so fill entries take every entry freed for it.
+# Deliberate test bug: a fill entry's grant ignores the entry kept for a woken retry waiter's replay, so a fill entry takes it.
 # file: rtl/mshr/pyl2_gack.sv
 # run: unit mshr min
-# expect: one_fill_grant_per_pipe_take_while_replay_due
-78s/assign fill_hold = retry_replay_i && !fill_turn_q;/assign fill_hold = 1'b0;/
+# expect: kept_entry_is_free
+95s/assign fill_grant_o = fill_take_i && avail_q && !pipe_take_i && !fill_hold;/assign fill_grant_o = fill_take_i \&\& avail_q \&\& !pipe_take_i;/

@@ -13,6 +13,7 @@ fill_cover
 cover
 tight_fill
 tight_pool
+wait_ind
 
 [options]
 lemmas: mode prove
@@ -35,6 +36,8 @@ tight_fill: mode bmc
 tight_fill: depth 16
 tight_pool: mode bmc
 tight_pool: depth 16
+wait_ind: mode prove
+wait_ind: depth 4
 multiclock off
 timeout 1800
 
@@ -51,6 +54,7 @@ fill_cover: smtbmc bitwuzla
 tight_fill: abc bmc3
 tight_pool: abc bmc3
 cover: smtbmc bitwuzla
+wait_ind: smtbmc bitwuzla
 
 [script]
 lemmas: read_slang -G CHECK_BOUNDS=0 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
@@ -65,6 +69,7 @@ fill_pdr: read_slang -G RETRY_REPLAY=0 -G CHECK_BOUNDS=1 -G CHECK_SAFETY=0 -G AS
 cover: read_slang -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 tight_fill: read_slang -G FILL_BOUND=3 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 tight_pool: read_slang -G POOL_BOUND=2 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+wait_ind: read_slang -G CHECK_BOUNDS=0 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G WAIT_INVARIANTS=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 prep -top pyl2_formal_grant
 memory_map
 opt -fast

@@ -35,9 +35,15 @@ module pyl2_formal_grant
     // fill_ind; ages then need 10 bits)
     parameter bit FILL_INVARIANTS = 1'b0,
     parameter int unsigned AGE_W = 7,
-    // a woken retry waiter's replay due (the table keeps a free entry for it): free input, or
-    // never (the fill bounds, whose invariants count no held cycle)
-    parameter bit RETRY_REPLAY = 1'b1
+    // retry waiters: free input and the woken one's replay modelled (the table keeps a free
+    // entry for it), or none (the fill bounds of the tasks without them)
+    parameter bit RETRY_REPLAY = 1'b1,
+    // the woken replay books its S0 pool slot, passed over fewer than this many cycles with a
+    // free slot; its S2 outcome comes two cycles after the booking
+    parameter int unsigned REPLAY_WAIT = 2,
+    // a fill entry's wait counted in cycles with a free entry beyond the kept one (task wait_ind;
+    // the bound of pyl2_gack_sva)
+    parameter bit WAIT_INVARIANTS = 1'b0
 ) (
     input logic clk_i,
 
@@ -95,8 +101,11 @@ module pyl2_formal_grant
     input logic                   e_go,
     input gack_id_t               e_pick,
 
-    // MSHR file: a retry waiter woken, its replay not yet at S2
-    input logic retry_replay_go
+    // MSHR file: some MSHR waits for a grant-ack entry; a woken one is still there; its replay
+    // books now
+    input logic retry_wait,
+    input logic wake_found,
+    input logic replay_go
 );
   // waits count to 3 (every wait bound above is at most 4), ages to 2^AGE_W - 1
   localparam int unsigned WAIT_W = 2;
@@ -195,6 +204,16 @@ module pyl2_formal_grant
   logic                                      gack_freed_chained;
   logic                                      gack_err_valid;
   client_t                                   gack_err_client;
+  logic                                      retry_wake;
+  logic                                      retry_due_q;  // the woken waiter's replay is due
+  logic                                      cam_due;  // the S1 op is that replay
+  logic [1:0] replay_stage_q;  // the op in S1, S2 is the due replay
+  cnt_t replay_wait_q;  // cycles with a free pool slot that the replay did not book
+  logic replay_waits;  // due, not yet booked
+  logic replay_late;
+  logic replay_book;
+  logic replay_s2;
+  logic kept_next_q;  // the table's kept_next last cycle: its answer for this S2 op
 
   pyl2_dslot_if #(.SLOTS(DPOOL)) pool_d ();
   pyl2_dslot_if #(.SLOTS(FILLQ)) fill_d ();
@@ -298,10 +317,10 @@ module pyl2_formal_grant
       .fill_entry_i(fill_gack_entry),
       .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
-      .retry_wait_i(RETRY_REPLAY && retry_replay_go),
-      .retry_due_i(1'b0),
-      .cam_due_i(1'b0),
-      .retry_wake_o(),
+      .retry_wait_i(RETRY_REPLAY && retry_wait),
+      .retry_due_i(retry_due_q),
+      .cam_due_i(cam_due),
+      .retry_wake_o(retry_wake),
       .e_valid_i(e_valid),
       .e_client_i(e_client),
       .e_entry_i(e_entry),
@@ -630,7 +649,7 @@ module pyl2_formal_grant
   logic [DPOOL-1:0][BEAT_W:0] pool_next_q;  // beats written
   cnt_t [DPOOL-1:0] pool_wait_q;
 
-  assign pool_book = rst_ni && book_go && pool_avail;
+  assign pool_book = rst_ni && pool_avail && (book_go || replay_late);
   assign open_grant = is_grant(open_opcode);
   assign pool_open = book_valid_q[1] && open_use && (!open_grant || gack_avail);
   assign pool_release = book_valid_q[1] && !pool_open;
@@ -710,6 +729,34 @@ module pyl2_formal_grant
           pool_wait_q[s] <= bump(pool_wait_q[s]);
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MSHR file and work register: retry waiters are free input. A wake (retry_wake_o) makes the
+  // oldest waiter's replay due from the next cycle (retry_woken), if a waiter is still there.
+  // The replay books a pool slot at S0 as every acquire does, passed over fewer than
+  // REPLAY_WAIT cycles with a free slot; it is the S1 op (cam_due) the cycle before its S2,
+  // where it ends as any op of the pipe model does (a grant takes an entry if gack_avail), and
+  // that outcome clears the flag
+  // ---------------------------------------------------------------------------
+  assign replay_waits = retry_due_q && (replay_stage_q == '0);
+  assign replay_late = replay_waits && (32'(replay_wait_q) + 1 >= REPLAY_WAIT);
+  assign replay_book = pool_book && replay_waits && (replay_go || replay_late);
+  assign replay_s2 = book_valid_q[1] && replay_stage_q[1];
+  assign cam_due = book_valid_q[0] && replay_stage_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      retry_due_q <= 1'b0;
+      replay_stage_q <= '0;
+      replay_wait_q <= '0;
+    end else begin
+      if (retry_wake && wake_found) retry_due_q <= 1'b1;
+      if (replay_s2) retry_due_q <= 1'b0;
+      replay_stage_q <= {replay_stage_q[0], replay_book};
+      if (!replay_waits || replay_book) replay_wait_q <= '0;
+      else if (pool_avail) replay_wait_q <= bump(replay_wait_q);
     end
   end
 
@@ -969,16 +1016,23 @@ module pyl2_formal_grant
       end
       gack_matches[g] = (holders == (u_gack.live_q[g] ? 1 : 0)) && client_ok;
     end
-    // the table's next free entry is free; the pipe sees it off the fill side's turn, which
-    // is held only while a fill entry asks; the round robin's mask is ones above its last winner
+    // the table's next free entry is free; the due replay at S2 sees any free entry, any other
+    // op one beyond the kept one, off the fill side's turn, which is held only while a fill
+    // entry asks; the round robin's mask is ones above its last winner
     if (u_gack.avail_q && u_gack.live_q[u_gack.free_id_q]) gack_matches = '0;
-    if (u_gack.avail_o != (u_gack.avail_q && !u_gack.fill_turn_q)) gack_matches = '0;
+    if (settled_q && (u_gack.avail_o != (u_gack.s2_due_q ? u_gack.avail_q :
+        ((kept_next_q ? u_gack.spare_q : u_gack.avail_q) && !u_gack.fill_turn_q))))
+      gack_matches = '0;
     if (u_gack.fill_turn_q && !fill_gack_take) gack_matches = '0;
     // (the mask plus its lowest set bit carries out of the top: all ones above that bit)
     if ((u_fillq.u_gack_arb.priority_mask + (u_fillq.u_gack_arb.priority_mask &
          ~(u_fillq.u_gack_arb.priority_mask - 1'b1))) != '0)
       gack_matches = '0;
-    if (!u_gack.avail_q && u_gack.live_q != '1 && settled_q) gack_matches = '0;
+    // the free count and its flags
+    if ((32'(u_gack.free_cnt_q) != $countones(~u_gack.live_q)) ||
+        (u_gack.avail_q != (u_gack.free_cnt_q != '0)) ||
+        (u_gack.spare_q != (u_gack.free_cnt_q >= GACK_CNT_W'(2))))
+      gack_matches = '0;
 
     for (int s = 0; s < DPOOL; s++) begin
       automatic logic in_pipe = (book_valid_q[0] && book_id_q[0] == dpool_id_t'(s)) ||
@@ -1029,10 +1083,34 @@ module pyl2_formal_grant
     end
   end
 
+  // Retry side: one wake at a time, the replay's path, and the kept entry. The kept entry stays
+  // free, the due replay finds an entry at S2 (property a) and any other take leaves one free
+  // (b): invariants of the table, so they stand here with the others
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) kept_next_q <= 1'b0;
+    else kept_next_q <= u_gack.kept_next;
+  end
+
+  logic retry_matches;
+  logic due_replay_finds_its_entry;
+  logic kept_entry_not_taken;
+  always_comb begin
+    retry_matches = !(u_gack.retry_wake_q && retry_due_q) && (replay_stage_q != 2'b11) &&
+        (!replay_stage_q[0] || (book_valid_q[0] && retry_due_q)) &&
+        (!replay_stage_q[1] || (book_valid_q[1] && retry_due_q)) &&
+        (u_gack.s2_due_q == replay_stage_q[1]) && (!u_gack.kept || kept_next_q) &&
+        (RETRY_REPLAY || (!retry_due_q && !u_gack.retry_wake_q));
+    if (u_gack.kept && !u_gack.avail_q) retry_matches = 1'b0;  // kept_entry_is_free
+    due_replay_finds_its_entry = !replay_s2 || gack_avail;
+    kept_entry_not_taken = !(u_gack.kept && u_gack.take && !(pipe_take && replay_s2)) ||
+        u_gack.spare_q;
+  end
+
   logic lemmas_hold;
   assign lemmas_hold = credits_match && (read_matches == '1) && (entry_matches == '1) &&
       (handoff_matches == '1) && (gack_matches == '1) && (pool_matches == '1) &&
-      (lane_matches == '1) && joins_match && order_strict && pool_queue_ok;
+      (lane_matches == '1) && joins_match && order_strict && pool_queue_ok && retry_matches &&
+      due_replay_finds_its_entry && kept_entry_not_taken;
 
   if (ASSUME_LEMMAS) begin : g_assume_lemmas
     always_comb if (rst_ni) assume (lemmas_hold);
@@ -1049,6 +1127,9 @@ module pyl2_formal_grant
         lemma_joins : assert (joins_match);
         lemma_order : assert (order_strict);
         lemma_pool_queue : assert (pool_queue_ok);
+        lemma_retry : assert (retry_matches);
+        retry_replay_finds_its_entry : assert (due_replay_finds_its_entry);
+        retry_kept_entry_not_taken : assert (kept_entry_not_taken);
       end
     end
   end
@@ -1285,6 +1366,85 @@ module pyl2_formal_grant
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Retry waiters against fill entries, as pyl2_gack_sva and pyl2_gack_turn_sva state them:
+  // a waiter beside a free entry that nobody takes and no fill entry is owed is woken (d); at
+  // most one fill grant between two wakes; a fill entry's wait, counted in cycles with a free
+  // entry beyond the kept one, stays within 3 * FILLQ - 1 (c, task wait_ind). Each counted
+  // cycle takes an entry; before each fill grant come at most a pipe take that gives the fill
+  // side its turn and the kept entry's replay, so an entry's wait plus three per slot ahead of
+  // it in the round robin plus its own share (below) never grows
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WAIT_BOUND = 3 * FILLQ - 1;
+  localparam int unsigned PASS_W = $clog2(WAIT_BOUND + 2);
+  logic woken_owed_q;  // last cycle a waiter stood beside a free entry nobody took
+  logic fill_took_q;  // a fill grant since the last wake, waiters waiting and nothing kept
+  logic [FILLQ-1:0][PASS_W-1:0] passed_q;  // counted cycles that passed the entry by
+  logic counted;
+  logic wait_share_ok;
+  logic wait_in_bound;  // fill_gack_wait_in_bound: every asking entry within WAIT_BOUND
+
+  assign counted = u_gack.avail_q && !u_gack.fill_hold;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      woken_owed_q <= 1'b0;
+      fill_took_q <= 1'b0;
+      passed_q <= '0;
+    end else begin
+      woken_owed_q <= u_gack.retry_wait_i && !u_gack.kept && u_gack.avail_q &&
+          !u_gack.fill_turn_q && !u_gack.take;
+      if (!u_gack.retry_wait_i || u_gack.retry_wake_q) fill_took_q <= 1'b0;
+      else if (fill_gack_grant && !u_gack.kept) fill_took_q <= 1'b1;
+      for (int f = 0; f < FILLQ; f++) begin
+        if (!u_fillq.gack_want[f] || (fill_gack_grant && fill_gack_fill == fill_id_t'(f)))
+          passed_q[f] <= '0;
+        else if (counted && (passed_q[f] != '1)) passed_q[f] <= passed_q[f] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    // takes still to come before the fill side's next grant: a pipe take off its turn, the
+    // kept entry's replay
+    automatic int unsigned own = u_gack.fill_turn_q ? 32'(u_gack.kept) : (u_gack.kept ? 2 : 1);
+    wait_share_ok = 1'b1;
+    wait_in_bound = 1'b1;
+    for (int f = 0; f < FILLQ; f++) begin
+      if (u_fillq.gack_want[f] && 32'(passed_q[f]) > WAIT_BOUND) wait_in_bound = 1'b0;
+      if (u_fillq.gack_want[f]) begin
+        automatic int unsigned ahead = 0;
+        for (int e = 0; e < FILLQ; e++) if (e != f && rr_ahead(e, f)) ahead++;
+        if (32'(passed_q[f]) + 3 * ahead + own > WAIT_BOUND) wait_share_ok = 1'b0;
+      end else if (passed_q[f] != '0) begin
+        wait_share_ok = 1'b0;
+      end
+    end
+  end
+
+  if (RETRY_REPLAY && CHECK_SAFETY) begin : g_retry_checks
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        retry_waiter_woken_for_free_entry : assert (!woken_owed_q || u_gack.kept);
+        one_fill_grant_per_retry_wake :
+        assert (!(u_gack.retry_wait_i && !u_gack.kept && fill_gack_grant && fill_took_q));
+        // after such a grant: a wake now, or no free entry (the next one wakes a waiter)
+        lemma_fill_took :
+        assert (!fill_took_q || (!retry_due_q &&
+                                 (u_gack.retry_wake_q || (!u_gack.avail_q && !u_gack.fill_turn_q))));
+      end
+    end
+  end
+
+  if (WAIT_INVARIANTS) begin : g_wait_invariants
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        fill_wait_share_in_bound : assert (wait_share_ok);
+        fill_gack_wait_in_bound : assert (wait_in_bound);
+      end
+    end
+  end
+
   if (FILL_INVARIANTS) begin : g_fill_invariants
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
@@ -1314,6 +1474,8 @@ module pyl2_formal_grant
       cover_fill_waits_for_gack : cover (fill_waited);
       cover_fill_freed : cover (fill_freed && u_fillq.grant_q[fill_freed_id]);
       if (RETRY_REPLAY) cover_fill_held_for_replay : cover (u_gack.fill_hold && fill_gack_take);
+      if (RETRY_REPLAY) cover_replay_takes_kept : cover (replay_s2 && pipe_take && !u_gack.spare_q);
+      if (RETRY_REPLAY) cover_other_take_beside_kept : cover (u_gack.kept && u_gack.take && !replay_s2);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
     end
   end
