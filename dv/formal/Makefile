@@ -5,7 +5,7 @@
 ROOT := $(abspath ../..)
 BUILD ?= $(ROOT)/build/formal
 # make formal (CI): the proofs that close within minutes
-PROVE ?= lock.lock2 dir.prove dir.cover grant.lemmas grant.pool_ind grant.cover  # file.task of the
+PROVE ?= lock.lock2 dir.prove dir.cover grant.lemmas grant.wait_ind grant.pool_ind grant.cover  # file.task of the
 # unbounded proofs and their covers
 TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
 # make formal-deep (not in CI): the long proofs (README.rst, with the assume-guarantee MSHR

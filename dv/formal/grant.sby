@@ -14,6 +14,8 @@ cover
 tight_fill
 tight_pool
 wait_ind
+fill_retry_ind
+fill_retry_cover
 
 [options]
 lemmas: mode prove
@@ -38,6 +40,10 @@ tight_pool: mode bmc
 tight_pool: depth 16
 wait_ind: mode prove
 wait_ind: depth 4
+fill_retry_ind: mode prove
+fill_retry_ind: depth 3
+fill_retry_cover: mode cover
+fill_retry_cover: depth 20
 multiclock off
 timeout 1800
 
@@ -55,6 +61,8 @@ tight_fill: abc bmc3
 tight_pool: abc bmc3
 cover: smtbmc bitwuzla
 wait_ind: smtbmc bitwuzla
+fill_retry_ind: smtbmc bitwuzla
+fill_retry_cover: smtbmc bitwuzla
 
 [script]
 lemmas: read_slang -G CHECK_BOUNDS=0 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
@@ -63,6 +71,8 @@ prove_fast: read_slang -G RETRY_REPLAY=0 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HA
 pool_fast: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 pool_ind: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 fill_ind: read_slang -G RETRY_REPLAY=0 -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=10 -G FILL_BOUND=664 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+fill_retry_ind: read_slang -G RETRY_REPLAY=1 -G REPLAY_WAIT=1 -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=11 -G FILL_BOUND=1564 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
+fill_retry_cover: read_slang -G RETRY_REPLAY=1 -G REPLAY_WAIT=1 -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=11 -G FILL_BOUND=1564 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 fill_cover: read_slang -G RETRY_REPLAY=0 -G CHECK_BOUNDS=5 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G FILL_INVARIANTS=1 -G STARVE_WAIT=0 -G AGE_W=10 -G FILL_BOUND=664 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 pool_cover: read_slang -G CHECK_BOUNDS=4 -G CHECK_SAFETY=0 -G POOL_INVARIANTS=1 -G POOL_BOUND=20 -G ASSUME_LEMMAS=1 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant
 fill_pdr: read_slang -G RETRY_REPLAY=0 -G CHECK_BOUNDS=1 -G CHECK_SAFETY=0 -G ASSUME_LEMMAS=1 -G ASSUME_POOL_INVARIANTS=1 -G POOL_BOUND=20 -G BEAT_WAIT=1 -G HANDOFF_WAIT=1 -G LOAD_WAIT=1 -G POOL_BEAT_WAIT=1 -G ASK_WAIT=1 -G E_WAIT=1 -G DMA_WAIT=1 -DPYL2_MSHRS=2 -F dv/formal/grant.f --top pyl2_formal_grant

@@ -1099,7 +1099,8 @@ module pyl2_formal_grant
         (!replay_stage_q[0] || (book_valid_q[0] && retry_due_q)) &&
         (!replay_stage_q[1] || (book_valid_q[1] && retry_due_q)) &&
         (u_gack.s2_due_q == replay_stage_q[1]) && (!u_gack.kept || kept_next_q) &&
-        (RETRY_REPLAY || (!retry_due_q && !u_gack.retry_wake_q));
+        (RETRY_REPLAY || (!retry_due_q && !u_gack.retry_wake_q)) &&
+        (32'(replay_wait_q) + 1 <= REPLAY_WAIT) && (replay_waits || replay_wait_q == '0);
     if (u_gack.kept && !u_gack.avail_q) retry_matches = 1'b0;  // kept_entry_is_free
     due_replay_finds_its_entry = !replay_s2 || gack_avail;
     kept_entry_not_taken = !(u_gack.kept && u_gack.take && !(pipe_take && replay_s2)) ||
@@ -1258,18 +1259,29 @@ module pyl2_formal_grant
   end
   // ---------------------------------------------------------------------------
   // Fill bound, with every wait 1: while a fill entry waits for a grant-ack entry, each cycle
-  // either both grant-ack entries are held (their remaining lives shrink) or one is taken: by
-  // an entry ahead of it in the fill queue's round robin (each slot ahead once: the pointer
-  // passes it), or by the pipe, at most once before each fill grant (the table's turn). The
-  // entry's age plus its remaining budget never grows
+  // either both grant-ack entries are held (their remaining lives shrink), or the only free one
+  // is kept for a due replay (the replay's remaining path shrinks), or one is taken: by an
+  // entry ahead of it in the fill queue's round robin (each slot ahead once: the pointer passes
+  // it), or by the pipe before each fill grant (the table's turn: one take without retry
+  // waiters; with them a take that gives the fill side its turn and the kept entry's replay).
+  // A wake comes only off the fill side's turn: at most two kept spells before each fill grant
+  // (one woken at the grant before, one after its replay). The entry's age plus its remaining
+  // budget never grows
   // ---------------------------------------------------------------------------
   localparam int unsigned LIFE_MAX = POOL_BOUND + 2;  // a grant-ack entry's life: slot, then E
   localparam int unsigned TAKE_COST = LIFE_MAX + 1;
   localparam int unsigned SEND_BUDGET = FILL_SEND_MAX + 2;
-  // takes that can come before an entry's: one for each other slot and a pipe take before
-  // each fill grant, its own too
-  localparam int unsigned TAKES_MAX = 2 * (FILLQ - 1) + 1;
-  localparam int unsigned WAIT_MAX = TAKE_COST * TAKES_MAX + GACK_ENTRIES * LIFE_MAX;
+  // takes that can come before an entry's: per other slot its grant and the pipe takes before
+  // it, and the pipe takes before its own
+  localparam int unsigned ROUND_TAKES = RETRY_REPLAY ? 3 : 2;
+  localparam int unsigned TAKES_MAX = ROUND_TAKES * (FILLQ - 1) + (RETRY_REPLAY ? 2 : 1);
+  // a kept spell: the wake's cycle, the replay's wait for a free pool slot (a slot frees within
+  // POOL_BOUND + 2 cycles: booked, then open), its booking, S1 and S2
+  localparam int unsigned POOL_FREE_MAX = POOL_BOUND + 2;
+  localparam int unsigned HOLD_MAX = 1 + (REPLAY_WAIT - 1) * (POOL_FREE_MAX + 1) + POOL_FREE_MAX + 3;
+  localparam int unsigned HOLDS_MAX = RETRY_REPLAY ? 2 * (FILLQ - 1) + 2 : 0;
+  localparam int unsigned WAIT_MAX = TAKE_COST * TAKES_MAX + GACK_ENTRIES * LIFE_MAX +
+      HOLD_MAX * HOLDS_MAX;
   localparam int unsigned GAP = 40;  // above the lower entries' loads between grants
   localparam int unsigned GRANT_BUDGET = GAP + WAIT_MAX + SEND_BUDGET + 1;  // one more grant
 
@@ -1295,6 +1307,29 @@ module pyl2_formal_grant
     automatic logic [FILLQ-1:0] mask = u_fillq.u_gack_arb.priority_mask;
     return (mask[e] && !mask[f]) || ((mask[e] == mask[f]) && (e < f));
   endfunction
+
+  // cycles the kept spell may still last: the wake's cycle, the replay's wait for a pool slot
+  // (passed over free slots, then the first slot to free: booked ones open in S2, open ones
+  // are done within POOL_BOUND of their open), its booking, S1 and S2
+  int unsigned kept_left;
+  always_comb begin
+    automatic int unsigned pool_wait_left = 0;
+    if (!pool_avail) begin
+      pool_wait_left = POOL_FREE_MAX;
+      for (int t = 0; t < DPOOL; t++) begin
+        automatic int unsigned slot_left = POOL_FREE_MAX;
+        if (book_valid_q[1] && book_id_q[1] == dpool_id_t'(t)) slot_left = POOL_BOUND + 1;
+        if (u_dpool.state[t] == SLOT_OPEN) slot_left = POOL_BOUND - 32'(pool_age_q[t]);
+        if (slot_left < pool_wait_left) pool_wait_left = slot_left;
+      end
+    end
+    kept_left = 0;
+    if (u_gack.retry_wake_q) kept_left = HOLD_MAX;
+    else if (replay_stage_q[1]) kept_left = 1;
+    else if (replay_stage_q[0]) kept_left = 2;
+    else if (retry_due_q)
+      kept_left = (REPLAY_WAIT - 1 - 32'(replay_wait_q)) * (POOL_FREE_MAX + 1) + pool_wait_left + 3;
+  end
 
   int unsigned gack_left[GACK_ENTRIES];  // cycles left of a live grant-ack entry's life
   logic fill_budget_ok;
@@ -1354,12 +1389,18 @@ module pyl2_formal_grant
           // take before each fill grant unless the fill side holds the turn
           automatic int unsigned ahead = 0;
           automatic int unsigned owed_takes = 0;
+          automatic int unsigned holds = 0;
           for (int e = 0; e < FILLQ; e++) begin
             if (e != f && rr_ahead(e, f)) ahead++;
           end
-          owed_takes = 2 * ahead + (u_gack.fill_turn_q ? 0 : 1);
-          budget = lives + TAKE_COST * owed_takes + SEND_BUDGET + members * GRANT_BUDGET;
-          if (32'(want_age_q[f]) + lives + TAKE_COST * owed_takes > WAIT_MAX) fill_budget_ok = 1'b0;
+          // this round's pipe takes: one off the fill side's turn, and the kept entry's replay
+          owed_takes = ROUND_TAKES * ahead + (u_gack.fill_turn_q ? 32'(u_gack.kept) :
+                                              (u_gack.kept ? 2 : 1));
+          // kept spells: this one's rest, one more this round off the turn, two per slot ahead
+          holds = RETRY_REPLAY ? kept_left + HOLD_MAX * ((u_gack.fill_turn_q ? 0 : 1) + 2 * ahead) : 0;
+          budget = lives + TAKE_COST * owed_takes + holds + SEND_BUDGET + members * GRANT_BUDGET;
+          if (32'(want_age_q[f]) + lives + TAKE_COST * owed_takes + holds > WAIT_MAX)
+            fill_budget_ok = 1'b0;
         end
         if (32'(fill_age_q[f]) + budget > FILL_BOUND - 1) fill_budget_ok = 1'b0;
       end
@@ -1379,21 +1420,33 @@ module pyl2_formal_grant
   localparam int unsigned PASS_W = $clog2(WAIT_BOUND + 2);
   logic woken_owed_q;  // last cycle a waiter stood beside a free entry nobody took
   logic fill_took_q;  // a fill grant since the last wake, waiters waiting and nothing kept
+  logic [1:0] round_wakes_q;  // wakes with a fill entry asking since the last fill grant
   logic [FILLQ-1:0][PASS_W-1:0] passed_q;  // counted cycles that passed the entry by
   logic counted;
   logic wait_share_ok;
   logic wait_in_bound;  // fill_gack_wait_in_bound: every asking entry within WAIT_BOUND
 
   assign counted = u_gack.avail_q && !u_gack.fill_hold;
+  logic counted_wait_long;  // cover: an asking fill entry passed by 3 counted cycles
+  always_comb begin
+    counted_wait_long = 1'b0;
+    for (int f = 0; f < FILLQ; f++)
+      if (u_fillq.gack_want[f] && passed_q[f] >= PASS_W'(3)) counted_wait_long = 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       woken_owed_q <= 1'b0;
       fill_took_q <= 1'b0;
+      round_wakes_q <= '0;
       passed_q <= '0;
     end else begin
       woken_owed_q <= u_gack.retry_wait_i && !u_gack.kept && u_gack.avail_q &&
           !u_gack.fill_turn_q && !u_gack.take;
+      // a wake at a fill grant counts for the next round
+      if (fill_gack_grant) round_wakes_q <= {1'b0, u_gack.retry_wake_d};
+      else if (u_gack.retry_wake_d && fill_gack_take && round_wakes_q != '1)
+        round_wakes_q <= round_wakes_q + 1'b1;
       if (!u_gack.retry_wait_i || u_gack.retry_wake_q) fill_took_q <= 1'b0;
       else if (fill_gack_grant && !u_gack.kept) fill_took_q <= 1'b1;
       for (int f = 0; f < FILLQ; f++) begin
@@ -1428,6 +1481,10 @@ module pyl2_formal_grant
         retry_waiter_woken_for_free_entry : assert (!woken_owed_q || u_gack.kept);
         one_fill_grant_per_retry_wake :
         assert (!(u_gack.retry_wait_i && !u_gack.kept && fill_gack_grant && fill_took_q));
+        // the fill side's share: a wake off a fill grant gives it the turn, and none comes on
+        // its turn, so at most two kept spells come between two fill grants
+        retry_wakes_per_fill_grant : assert (round_wakes_q <= 2'd2);
+        lemma_round_wakes : assert (round_wakes_q != 2'd2 || u_gack.fill_turn_q);
         // after such a grant: a wake now, or no free entry (the next one wakes a waiter)
         lemma_fill_took :
         assert (!fill_took_q || (!retry_due_q &&
@@ -1476,6 +1533,7 @@ module pyl2_formal_grant
       if (RETRY_REPLAY) cover_fill_held_for_replay : cover (u_gack.fill_hold && fill_gack_take);
       if (RETRY_REPLAY) cover_replay_takes_kept : cover (replay_s2 && pipe_take && !u_gack.spare_q);
       if (RETRY_REPLAY) cover_other_take_beside_kept : cover (u_gack.kept && u_gack.take && !replay_s2);
+      if (RETRY_REPLAY) cover_fill_counted_wait : cover (counted_wait_long);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
     end
   end
