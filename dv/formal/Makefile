@@ -14,7 +14,8 @@ TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
 # progress_ind, progress_pdr, progress_deep, progress3, cover_evict, reach_one, reach_two), the
 # grant bounds by pdr (grant.sby prove, prove_fast, pool_fast, fill_pdr), grant.pool_cover and
 # lock.progress_fill do not end within their timeouts and are run by hand
-DEEP_PROVE ?= lock.lock4 lock.cover lock.progress grant.fill_ind grant.fill_cover
+DEEP_PROVE ?= lock.lock4 lock.cover lock.progress grant.fill_ind grant.fill_cover grant.fill_retry_ind \
+  grant.fill_retry_cover
 DEEP_TASKS ?=
 # bank.sby tasks that must fail on the named assertion: a trace that a planted fault changes
 DEEP_TRACES ?= victim-ahead
