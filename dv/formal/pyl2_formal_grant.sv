@@ -101,10 +101,8 @@ module pyl2_formal_grant
     input logic                   e_go,
     input gack_id_t               e_pick,
 
-    // MSHR file: some MSHR waits for a grant-ack entry; a woken one is still there; its replay
-    // books now
+    // MSHR file: some MSHR waits for a grant-ack entry; a woken one's replay books now
     input logic retry_wait,
-    input logic wake_found,
     input logic replay_go
 );
   // waits count to 3 (every wait bound above is at most 4), ages to 2^AGE_W - 1
@@ -205,15 +203,16 @@ module pyl2_formal_grant
   logic                                      gack_err_valid;
   client_t                                   gack_err_client;
   logic                                      retry_wake;
-  logic                                      retry_due_q;  // the woken waiter's replay is due
-  logic                                      cam_due;  // the S1 op is that replay
-  logic [1:0] replay_stage_q;  // the op in S1, S2 is the due replay
-  cnt_t replay_wait_q;  // cycles with a free pool slot that the replay did not book
-  logic replay_waits;  // due, not yet booked
+  localparam int unsigned WOKEN_W = $clog2(MSHRS + 1);
+  logic       [WOKEN_W-1:0]                  woken_q;  // woken waiters' replays not yet booked
+  logic                                      cam_due;  // the S1 op is a woken waiter's replay
+  logic [1:0] replay_stage_q;  // the op in S1, S2 is a woken replay
+  cnt_t replay_wait_q;  // cycles with a free pool slot that no waiting replay booked
+  logic replay_waits;  // some woken replay is not yet booked
   logic replay_late;
   logic replay_book;
   logic replay_s2;
-  logic kept_next_q;  // the table's kept_next last cycle: its answer for this S2 op
+  logic s2_due_last_q;  // the table's s2_due_q last cycle: still kept in its answer now
 
   pyl2_dslot_if #(.SLOTS(DPOOL)) pool_d ();
   pyl2_dslot_if #(.SLOTS(FILLQ)) fill_d ();
@@ -318,7 +317,6 @@ module pyl2_formal_grant
       .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
       .retry_wait_i(RETRY_REPLAY && retry_wait),
-      .retry_due_i(retry_due_q),
       .cam_due_i(cam_due),
       .retry_wake_o(retry_wake),
       .e_valid_i(e_valid),
@@ -733,14 +731,14 @@ module pyl2_formal_grant
   end
 
   // ---------------------------------------------------------------------------
-  // MSHR file and work register: retry waiters are free input. A wake (retry_wake_o) makes the
-  // oldest waiter's replay due from the next cycle (retry_woken), if a waiter is still there.
-  // The replay books a pool slot at S0 as every acquire does, passed over fewer than
-  // REPLAY_WAIT cycles with a free slot; it is the S1 op (cam_due) the cycle before its S2,
-  // where it ends as any op of the pipe model does (a grant takes an entry if gack_avail), and
-  // that outcome clears the flag
+  // MSHR file and work register: retry waiters are free input. A wake (retry_wake_o) takes
+  // the first waiter out of M_RETRY (only a wake does) and makes its replay due from the next
+  // cycle (retry_woken). Woken replays book a pool slot at S0 as every acquire does, one a
+  // cycle, passed over fewer than REPLAY_WAIT cycles with a free slot; a replay is the S1 op
+  // (cam_due) the cycle before its S2, where it ends as any op of the pipe model does (a grant
+  // takes an entry if gack_avail), and that outcome ends its keep
   // ---------------------------------------------------------------------------
-  assign replay_waits = retry_due_q && (replay_stage_q == '0);
+  assign replay_waits = (woken_q != '0);
   assign replay_late = replay_waits && (32'(replay_wait_q) + 1 >= REPLAY_WAIT);
   assign replay_book = pool_book && replay_waits && (replay_go || replay_late);
   assign replay_s2 = book_valid_q[1] && replay_stage_q[1];
@@ -748,12 +746,11 @@ module pyl2_formal_grant
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      retry_due_q <= 1'b0;
+      woken_q <= '0;
       replay_stage_q <= '0;
       replay_wait_q <= '0;
     end else begin
-      if (retry_wake && wake_found) retry_due_q <= 1'b1;
-      if (replay_s2) retry_due_q <= 1'b0;
+      woken_q <= woken_q + WOKEN_W'(retry_wake) - WOKEN_W'(replay_book);
       replay_stage_q <= {replay_stage_q[0], replay_book};
       if (!replay_waits || replay_book) replay_wait_q <= '0;
       else if (pool_avail) replay_wait_q <= bump(replay_wait_q);
@@ -1016,12 +1013,14 @@ module pyl2_formal_grant
       end
       gack_matches[g] = (holders == (u_gack.live_q[g] ? 1 : 0)) && client_ok;
     end
-    // the table's next free entry is free; the due replay at S2 sees any free entry, any other
-    // op one beyond the kept one, off the fill side's turn, which is held only while a fill
-    // entry asks; the round robin's mask is ones above its last winner
+    // the table's next free entry is free; a woken replay at S2 sees any free entry, any other
+    // op one beyond the kept ones (counting a replay that was at S2 when it was in S1), off
+    // the fill side's turn, which is held only while a fill entry asks; the round robin's mask
+    // is ones above its last winner
     if (u_gack.avail_q && u_gack.live_q[u_gack.free_id_q]) gack_matches = '0;
     if (settled_q && (u_gack.avail_o != (u_gack.s2_due_q ? u_gack.avail_q :
-        ((kept_next_q ? u_gack.spare_q : u_gack.avail_q) && !u_gack.fill_turn_q))))
+        ((32'(u_gack.free_cnt_q) > 32'(u_gack.kept_cnt_q) + 32'(s2_due_last_q)) &&
+         !u_gack.fill_turn_q))))
       gack_matches = '0;
     if (u_gack.fill_turn_q && !fill_gack_take) gack_matches = '0;
     // (the mask plus its lowest set bit carries out of the top: all ones above that bit)
@@ -1030,8 +1029,7 @@ module pyl2_formal_grant
       gack_matches = '0;
     // the free count and its flags
     if ((32'(u_gack.free_cnt_q) != $countones(~u_gack.live_q)) ||
-        (u_gack.avail_q != (u_gack.free_cnt_q != '0)) ||
-        (u_gack.spare_q != (u_gack.free_cnt_q >= GACK_CNT_W'(2))))
+        (u_gack.avail_q != (u_gack.free_cnt_q != '0)))
       gack_matches = '0;
 
     for (int s = 0; s < DPOOL; s++) begin
@@ -1083,28 +1081,30 @@ module pyl2_formal_grant
     end
   end
 
-  // Retry side: one wake at a time, the replay's path, and the kept entry. The kept entry stays
-  // free, the due replay finds an entry at S2 (property a) and any other take leaves one free
-  // (b): invariants of the table, so they stand here with the others
+  // Retry side: the replays' path and the kept entries, one per woken waiter. The kept entries
+  // stay free, a woken replay finds an entry at S2 (property a) and any other take takes one
+  // beyond the kept ones (b): invariants of the table, so they stand here with the others
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) kept_next_q <= 1'b0;
-    else kept_next_q <= u_gack.kept_next;
+    if (!rst_ni) s2_due_last_q <= 1'b0;
+    else s2_due_last_q <= u_gack.s2_due_q;
   end
 
   logic retry_matches;
   logic due_replay_finds_its_entry;
   logic kept_entry_not_taken;
   always_comb begin
-    retry_matches = !(u_gack.retry_wake_q && retry_due_q) && (replay_stage_q != 2'b11) &&
-        (!replay_stage_q[0] || (book_valid_q[0] && retry_due_q)) &&
-        (!replay_stage_q[1] || (book_valid_q[1] && retry_due_q)) &&
-        (u_gack.s2_due_q == replay_stage_q[1]) && (!u_gack.kept || kept_next_q) &&
-        (RETRY_REPLAY || (!retry_due_q && !u_gack.retry_wake_q)) &&
+    retry_matches = (!replay_stage_q[0] || book_valid_q[0]) &&
+        (!replay_stage_q[1] || book_valid_q[1]) && (u_gack.s2_due_q == replay_stage_q[1]) &&
+        (s2_due_last_q == 1'b0 || settled_q) &&
+        // kept_count_matches_woken, kept_entries_are_free
+        (32'(u_gack.kept_cnt_q) == 32'(woken_q) + 32'(replay_stage_q[0]) +
+         32'(replay_stage_q[1]) + 32'(u_gack.retry_wake_q)) &&
+        (u_gack.free_cnt_q >= u_gack.kept_cnt_q) &&
+        (RETRY_REPLAY || (u_gack.kept_cnt_q == '0)) &&
         (32'(replay_wait_q) + 1 <= REPLAY_WAIT) && (replay_waits || replay_wait_q == '0);
-    if (u_gack.kept && !u_gack.avail_q) retry_matches = 1'b0;  // kept_entry_is_free
     due_replay_finds_its_entry = !replay_s2 || gack_avail;
-    kept_entry_not_taken = !(u_gack.kept && u_gack.take && !(pipe_take && replay_s2)) ||
-        u_gack.spare_q;
+    kept_entry_not_taken = !(u_gack.take && !(pipe_take && replay_s2)) ||
+        (u_gack.free_cnt_q > u_gack.kept_cnt_q);
   end
 
   logic lemmas_hold;
@@ -1274,12 +1274,14 @@ module pyl2_formal_grant
   // takes that can come before an entry's: per other slot its grant and the pipe takes before
   // it, and the pipe takes before its own
   localparam int unsigned ROUND_TAKES = RETRY_REPLAY ? 3 : 2;
-  localparam int unsigned TAKES_MAX = ROUND_TAKES * (FILLQ - 1) + (RETRY_REPLAY ? 2 : 1);
-  // a kept spell: the wake's cycle, the replay's wait for a free pool slot (a slot frees within
-  // POOL_BOUND + 2 cycles: booked, then open), its booking, S1 and S2
+  localparam int unsigned TAKES_MAX = ROUND_TAKES * (FILLQ - 1) + 1 + (RETRY_REPLAY ? MSHRS : 0);
+  // a kept spell: a wake adds at most this to kept_left (its replay's wait for a free pool
+  // slot, which frees within POOL_BOUND + 2 cycles, booked then open, behind the replays
+  // already waiting)
   localparam int unsigned POOL_FREE_MAX = POOL_BOUND + 2;
-  localparam int unsigned HOLD_MAX = 1 + (REPLAY_WAIT - 1) * (POOL_FREE_MAX + 1) + POOL_FREE_MAX + 3;
-  localparam int unsigned HOLDS_MAX = RETRY_REPLAY ? 2 * (FILLQ - 1) + 2 : 0;
+  localparam int unsigned HOLD_MAX = MSHRS * REPLAY_WAIT * (POOL_FREE_MAX + 1) + 3;
+  // spells: those kept now (at most MSHRS), one more this round, two per slot ahead
+  localparam int unsigned HOLDS_MAX = RETRY_REPLAY ? MSHRS + 1 + 2 * (FILLQ - 1) : 0;
   localparam int unsigned WAIT_MAX = TAKE_COST * TAKES_MAX + GACK_ENTRIES * LIFE_MAX +
       HOLD_MAX * HOLDS_MAX;
   localparam int unsigned GAP = 40;  // above the lower entries' loads between grants
@@ -1308,12 +1310,15 @@ module pyl2_formal_grant
     return (mask[e] && !mask[f]) || ((mask[e] == mask[f]) && (e < f));
   endfunction
 
-  // cycles the kept spell may still last: the wake's cycle, the replay's wait for a pool slot
-  // (passed over free slots, then the first slot to free: booked ones open in S2, open ones
-  // are done within POOL_BOUND of their open), its booking, S1 and S2
+  // cycles the kept entries may still be held, summed over them: a woken waiter's wake cycle
+  // HOLD_MAX; replays not yet booked wait for a pool slot (passed over free slots, then the
+  // first slot to free: booked ones open in S2, open ones are done within POOL_BOUND of their
+  // open), one booking a cycle, then S1 and S2
   int unsigned kept_left;
   always_comb begin
     automatic int unsigned pool_wait_left = 0;
+    automatic int unsigned waiting = 32'(woken_q);
+    automatic int unsigned passes_left = (REPLAY_WAIT - 1 - 32'(replay_wait_q)) * (POOL_FREE_MAX + 1);
     if (!pool_avail) begin
       pool_wait_left = POOL_FREE_MAX;
       for (int t = 0; t < DPOOL; t++) begin
@@ -1323,12 +1328,9 @@ module pyl2_formal_grant
         if (slot_left < pool_wait_left) pool_wait_left = slot_left;
       end
     end
-    kept_left = 0;
-    if (u_gack.retry_wake_q) kept_left = HOLD_MAX;
-    else if (replay_stage_q[1]) kept_left = 1;
-    else if (replay_stage_q[0]) kept_left = 2;
-    else if (retry_due_q)
-      kept_left = (REPLAY_WAIT - 1 - 32'(replay_wait_q)) * (POOL_FREE_MAX + 1) + pool_wait_left + 3;
+    kept_left = 32'(replay_stage_q[1]) + 2 * 32'(replay_stage_q[0]) +
+        (u_gack.retry_wake_q ? HOLD_MAX : 0) + waiting * (passes_left + pool_wait_left + 3) +
+        ((waiting * (waiting - 1)) >> 1) * REPLAY_WAIT * (POOL_FREE_MAX + 1);
   end
 
   int unsigned gack_left[GACK_ENTRIES];  // cycles left of a live grant-ack entry's life
@@ -1393,10 +1395,11 @@ module pyl2_formal_grant
           for (int e = 0; e < FILLQ; e++) begin
             if (e != f && rr_ahead(e, f)) ahead++;
           end
-          // this round's pipe takes: one off the fill side's turn, and the kept entry's replay
-          owed_takes = ROUND_TAKES * ahead + (u_gack.fill_turn_q ? 32'(u_gack.kept) :
-                                              (u_gack.kept ? 2 : 1));
-          // kept spells: this one's rest, one more this round off the turn, two per slot ahead
+          // this round's pipe takes: one off the fill side's turn, and the kept entries' replays
+          owed_takes = ROUND_TAKES * ahead + (u_gack.fill_turn_q ? 0 : 1) +
+              32'(u_gack.kept_cnt_q);
+          // kept spells: the rest of those kept, one more this round off the turn, two per slot
+          // ahead
           holds = RETRY_REPLAY ? kept_left + HOLD_MAX * ((u_gack.fill_turn_q ? 0 : 1) + 2 * ahead) : 0;
           budget = lives + TAKE_COST * owed_takes + holds + SEND_BUDGET + members * GRANT_BUDGET;
           if (32'(want_age_q[f]) + lives + TAKE_COST * owed_takes + holds > WAIT_MAX)
@@ -1416,7 +1419,7 @@ module pyl2_formal_grant
   // side its turn and the kept entry's replay, so an entry's wait plus three per slot ahead of
   // it in the round robin plus its own share (below) never grows
   // ---------------------------------------------------------------------------
-  localparam int unsigned WAIT_BOUND = 3 * FILLQ - 1;
+  localparam int unsigned WAIT_BOUND = 3 * FILLQ - 1 + MSHRS;
   localparam int unsigned PASS_W = $clog2(WAIT_BOUND + 2);
   logic woken_owed_q;  // last cycle a waiter stood beside a free entry nobody took
   logic fill_took_q;  // a fill grant since the last wake, waiters waiting and nothing kept
@@ -1441,8 +1444,9 @@ module pyl2_formal_grant
       round_wakes_q <= '0;
       passed_q <= '0;
     end else begin
-      woken_owed_q <= u_gack.retry_wait_i && !u_gack.kept && u_gack.avail_q &&
-          !u_gack.fill_turn_q && !u_gack.take;
+      woken_owed_q <= u_gack.retry_wait_i && !u_gack.retry_wake_q &&
+          (u_gack.free_cnt_q > u_gack.kept_cnt_q) && !u_gack.fill_turn_q && !u_gack.take &&
+          (!fill_gack_take || !u_gack.kept);
       // a wake at a fill grant counts for the next round
       if (fill_gack_grant) round_wakes_q <= {1'b0, u_gack.retry_wake_d};
       else if (u_gack.retry_wake_d && fill_gack_take && round_wakes_q != '1)
@@ -1458,9 +1462,9 @@ module pyl2_formal_grant
   end
 
   always_comb begin
-    // takes still to come before the fill side's next grant: a pipe take off its turn, the
-    // kept entry's replay
-    automatic int unsigned own = u_gack.fill_turn_q ? 32'(u_gack.kept) : (u_gack.kept ? 2 : 1);
+    // takes still to come before the fill side's next grant: a pipe take off its turn (or a
+    // wake's replay), and the kept entries' replays
+    automatic int unsigned own = (u_gack.fill_turn_q ? 0 : 1) + 32'(u_gack.kept_cnt_q);
     wait_share_ok = 1'b1;
     wait_in_bound = 1'b1;
     for (int f = 0; f < FILLQ; f++) begin
@@ -1478,7 +1482,7 @@ module pyl2_formal_grant
   if (RETRY_REPLAY && CHECK_SAFETY) begin : g_retry_checks
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        retry_waiter_woken_for_free_entry : assert (!woken_owed_q || u_gack.kept);
+        retry_waiter_woken_for_free_entry : assert (!woken_owed_q || u_gack.retry_wake_q);
         one_fill_grant_per_retry_wake :
         assert (!(u_gack.retry_wait_i && !u_gack.kept && fill_gack_grant && fill_took_q));
         // the fill side's share: a wake off a fill grant gives it the turn, and none comes on
@@ -1487,7 +1491,7 @@ module pyl2_formal_grant
         lemma_round_wakes : assert (round_wakes_q != 2'd2 || u_gack.fill_turn_q);
         // after such a grant: a wake now, or no free entry (the next one wakes a waiter)
         lemma_fill_took :
-        assert (!fill_took_q || (!retry_due_q &&
+        assert (!fill_took_q || ((32'(u_gack.kept_cnt_q) == 32'(u_gack.retry_wake_q)) &&
                                  (u_gack.retry_wake_q || (!u_gack.avail_q && !u_gack.fill_turn_q))));
       end
     end
@@ -1531,7 +1535,9 @@ module pyl2_formal_grant
       cover_fill_waits_for_gack : cover (fill_waited);
       cover_fill_freed : cover (fill_freed && u_fillq.grant_q[fill_freed_id]);
       if (RETRY_REPLAY) cover_fill_held_for_replay : cover (u_gack.fill_hold && fill_gack_take);
-      if (RETRY_REPLAY) cover_replay_takes_kept : cover (replay_s2 && pipe_take && !u_gack.spare_q);
+      if (RETRY_REPLAY) cover_replay_takes_kept :
+        cover (replay_s2 && pipe_take && u_gack.free_cnt_q == u_gack.kept_cnt_q);
+      if (RETRY_REPLAY) cover_two_kept : cover (u_gack.kept_cnt_q == GACK_CNT_W'(2));
       if (RETRY_REPLAY) cover_other_take_beside_kept : cover (u_gack.kept && u_gack.take && !replay_s2);
       if (RETRY_REPLAY) cover_fill_counted_wait : cover (counted_wait_long);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
