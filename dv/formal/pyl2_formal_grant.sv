@@ -35,14 +35,14 @@ module pyl2_formal_grant
     // fill_ind; ages then need 10 bits)
     parameter bit FILL_INVARIANTS = 1'b0,
     parameter int unsigned AGE_W = 7,
-    // retry waiters: free input and the woken one's replay modelled (the table keeps a free
-    // entry for it), or none (the fill bounds of the tasks without them)
+    // retry waiters: free input and the woken ones' replays modelled (the table keeps a free
+    // entry for each), or none (the fill bounds of the tasks without them)
     parameter bit RETRY_REPLAY = 1'b1,
-    // the woken replay books its S0 pool slot, passed over fewer than this many cycles with a
+    // a woken replay books its S0 pool slot, passed over fewer than this many cycles with a
     // free slot; its S2 outcome comes two cycles after the booking
     parameter int unsigned REPLAY_WAIT = 2,
-    // a fill entry's wait counted in cycles with a free entry beyond the kept one (task wait_ind;
-    // the bound of pyl2_gack_sva)
+    // a fill entry's wait counted in cycles with a free entry beyond the kept ones (task
+    // wait_ind; the bound of pyl2_gack_sva)
     parameter bit WAIT_INVARIANTS = 1'b0
 ) (
     input logic clk_i,
@@ -1014,7 +1014,7 @@ module pyl2_formal_grant
       gack_matches[g] = (holders == (u_gack.live_q[g] ? 1 : 0)) && client_ok;
     end
     // the table's next free entry is free; a woken replay at S2 sees any free entry, any other
-    // op one beyond the kept ones (counting a replay that was at S2 when it was in S1), off
+    // op one beyond the kept ones (counting a replay that was at S2 when the op was in S1), off
     // the fill side's turn, which is held only while a fill entry asks; the round robin's mask
     // is ones above its last winner
     if (u_gack.avail_q && u_gack.live_q[u_gack.free_id_q]) gack_matches = '0;
@@ -1259,12 +1259,13 @@ module pyl2_formal_grant
   end
   // ---------------------------------------------------------------------------
   // Fill bound, with every wait 1: while a fill entry waits for a grant-ack entry, each cycle
-  // either both grant-ack entries are held (their remaining lives shrink), or the only free one
-  // is kept for a due replay (the replay's remaining path shrinks), or one is taken: by an
+  // either both grant-ack entries are held (their remaining lives shrink), or every free one
+  // is kept for a woken replay (the replays' remaining paths shrink), or one is taken: by an
   // entry ahead of it in the fill queue's round robin (each slot ahead once: the pointer passes
   // it), or by the pipe before each fill grant (the table's turn: one take without retry
-  // waiters; with them a take that gives the fill side its turn and the kept entry's replay).
-  // A wake comes only off the fill side's turn: at most two kept spells before each fill grant
+  // waiters; with them a take that gives the fill side its turn and one woken replay, and the
+  // replays kept before the entry asked). While a fill entry asks a wake needs nothing kept
+  // and comes only off the fill side's turn: at most two kept spells before each fill grant
   // (one woken at the grant before, one after its replay). The entry's age plus its remaining
   // budget never grows
   // ---------------------------------------------------------------------------
@@ -1412,12 +1413,13 @@ module pyl2_formal_grant
 
   // ---------------------------------------------------------------------------
   // Retry waiters against fill entries, as pyl2_gack_sva and pyl2_gack_turn_sva state them:
-  // a waiter beside a free entry that nobody takes and no fill entry is owed is woken (d); at
-  // most one fill grant between two wakes; a fill entry's wait, counted in cycles with a free
-  // entry beyond the kept one, stays within 3 * FILLQ - 1 (c, task wait_ind). Each counted
-  // cycle takes an entry; before each fill grant come at most a pipe take that gives the fill
-  // side its turn and the kept entry's replay, so an entry's wait plus three per slot ahead of
-  // it in the round robin plus its own share (below) never grows
+  // a waiter beside a free entry beyond the kept ones that nobody takes and no fill entry is
+  // owed is woken (d); at most one fill grant between two wakes; a fill entry's wait, counted in
+  // cycles with a free entry beyond the kept ones, stays within 3 * FILLQ - 1 + MSHRS (c, task
+  // wait_ind). Each counted cycle takes an entry; before each fill grant come at most a pipe
+  // take that gives the fill side its turn and one woken replay, and once the replays kept
+  // before the entry asked, so an entry's wait plus three per slot ahead of it in the round
+  // robin plus its own share (below) never grows
   // ---------------------------------------------------------------------------
   localparam int unsigned WAIT_BOUND = 3 * FILLQ - 1 + MSHRS;
   localparam int unsigned PASS_W = $clog2(WAIT_BOUND + 2);
