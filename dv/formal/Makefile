@@ -5,7 +5,7 @@
 ROOT := $(abspath ../..)
 BUILD ?= $(ROOT)/build/formal
 # make formal (CI): the proofs that close within minutes
-PROVE ?= lock.lock2 dir.prove dir.cover grant.lemmas grant.pool_ind grant.cover  # file.task of the
+PROVE ?= lock.lock2 dir.prove dir.cover grant.lemmas grant.wait_ind grant.pool_ind grant.cover  # file.task of the
 # unbounded proofs and their covers
 TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
 # make formal-deep (not in CI): the long proofs (README.rst, with the assume-guarantee MSHR
@@ -14,7 +14,8 @@ TASKS ?= progress safety mshr4 cover  # bank.sby tasks (bounded)
 # progress_ind, progress_pdr, progress_deep, progress3, cover_evict, reach_one, reach_two), the
 # grant bounds by pdr (grant.sby prove, prove_fast, pool_fast, fill_pdr), grant.pool_cover and
 # lock.progress_fill do not end within their timeouts and are run by hand
-DEEP_PROVE ?= lock.lock4 lock.cover lock.progress grant.fill_ind grant.fill_cover
+DEEP_PROVE ?= lock.lock4 lock.cover lock.progress grant.fill_ind grant.fill_cover grant.fill_retry_ind \
+  grant.fill_retry_cover
 DEEP_TASKS ?=
 # bank.sby tasks that must fail on the named assertion: a trace that a planted fault changes
 DEEP_TRACES ?= victim-ahead

@@ -35,9 +35,15 @@ module pyl2_formal_grant
     // fill_ind; ages then need 10 bits)
     parameter bit FILL_INVARIANTS = 1'b0,
     parameter int unsigned AGE_W = 7,
-    // a woken retry waiter's replay due (the table keeps a free entry for it): free input, or
-    // never (the fill bounds, whose invariants count no held cycle)
-    parameter bit RETRY_REPLAY = 1'b1
+    // retry waiters: free input and the woken ones' replays modelled (the table keeps a free
+    // entry for each), or none (the fill bounds of the tasks without them)
+    parameter bit RETRY_REPLAY = 1'b1,
+    // a woken replay books its S0 pool slot, passed over fewer than this many cycles with a
+    // free slot; its S2 outcome comes two cycles after the booking
+    parameter int unsigned REPLAY_WAIT = 2,
+    // a fill entry's wait counted in cycles with a free entry beyond the kept ones (task
+    // wait_ind; the bound of pyl2_gack_sva)
+    parameter bit WAIT_INVARIANTS = 1'b0
 ) (
     input logic clk_i,
 
@@ -95,8 +101,9 @@ module pyl2_formal_grant
     input logic                   e_go,
     input gack_id_t               e_pick,
 
-    // MSHR file: a retry waiter woken, its replay not yet at S2
-    input logic retry_replay_go
+    // MSHR file: some MSHR waits for a grant-ack entry; a woken one's replay books now
+    input logic retry_wait,
+    input logic replay_go
 );
   // waits count to 3 (every wait bound above is at most 4), ages to 2^AGE_W - 1
   localparam int unsigned WAIT_W = 2;
@@ -195,6 +202,17 @@ module pyl2_formal_grant
   logic                                      gack_freed_chained;
   logic                                      gack_err_valid;
   client_t                                   gack_err_client;
+  logic                                      retry_wake;
+  localparam int unsigned WOKEN_W = $clog2(MSHRS + 1);
+  logic       [WOKEN_W-1:0]                  woken_q;  // woken waiters' replays not yet booked
+  logic                                      cam_due;  // the S1 op is a woken waiter's replay
+  logic [1:0] replay_stage_q;  // the op in S1, S2 is a woken replay
+  cnt_t replay_wait_q;  // cycles with a free pool slot that no waiting replay booked
+  logic replay_waits;  // some woken replay is not yet booked
+  logic replay_late;
+  logic replay_book;
+  logic replay_s2;
+  logic s2_due_last_q;  // the table's s2_due_q last cycle: still kept in its answer now
 
   pyl2_dslot_if #(.SLOTS(DPOOL)) pool_d ();
   pyl2_dslot_if #(.SLOTS(FILLQ)) fill_d ();
@@ -298,9 +316,9 @@ module pyl2_formal_grant
       .fill_entry_i(fill_gack_entry),
       .fill_id_i(fill_gack_fill),
       .fill_grant_o(fill_gack_grant),
-      .retry_wait_i(RETRY_REPLAY && retry_replay_go),
-      .cam_due_i(1'b0),
-      .retry_wake_o(),
+      .retry_wait_i(RETRY_REPLAY && retry_wait),
+      .cam_due_i(cam_due),
+      .retry_wake_o(retry_wake),
       .e_valid_i(e_valid),
       .e_client_i(e_client),
       .e_entry_i(e_entry),
@@ -629,7 +647,7 @@ module pyl2_formal_grant
   logic [DPOOL-1:0][BEAT_W:0] pool_next_q;  // beats written
   cnt_t [DPOOL-1:0] pool_wait_q;
 
-  assign pool_book = rst_ni && book_go && pool_avail;
+  assign pool_book = rst_ni && pool_avail && (book_go || replay_late);
   assign open_grant = is_grant(open_opcode);
   assign pool_open = book_valid_q[1] && open_use && (!open_grant || gack_avail);
   assign pool_release = book_valid_q[1] && !pool_open;
@@ -709,6 +727,33 @@ module pyl2_formal_grant
           pool_wait_q[s] <= bump(pool_wait_q[s]);
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MSHR file and work register: retry waiters are free input. A wake (retry_wake_o) takes
+  // the first waiter out of M_RETRY (only a wake does) and makes its replay due from the next
+  // cycle (retry_woken). Woken replays book a pool slot at S0 as every acquire does, one a
+  // cycle, passed over fewer than REPLAY_WAIT cycles with a free slot; a replay is the S1 op
+  // (cam_due) the cycle before its S2, where it ends as any op of the pipe model does (a grant
+  // takes an entry if gack_avail), and that outcome ends its keep
+  // ---------------------------------------------------------------------------
+  assign replay_waits = (woken_q != '0);
+  assign replay_late = replay_waits && (32'(replay_wait_q) + 1 >= REPLAY_WAIT);
+  assign replay_book = pool_book && replay_waits && (replay_go || replay_late);
+  assign replay_s2 = book_valid_q[1] && replay_stage_q[1];
+  assign cam_due = book_valid_q[0] && replay_stage_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      woken_q <= '0;
+      replay_stage_q <= '0;
+      replay_wait_q <= '0;
+    end else begin
+      woken_q <= woken_q + WOKEN_W'(retry_wake) - WOKEN_W'(replay_book);
+      replay_stage_q <= {replay_stage_q[0], replay_book};
+      if (!replay_waits || replay_book) replay_wait_q <= '0;
+      else if (pool_avail) replay_wait_q <= bump(replay_wait_q);
     end
   end
 
@@ -968,16 +1013,24 @@ module pyl2_formal_grant
       end
       gack_matches[g] = (holders == (u_gack.live_q[g] ? 1 : 0)) && client_ok;
     end
-    // the table's next free entry is free; the pipe sees it off the fill side's turn, which
-    // is held only while a fill entry asks; the round robin's mask is ones above its last winner
+    // the table's next free entry is free; a woken replay at S2 sees any free entry, any other
+    // op one beyond the kept ones (counting a replay that was at S2 when the op was in S1), off
+    // the fill side's turn, which is held only while a fill entry asks; the round robin's mask
+    // is ones above its last winner
     if (u_gack.avail_q && u_gack.live_q[u_gack.free_id_q]) gack_matches = '0;
-    if (u_gack.avail_o != (u_gack.avail_q && !u_gack.fill_turn_q)) gack_matches = '0;
+    if (settled_q && (u_gack.avail_o != (u_gack.s2_due_q ? u_gack.avail_q :
+        ((32'(u_gack.free_cnt_q) > 32'(u_gack.kept_cnt_q) + 32'(s2_due_last_q)) &&
+         !u_gack.fill_turn_q))))
+      gack_matches = '0;
     if (u_gack.fill_turn_q && !fill_gack_take) gack_matches = '0;
     // (the mask plus its lowest set bit carries out of the top: all ones above that bit)
     if ((u_fillq.u_gack_arb.priority_mask + (u_fillq.u_gack_arb.priority_mask &
          ~(u_fillq.u_gack_arb.priority_mask - 1'b1))) != '0)
       gack_matches = '0;
-    if (!u_gack.avail_q && u_gack.live_q != '1 && settled_q) gack_matches = '0;
+    // the free count and its flags
+    if ((32'(u_gack.free_cnt_q) != $countones(~u_gack.live_q)) ||
+        (u_gack.avail_q != (u_gack.free_cnt_q != '0)))
+      gack_matches = '0;
 
     for (int s = 0; s < DPOOL; s++) begin
       automatic logic in_pipe = (book_valid_q[0] && book_id_q[0] == dpool_id_t'(s)) ||
@@ -1028,10 +1081,37 @@ module pyl2_formal_grant
     end
   end
 
+  // Retry side: the replays' path and the kept entries, one per woken waiter. The kept entries
+  // stay free, a woken replay finds an entry at S2 (property a) and any other take takes one
+  // beyond the kept ones (b): invariants of the table, so they stand here with the others
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) s2_due_last_q <= 1'b0;
+    else s2_due_last_q <= u_gack.s2_due_q;
+  end
+
+  logic retry_matches;
+  logic due_replay_finds_its_entry;
+  logic kept_entry_not_taken;
+  always_comb begin
+    retry_matches = (!replay_stage_q[0] || book_valid_q[0]) &&
+        (!replay_stage_q[1] || book_valid_q[1]) && (u_gack.s2_due_q == replay_stage_q[1]) &&
+        (s2_due_last_q == 1'b0 || settled_q) &&
+        // kept_count_matches_woken, kept_entries_are_free
+        (32'(u_gack.kept_cnt_q) == 32'(woken_q) + 32'(replay_stage_q[0]) +
+         32'(replay_stage_q[1]) + 32'(u_gack.retry_wake_q)) &&
+        (u_gack.free_cnt_q >= u_gack.kept_cnt_q) &&
+        (RETRY_REPLAY || (u_gack.kept_cnt_q == '0)) &&
+        (32'(replay_wait_q) + 1 <= REPLAY_WAIT) && (replay_waits || replay_wait_q == '0);
+    due_replay_finds_its_entry = !replay_s2 || gack_avail;
+    kept_entry_not_taken = !(u_gack.take && !(pipe_take && replay_s2)) ||
+        (u_gack.free_cnt_q > u_gack.kept_cnt_q);
+  end
+
   logic lemmas_hold;
   assign lemmas_hold = credits_match && (read_matches == '1) && (entry_matches == '1) &&
       (handoff_matches == '1) && (gack_matches == '1) && (pool_matches == '1) &&
-      (lane_matches == '1) && joins_match && order_strict && pool_queue_ok;
+      (lane_matches == '1) && joins_match && order_strict && pool_queue_ok && retry_matches &&
+      due_replay_finds_its_entry && kept_entry_not_taken;
 
   if (ASSUME_LEMMAS) begin : g_assume_lemmas
     always_comb if (rst_ni) assume (lemmas_hold);
@@ -1048,6 +1128,9 @@ module pyl2_formal_grant
         lemma_joins : assert (joins_match);
         lemma_order : assert (order_strict);
         lemma_pool_queue : assert (pool_queue_ok);
+        lemma_retry : assert (retry_matches);
+        retry_replay_finds_its_entry : assert (due_replay_finds_its_entry);
+        retry_kept_entry_not_taken : assert (kept_entry_not_taken);
       end
     end
   end
@@ -1176,18 +1259,32 @@ module pyl2_formal_grant
   end
   // ---------------------------------------------------------------------------
   // Fill bound, with every wait 1: while a fill entry waits for a grant-ack entry, each cycle
-  // either both grant-ack entries are held (their remaining lives shrink) or one is taken: by
-  // an entry ahead of it in the fill queue's round robin (each slot ahead once: the pointer
-  // passes it), or by the pipe, at most once before each fill grant (the table's turn). The
-  // entry's age plus its remaining budget never grows
+  // either both grant-ack entries are held (their remaining lives shrink), or every free one
+  // is kept for a woken replay (the replays' remaining paths shrink), or one is taken: by an
+  // entry ahead of it in the fill queue's round robin (each slot ahead once: the pointer passes
+  // it), or by the pipe before each fill grant (the table's turn: one take without retry
+  // waiters; with them a take that gives the fill side its turn and one woken replay, and the
+  // replays kept before the entry asked). While a fill entry asks a wake needs nothing kept
+  // and comes only off the fill side's turn: at most two kept spells before each fill grant
+  // (one woken at the grant before, one after its replay). The entry's age plus its remaining
+  // budget never grows
   // ---------------------------------------------------------------------------
   localparam int unsigned LIFE_MAX = POOL_BOUND + 2;  // a grant-ack entry's life: slot, then E
   localparam int unsigned TAKE_COST = LIFE_MAX + 1;
   localparam int unsigned SEND_BUDGET = FILL_SEND_MAX + 2;
-  // takes that can come before an entry's: one for each other slot and a pipe take before
-  // each fill grant, its own too
-  localparam int unsigned TAKES_MAX = 2 * (FILLQ - 1) + 1;
-  localparam int unsigned WAIT_MAX = TAKE_COST * TAKES_MAX + GACK_ENTRIES * LIFE_MAX;
+  // takes that can come before an entry's: per other slot its grant and the pipe takes before
+  // it, and the pipe takes before its own
+  localparam int unsigned ROUND_TAKES = RETRY_REPLAY ? 3 : 2;
+  localparam int unsigned TAKES_MAX = ROUND_TAKES * (FILLQ - 1) + 1 + (RETRY_REPLAY ? MSHRS : 0);
+  // a kept spell: a wake adds at most this to kept_left (its replay's wait for a free pool
+  // slot, which frees within POOL_BOUND + 2 cycles, booked then open, behind the replays
+  // already waiting)
+  localparam int unsigned POOL_FREE_MAX = POOL_BOUND + 2;
+  localparam int unsigned HOLD_MAX = MSHRS * REPLAY_WAIT * (POOL_FREE_MAX + 1) + 3;
+  // spells: those kept now (at most MSHRS), one more this round, two per slot ahead
+  localparam int unsigned HOLDS_MAX = RETRY_REPLAY ? MSHRS + 1 + 2 * (FILLQ - 1) : 0;
+  localparam int unsigned WAIT_MAX = TAKE_COST * TAKES_MAX + GACK_ENTRIES * LIFE_MAX +
+      HOLD_MAX * HOLDS_MAX;
   localparam int unsigned GAP = 40;  // above the lower entries' loads between grants
   localparam int unsigned GRANT_BUDGET = GAP + WAIT_MAX + SEND_BUDGET + 1;  // one more grant
 
@@ -1213,6 +1310,29 @@ module pyl2_formal_grant
     automatic logic [FILLQ-1:0] mask = u_fillq.u_gack_arb.priority_mask;
     return (mask[e] && !mask[f]) || ((mask[e] == mask[f]) && (e < f));
   endfunction
+
+  // cycles the kept entries may still be held, summed over them: a woken waiter's wake cycle
+  // HOLD_MAX; replays not yet booked wait for a pool slot (passed over free slots, then the
+  // first slot to free: booked ones open in S2, open ones are done within POOL_BOUND of their
+  // open), one booking a cycle, then S1 and S2
+  int unsigned kept_left;
+  always_comb begin
+    automatic int unsigned pool_wait_left = 0;
+    automatic int unsigned waiting = 32'(woken_q);
+    automatic int unsigned passes_left = (REPLAY_WAIT - 1 - 32'(replay_wait_q)) * (POOL_FREE_MAX + 1);
+    if (!pool_avail) begin
+      pool_wait_left = POOL_FREE_MAX;
+      for (int t = 0; t < DPOOL; t++) begin
+        automatic int unsigned slot_left = POOL_FREE_MAX;
+        if (book_valid_q[1] && book_id_q[1] == dpool_id_t'(t)) slot_left = POOL_BOUND + 1;
+        if (u_dpool.state[t] == SLOT_OPEN) slot_left = POOL_BOUND - 32'(pool_age_q[t]);
+        if (slot_left < pool_wait_left) pool_wait_left = slot_left;
+      end
+    end
+    kept_left = 32'(replay_stage_q[1]) + 2 * 32'(replay_stage_q[0]) +
+        (u_gack.retry_wake_q ? HOLD_MAX : 0) + waiting * (passes_left + pool_wait_left + 3) +
+        ((waiting * (waiting - 1)) >> 1) * REPLAY_WAIT * (POOL_FREE_MAX + 1);
+  end
 
   int unsigned gack_left[GACK_ENTRIES];  // cycles left of a live grant-ack entry's life
   logic fill_budget_ok;
@@ -1272,14 +1392,118 @@ module pyl2_formal_grant
           // take before each fill grant unless the fill side holds the turn
           automatic int unsigned ahead = 0;
           automatic int unsigned owed_takes = 0;
+          automatic int unsigned holds = 0;
           for (int e = 0; e < FILLQ; e++) begin
             if (e != f && rr_ahead(e, f)) ahead++;
           end
-          owed_takes = 2 * ahead + (u_gack.fill_turn_q ? 0 : 1);
-          budget = lives + TAKE_COST * owed_takes + SEND_BUDGET + members * GRANT_BUDGET;
-          if (32'(want_age_q[f]) + lives + TAKE_COST * owed_takes > WAIT_MAX) fill_budget_ok = 1'b0;
+          // this round's pipe takes: one off the fill side's turn, and the kept entries' replays
+          owed_takes = ROUND_TAKES * ahead + (u_gack.fill_turn_q ? 0 : 1) +
+              32'(u_gack.kept_cnt_q);
+          // kept spells: the rest of those kept, one more this round off the turn, two per slot
+          // ahead
+          holds = RETRY_REPLAY ? kept_left + HOLD_MAX * ((u_gack.fill_turn_q ? 0 : 1) + 2 * ahead) : 0;
+          budget = lives + TAKE_COST * owed_takes + holds + SEND_BUDGET + members * GRANT_BUDGET;
+          if (32'(want_age_q[f]) + lives + TAKE_COST * owed_takes + holds > WAIT_MAX)
+            fill_budget_ok = 1'b0;
         end
         if (32'(fill_age_q[f]) + budget > FILL_BOUND - 1) fill_budget_ok = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retry waiters against fill entries, as pyl2_gack_sva and pyl2_gack_turn_sva state them:
+  // a waiter beside a free entry beyond the kept ones that nobody takes and no fill entry is
+  // owed is woken (d); at most one fill grant between two wakes; a fill entry's wait, counted in
+  // cycles with a free entry beyond the kept ones, stays within 3 * FILLQ - 1 + MSHRS (c, task
+  // wait_ind). Each counted cycle takes an entry; before each fill grant come at most a pipe
+  // take that gives the fill side its turn and one woken replay, and once the replays kept
+  // before the entry asked, so an entry's wait plus three per slot ahead of it in the round
+  // robin plus its own share (below) never grows
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WAIT_BOUND = 3 * FILLQ - 1 + MSHRS;
+  localparam int unsigned PASS_W = $clog2(WAIT_BOUND + 2);
+  logic woken_owed_q;  // last cycle a waiter stood beside a free entry nobody took
+  logic fill_took_q;  // a fill grant since the last wake, waiters waiting and nothing kept
+  logic [1:0] round_wakes_q;  // wakes with a fill entry asking since the last fill grant
+  logic [FILLQ-1:0][PASS_W-1:0] passed_q;  // counted cycles that passed the entry by
+  logic counted;
+  logic wait_share_ok;
+  logic wait_in_bound;  // fill_gack_wait_in_bound: every asking entry within WAIT_BOUND
+
+  assign counted = u_gack.avail_q && !u_gack.fill_hold;
+  logic counted_wait_long;  // cover: an asking fill entry passed by 3 counted cycles
+  always_comb begin
+    counted_wait_long = 1'b0;
+    for (int f = 0; f < FILLQ; f++)
+      if (u_fillq.gack_want[f] && passed_q[f] >= PASS_W'(3)) counted_wait_long = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      woken_owed_q <= 1'b0;
+      fill_took_q <= 1'b0;
+      round_wakes_q <= '0;
+      passed_q <= '0;
+    end else begin
+      woken_owed_q <= u_gack.retry_wait_i && !u_gack.retry_wake_q &&
+          (u_gack.free_cnt_q > u_gack.kept_cnt_q) && !u_gack.fill_turn_q && !u_gack.take &&
+          (!fill_gack_take || !u_gack.kept);
+      // a wake at a fill grant counts for the next round
+      if (fill_gack_grant) round_wakes_q <= {1'b0, u_gack.retry_wake_d};
+      else if (u_gack.retry_wake_d && fill_gack_take && round_wakes_q != '1)
+        round_wakes_q <= round_wakes_q + 1'b1;
+      if (!u_gack.retry_wait_i || u_gack.retry_wake_q) fill_took_q <= 1'b0;
+      else if (fill_gack_grant && !u_gack.kept) fill_took_q <= 1'b1;
+      for (int f = 0; f < FILLQ; f++) begin
+        if (!u_fillq.gack_want[f] || (fill_gack_grant && fill_gack_fill == fill_id_t'(f)))
+          passed_q[f] <= '0;
+        else if (counted && (passed_q[f] != '1)) passed_q[f] <= passed_q[f] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    // takes still to come before the fill side's next grant: a pipe take off its turn (or a
+    // wake's replay), and the kept entries' replays
+    automatic int unsigned own = (u_gack.fill_turn_q ? 0 : 1) + 32'(u_gack.kept_cnt_q);
+    wait_share_ok = 1'b1;
+    wait_in_bound = 1'b1;
+    for (int f = 0; f < FILLQ; f++) begin
+      if (u_fillq.gack_want[f] && 32'(passed_q[f]) > WAIT_BOUND) wait_in_bound = 1'b0;
+      if (u_fillq.gack_want[f]) begin
+        automatic int unsigned ahead = 0;
+        for (int e = 0; e < FILLQ; e++) if (e != f && rr_ahead(e, f)) ahead++;
+        if (32'(passed_q[f]) + 3 * ahead + own > WAIT_BOUND) wait_share_ok = 1'b0;
+      end else if (passed_q[f] != '0) begin
+        wait_share_ok = 1'b0;
+      end
+    end
+  end
+
+  if (RETRY_REPLAY && CHECK_SAFETY) begin : g_retry_checks
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        retry_waiter_woken_for_free_entry : assert (!woken_owed_q || u_gack.retry_wake_q);
+        one_fill_grant_per_retry_wake :
+        assert (!(u_gack.retry_wait_i && !u_gack.kept && fill_gack_grant && fill_took_q));
+        // the fill side's share: a wake off a fill grant gives it the turn, and none comes on
+        // its turn, so at most two kept spells come between two fill grants
+        retry_wakes_per_fill_grant : assert (round_wakes_q <= 2'd2);
+        lemma_round_wakes : assert (round_wakes_q != 2'd2 || u_gack.fill_turn_q);
+        // after such a grant: a wake now, or no free entry (the next one wakes a waiter)
+        lemma_fill_took :
+        assert (!fill_took_q || ((32'(u_gack.kept_cnt_q) == 32'(u_gack.retry_wake_q)) &&
+                                 (u_gack.retry_wake_q || (!u_gack.avail_q && !u_gack.fill_turn_q))));
+      end
+    end
+  end
+
+  if (WAIT_INVARIANTS) begin : g_wait_invariants
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        fill_wait_share_in_bound : assert (wait_share_ok);
+        fill_gack_wait_in_bound : assert (wait_in_bound);
       end
     end
   end
@@ -1313,6 +1537,11 @@ module pyl2_formal_grant
       cover_fill_waits_for_gack : cover (fill_waited);
       cover_fill_freed : cover (fill_freed && u_fillq.grant_q[fill_freed_id]);
       if (RETRY_REPLAY) cover_fill_held_for_replay : cover (u_gack.fill_hold && fill_gack_take);
+      if (RETRY_REPLAY) cover_replay_takes_kept :
+        cover (replay_s2 && pipe_take && u_gack.free_cnt_q == u_gack.kept_cnt_q);
+      if (RETRY_REPLAY) cover_two_kept : cover (u_gack.kept_cnt_q == GACK_CNT_W'(2));
+      if (RETRY_REPLAY) cover_other_take_beside_kept : cover (u_gack.kept && u_gack.take && !replay_s2);
+      if (RETRY_REPLAY) cover_fill_counted_wait : cover (counted_wait_long);
       cover_pool_grant_done : cover (d_bus.done[0] && is_grant(d_bus.hdr[0].opcode));
     end
   end
