@@ -45,7 +45,10 @@ Missed targets and unfinished checks
   message within 20 cycles of its open and every grant of a fill entry within
   664 cycles of the entry's first beat; it assumes memory, the pipe's beats,
   FILL passes and clients answering at once, and at most 2 Releases and 2 cam
-  hits per entry. Together: 929 cycles from acceptance. Not discharged
+  hits per entry, with no retry waiter. With retry waiters (``fill_retry_ind``,
+  ``make formal-deep``) every grant of a fill entry comes within 2,260 cycles,
+  a woken replay assumed at S0 a cycle after its wake: its path from the wake
+  to S2 is in neither harness. Together: 929 cycles from acceptance. Not discharged
   between the two proofs: the lock proof's wakeup (4) and fill-written (4)
   bounds (a fill entry's free, ``fill_freed_in_bound``, is unproved: an entry
   frees only after its last grant, so the figure to prove is above the grant

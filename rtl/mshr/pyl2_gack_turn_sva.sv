@@ -105,6 +105,10 @@ module pyl2_gack_turn_sva
                    retry_wait && !retry_wake && beyond_kept && !fill_turn && !take &&
                    (!fill_take || !kept) |=> retry_wake);
 
+  // no wake while the fill side is owed the next free entry
+  no_wake_on_fill_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_turn && !fill_grant |=> !retry_wake);
+
   // The retry waiters' share: with nothing kept, at most one fill grant comes between two wakes,
   // as a fill grant ends the fill side's turn and the next free entry wakes a waiter
   one_fill_grant_per_retry_wake :
