@@ -137,7 +137,7 @@ its tests.
 Performance figures are printed by the benchmarks of `make test` (default
 build unless noted); CI runs the same tests under `make coverage`. The
 benchmark rows are from `make test`'s runs (`dv/run_tests.py`, all builds but
-max) on the tree of 53cd048 (the RTL of this README) unless their row names
+max) on the tree of e8690ab (the RTL of this README) unless their row names
 another RTL or run; other rows name their run.
 
 | figure | target | result |
@@ -149,11 +149,11 @@ another RTL or run; other rows name their run.
 | eight clients reading one stream at once (`make test`, `bench_merge_stream`) | reported (reads per line must be 1.00) | 1.00 memory reads per distinct line; mean A to first D 134.59 cycles for primaries, 134.92 for merged secondaries |
 | demand adopting an in-flight prefetch (`make test`, `bench_adopt_latency`) | reported | 65.96 cycles for 352 demands that met their prefetch in flight, against 73.22 for 32 plain misses |
 | prefetch gain, lines a cycle, PF_EN off / on (`make test`, `bench_pf_gain`) | reported | one client with two acquires in flight 0.03 / 0.13; eight clients with two each 0.21 / 0.69 |
-| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client waits over 2,000 cycles for D (the test's bound); this holds for clients that share no line with it and send no Release to its banks; with a shared line or a Release, rule H1 lets the bank's C wait for that client's D (known issue `c-waits-on-dpool`) | worst wait of the other clients 256 cycles (default), 127 (min), 1,137 (crowd); 566 (max) on e2ab5c4 |
+| one client holding D low for 10,000 cycles (`make test`, `d_lane_hold`) | no other client waits over 2,000 cycles for D (the test's bound); this holds for clients that share no line with it and send no Release to its banks; with a shared line or a Release, rule H1 lets the bank's C wait for that client's D (known issue `c-waits-on-dpool`) | worst wait of the other clients 240 cycles (default), 122 (min), 1,182 (crowd); 566 (max) on e2ab5c4 |
 | max build elaboration (`make elab`, yosys's figures in the `.ci/run` of 3f05cb3) | reported | 888 s (556 s CPU) and 11.52 GB peak (solo 438 s, 332 s and 8.17 GB, run after max; the other builds under 3 GB); with the elab sequence before this RTL's 2,880 s (1,017 s) and 10.32 GB in a two-core run |
-| worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 351 cycles |
-| worst wait, crowd build | reported | 1,611 cycles (`bench_worst_wait_report`) |
-| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,800 cycles; odd 909 / 4,128; pnr 807 / 8,313; solo 120 / 213; default 798 / 4,545 (before the row walk 59,958 under traffic); crowd 231 / 13,278 (before 137,433); max 1,566 / 7,845 on e2ab5c4 (before: over the runner's limit) |
+| worst wait, min build, saturating random test (`make test`, `bench_worst_wait`) | <= 2,000 cycles | 299 cycles |
+| worst wait, crowd build | reported | 1,503 cycles (`bench_worst_wait_report`) |
+| whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,902 cycles; odd 909 / 3,507; pnr 807 / 8,478; solo 120 / 213; default 798 / 4,899 (before the row walk 59,958 under traffic); crowd 231 / 13,251 (before 137,433); max 1,566 / 7,845 on e2ab5c4 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (2 threads, 6.0 GB cap) stopped on its memory cap (rumur's out of memory) after 4,449 s at 72,620,000 states explored, 395.9 million rules fired, 15.7 million queued and growing, 5.98 GB peak, no violation in the states expanded; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
 | formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; the way claims (no miss takes, and no hit newly holds, a way claimed against it) in the lock and directory harnesses, a replay that keeps its way argued only; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 664 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once; with the lock proof's 265-cycle MSHR bound every acquire within 929 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal` passes on this RTL (6 minutes 15 seconds, 8.6 CPU minutes) and the `make formal-deep` tasks that read the changed harnesses (lock4, progress, cover, walk; victim-ahead fails at step 22 as it must), the others on the RTL before (Formal checks, Results) |
 | line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.5% of lines (719 of 730), 98.3% of branches (1,197 of 1,218), 16 of 16 cover points (the eight-core `.ci/run` of 0c0c390, all nine builds, 897 test runs) |
