@@ -105,9 +105,14 @@ export HOLD_SLACK_MARGIN = 10
 endif
 # evict: detailed routing takes a few ps of BC hold slack on the macros' pin channel (w_beat_q
 # to raddr_in, the write-data and write-enable ports); 15 ps no longer converges in CTS with the
-# ports' 40 ps minimum delay, and 12 ps leaves -1.1 ps (known issue pnr)
+# ports' 40 ps minimum delay
 ifeq ($(PYL2_TOP),pyl2_evict)
 export HOLD_SLACK_MARGIN = 12
+endif
+# mshr_ctrl: 5 ps left dma_wr_data_i to the DMA write-miss beat flops at -0.6 ps at BC after
+# routing
+ifeq ($(PYL2_TOP),pyl2_mshr_ctrl_flat)
+export HOLD_SLACK_MARGIN = 10
 endif
 # tagdir: 5 ps left the row-data ports into a macro at -1.3 ps at BC after routing
 ifeq ($(PYL2_TOP),pyl2_tagdir_flat)
