@@ -132,11 +132,11 @@ Missed targets and unfinished checks
   Control-state toggles of the min build only; continuous assignments carry
   no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
-  modules) meets setup on 9c3029b, the RTL of this tree: worst setup slack WC
-  +62.8 ps, BC +1127.8 ps, register to register WC +473.9 ps (syn/,
+  modules) meets setup on e8690ab, the RTL of this tree: worst setup slack WC
+  +198.0 ps, BC +1197.3 ps, register to register WC +736.5 ps (syn/,
   Results). The worst paths are still the memory R hand-off, ``mem_rid_i``
-  through 51 levels into the writeback buffer's ``dep_q``; earlier runs:
-  +212.1 ps on f6c2bab (before the way claims), -382.2 ps on 604ff53,
+  through 48 levels into the writeback buffer's ``dep_q``; earlier runs:
+  +62.8 ps on 9c3029b, +212.1 ps on f6c2bab, -382.2 ps on 604ff53,
   -177.3 ps on 1c06dd7, +149.5 ps on c2321a4, +191.7 ps on ce8766f.
   Netlist timing has pin loads only, no wires and an ideal clock, so a layout
   adds to it. Hold is not met in the netlist, which has no clock tree and no
