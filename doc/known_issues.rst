@@ -147,7 +147,7 @@ Missed targets and unfinished checks
   covered by the unit layouts' input checks only (Synthesis and layout, Hold
   between units); evict's layout, the receiver of that path, meets BC hold
   (+6.8 ps, ``pnr``). No run times the stitched design with a clock tree.
-- ``pnr``: the pnr build (380,075 cells on 9c3029b, the gate-level run's
+- ``pnr``: the pnr build (381,125 cells on e8690ab, the gate-level run's
   synthesis) is laid out unit by unit, and mshr (123,759 cells on 604ff53) and
   fabric with the I/O adapter (143,125) in parts cut at module boundaries; the
   fill queue and the adapter's read and write sides are single modules past
@@ -197,8 +197,8 @@ Missed targets and unfinished checks
   outcome, ``gack_take`` and ``fill_wr_*``; fill and DMA write data into
   ``data_req_wdata_o`` through a 3:1 select. Whether the pipe's unit layout
   now closes is in ``pnr``.
-- ``gatesim``: ``make pnr-gatesim`` passes on 9c3029b (pnr build, 380,075
-  cells with 55 macros; 53 minutes wall with its synthesis; no unknown
+- ``gatesim``: ``make pnr-gatesim`` passes on e8690ab (pnr build, 381,125
+  cells with 55 macros; 47 minutes wall with its synthesis; no unknown
   control output in the 2,000 cycles after reset from X, one AcquireS miss
   with its four GrantData beats checked), but it covers reset and that one
   miss only: no probe, writeback, DMA transfer, APB access or error, no SDF

@@ -90,7 +90,7 @@ mem, tagdir and mshr_ctrl with the hold constraints between units; evict
 misses BC hold by 1.1 ps, the pipe misses setup by 10.8 ps port to port at
 global route and its detailed routing was stopped at 16.4 GB, and data and the other parts of fabric and
 mshr are not run with these constraints (`pnr`). The gate-level test (`make
-pnr-gatesim`) passes on 9c3029b (`gatesim`). Completion of every
+pnr-gatesim`) passes on e8690ab (`gatesim`). Completion of every
 acquire is proved only under assumptions that the two proofs do not
 discharge for each other (`formal-progress`), and the protocol model's full
 configuration has not run to the end (`protocol-model`). Reviews of the RTL
@@ -161,7 +161,7 @@ another RTL or run; other rows name their run.
 | CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements); at most 200 CPU minutes | met (known issue `ci-time`): eight cores, clean clone of 0c0c390, empty HOME, machine otherwise idle: 18.9 minutes wall and 122.8 CPU minutes: lint 2.7, elab 7.7, units 18.0, protocol 1.7, formal 7.2, mutants 12.5, test and coverage 73.0; 891 top-level runs passed, 6 known; 12.1 GB peak; pinned to two cores (538ea31, same RTL): 62.2 minutes wall, 123.7 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on e8690ab (the RTL of this README): worst setup slack WC +198.0 ps, BC +1197.3 ps; register to register WC +736.5 ps (`pyl2_fillq`'s `live_o` to `pyl2_pipe_dpool`, 49 levels); hold, with no clock tree or hold repair, WC -6.3 ps at the ports (40 ps minimum input delay) and BC -35.6 ps between units (`pyl2_data` read data to the writeback buffer's macro; known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the writeback buffer's `dep_q` (48 levels); 1,912,777 cells with 440 macros, 1,146,862.5 um^2; a clean clone beside unit layouts and test builds, 76 minutes, stopped on and off for 36 minutes for a layout's memory, 11.6 GB peak; earlier runs +62.8 ps (9c3029b), +212.1 ps (f6c2bab), -382.2 ps (604ff53), -177.3 ps (1c06dd7), +149.5 ps (c2321a4); cells and area per unit in "Synthesis and layout", section Results (syn/) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, dma_issue, pf, csr, mem, tagdir and mshr_ctrl pass (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); evict fails hold at BC by 1.1 ps; the pipe's global route misses setup by 10.8 ps port to port (estimated) and its detailed routing was stopped at 16.4 GB; data, fabric_only, fillq, dma_read and dma_write not run with these constraints |
-| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on 9c3029b (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 380,075 cells, 55 macros; 53 minutes wall with its synthesis, beside `make synth` and a layout; reset and one miss only) |
+| gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on e8690ab (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 381,125 cells, 55 macros; 47 minutes wall with its synthesis, stopped on and off for a layout's memory, 3.7 GB peak; reset and one miss only) |
 
 Layout of the pnr build unit by unit (`make pnr-check PNR_UNIT=<unit>`,
 ASAP7 at 3.1 ns, port budgets 30% of the cycle, minimum input delay 40 ps
