@@ -110,25 +110,24 @@ Missed targets and unfinished checks
   (Protocol model, Reductions).
 - ``ci-time``: met. CI aims at half an hour (requirements,
   verification and sign-off) and must stay within 200 CPU minutes (100
-  minutes on two cores). ``.ci/run`` on a clean clone of 0c0c390 (the RTL of
-  this tree) with an empty HOME, eight cores, the machine otherwise idle:
-  passed in 18.9 minutes wall and 122.8 CPU minutes (user + sys), 12.1 GB
-  peak. Per stage, CPU minutes with wall in brackets: lint 2.7 (0.9), elab
-  7.7 (6.5), units 18.0 (6.2), protocol 1.7 (1.1), formal 7.2 (3.9), mutants
-  12.5 (4.4), test and coverage 73.0 (11.4). 891 top-level runs passed, 6
-  known; 699 unit tests passed. Earlier runs beside layouts and syntheses
-  took 45 to 99 minutes on eight cores, and one pinned to two cores beside
-  five other jobs, on RTL whose CI took about 356 CPU minutes, 191.8
-  minutes. Pinned to two cores (``taskset -c 0,1``), a clean clone of
-  538ea31 (the same RTL), beside a layout on the other cores for its first
-  half: passed in 62.2 minutes wall and 123.7 CPU minutes, 12.2 GB peak:
-  lint 2.8 (4.1), elab 7.3 (10.7), units 16.5 (21.2), protocol 1.7 (2.6),
-  formal 7.2 (9.5), mutants 13.2 (17.2), test and coverage 75.0 (47.3).
+  minutes on two cores). ``.ci/run`` on a clean clone of 8771720 (the RTL of
+  this tree) with an empty HOME, eight cores, beside the mshr_ctrl layout
+  (four threads): 28.1 minutes wall and 129.9 CPU minutes (user + sys), 12.1
+  GB peak. Per stage, CPU minutes with wall in brackets: lint 2.7 (1.1), elab
+  7.3 (6.6), units 16.6 (6.2), protocol 1.6 (1.2), formal 8.0 (4.7), mutants
+  11.3 (5.5), test and coverage 82.4 (20.4). 924 top-level runs passed, 9
+  known; 702 unit tests passed. Its mutants stage failed: ``m20``'s
+  equivalence check did not read the arbiter the writeback buffer now uses
+  and gave no verdict; with that fixed ``m20`` is proved (54 s alone), and
+  the whole ``.ci/run`` was not run again. On 0c0c390, the machine otherwise
+  idle: 18.9 minutes wall, 122.8 CPU minutes. Pinned to two cores
+  (``taskset -c 0,1``), a clean clone of 538ea31, beside a layout on the
+  other cores for its first half: 62.2 minutes wall and 123.7 CPU minutes.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
-  0c0c390, the seven builds and the two size builds merged (897 test runs):
-  98.5 % of lines (719 of 730) and 98.3 % of branches (1,197 of 1,218), all
-  16 cover points hit (``cover_flush_under_traffic_mask_change`` 122 times,
-  ``cover_inject_two_array_writes`` 671). Unit benches are not merged.
+  8771720, the seven builds and the two size builds merged (933 test runs):
+  98.5 % of lines (721 of 732) and 98.3 % of branches (1,201 of 1,222), all
+  16 cover points hit (``cover_flush_under_traffic_mask_change`` 136 times,
+  ``cover_inject_two_array_writes`` 672). Unit benches are not merged.
   Control-state toggles of the min build only; continuous assignments carry
   no line point.
 - ``synth``: ``make synth`` (default build, hierarchical, the units kept as
