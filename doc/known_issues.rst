@@ -204,15 +204,17 @@ Missed targets and unfinished checks
   timing, and no run of the default build's netlist (Synthesis and layout,
   Gate-level simulation).
 - ``release``: release 1.0 is not claimed. ``make synth`` meets setup on
-  9c3029b with hold left to the unit layouts (``synth``); ``make pnr``
-  passes for cmo, dma_issue, pf, csr, mem, tagdir and mshr_ctrl, evict misses
-  BC hold by 1.1 ps, the pipe misses setup port to port at global route, and
-  data and the other parts of mshr and fabric are not run with the hold
-  constraints between units (``pnr``); the gate-level test passes on 9c3029b
-  (``gatesim``); completion of every acquire is proved only under
-  assumptions (``formal-progress``) and the protocol model's full configuration has not
-  run to completion (``protocol-model``); a tag parity error can be erased
-  unlogged by a row write of another way (``tag-parity-rewrite``).
+  e8690ab with hold left to the unit layouts (``synth``); ``make pnr``
+  passes for cmo, dma_issue, pf, csr, mem, tagdir, evict and mshr_ctrl, the
+  pipe misses setup port to port at global route by 0.1 ps and its detailed
+  routing was not run, and data and the other parts of mshr and fabric are
+  not run with the hold constraints between units (``pnr``); the gate-level
+  test passes on e8690ab (``gatesim``); completion of every acquire is
+  proved only under assumptions (``formal-progress``) and the protocol
+  model's full configuration has not run to completion (``protocol-model``);
+  a victim waiting for a writeback entry can be passed over by later victims
+  (``test:wb_write_order``); a tag parity error can be erased unlogged by a
+  row write of another way (``tag-parity-rewrite``).
 
 Implementation and test weaknesses
 ----------------------------------

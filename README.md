@@ -86,10 +86,10 @@ coverage starts once elab is done, the rest side by side; it prints each
 stage's wall and CPU time. Release 1.0 is not claimed (known issue
 `release`). `make synth` meets setup on e8690ab (WC +198.0 ps), with hold
 left to the layouts (`synth`). `make pnr` passes for cmo, dma_issue, pf, csr,
-mem, tagdir and mshr_ctrl with the hold constraints between units; evict
-misses BC hold by 1.1 ps, the pipe misses setup by 10.8 ps port to port at
-global route and its detailed routing was stopped at 16.4 GB, and data and the other parts of fabric and
-mshr are not run with these constraints (`pnr`). The gate-level test (`make
+mem, tagdir, evict and mshr_ctrl with the hold constraints between units; the
+pipe ends global route 0.1 ps short of setup port to port and its detailed
+routing needs more memory than was free, and data and the other parts of
+fabric and mshr are not run with these constraints (`pnr`). The gate-level test (`make
 pnr-gatesim`) passes on e8690ab (`gatesim`). Completion of every
 acquire is proved only under assumptions that the two proofs do not
 discharge for each other (`formal-progress`), and the protocol model's full
@@ -100,8 +100,12 @@ data lost one stage behind a prefetch miss that takes its line as victim,
 all fixed with tests (design review, last seven sections, with a forced scrub
 slot that hardly took slots under load, line waiters ranked by MSHR
 allocation instead of arrival at the line, and requests waiting on a full set,
-and set/way operations on a held way, passed over without bound); a tag parity error
-erased by a row write of another way is open (`tag-parity-rewrite`). The
+and set/way operations on a held way, passed over without bound, a hit waiting
+for a grant-ack entry passed over by later hits, a FILL pass kept out by a
+stream of Releases and writeback entries sent to memory lowest index first); a
+victim waiting for a writeback entry passed over by later victims is open
+(`test:wb_write_order`), and so is a tag parity error erased by a row write of
+another way (`tag-parity-rewrite`). The
 known-issues list (doc/) is the list.
 
 ## Configurations
