@@ -171,8 +171,8 @@ under-count.
 Measured
 ~~~~~~~~
 
-``make coverage`` in the clean-clone ``.ci/run`` of 0c0c390 (the seven
-builds and the two size builds merged, 897 top-level test runs, unit benches
+``make coverage`` in the clean-clone ``.ci/run`` of 8771720 (the seven
+builds and the two size builds merged, 933 top-level test runs, unit benches
 not merged; target 90 %):
 
 ======  ================  ==================
@@ -185,15 +185,15 @@ common  9/9 100.0 %       24/24 100.0 %
 csr     62/62 100.0 %     63/66 95.5 %
 fabric  109/110 99.1 %    200/204 98.0 %
 mem     26/26 100.0 %     56/56 100.0 %
-mshr    207/207 100.0 %   402/404 99.5 %
+mshr    208/208 100.0 %   404/406 99.5 %
 pf      23/23 100.0 %     21/22 95.5 %
-pipe    165/172 95.9 %    295/302 97.7 %
+pipe    166/173 96.0 %    297/304 97.7 %
 pkg     13/16 81.2 %      3/6 50.0 %
-all     719/730 98.5 %    1197/1218 98.3 %
+all     721/732 98.5 %    1201/1222 98.3 %
 ======  ================  ==================
 
 All 16 cover points are hit (the fewest: ``cover_ue_victim_poisoned`` 7,
-``cover_reset_under_traffic`` 12, ``cover_amo_shared3`` 110). Control-state
+``cover_reset_under_traffic`` 12, ``cover_amo_shared3`` 105). Control-state
 toggles on the min build: 214 of 259 bits in 68 registers, none stuck.
 Continuous assignments carry no Verilator line point (their ``?:`` arms are
 branch points), so these figures are coarser than a simulator's statement
