@@ -159,7 +159,9 @@ Missed targets and unfinished checks
   README's layout table gives each run's commit, SDC and figures. Pass (0
   router DRC violations, 0 unrouted nets, positive setup and hold slack at WC
   and BC): cmo, pf, csr, dma_issue, mem, tagdir (10 ps hold margin),
-  evict (e8690ab, round-robin AW; 12 ps hold margin) and mshr_ctrl.
+  evict (e8690ab, round-robin AW; 12 ps hold margin) and mshr_ctrl
+  (e8690ab, the kept grant-ack entries; 10 ps hold margin, as 5 ps left
+  ``dma_wr_data_i`` into the DMA write-miss beat flops at -0.6 ps at BC).
   Failing or not finished:
 
   - pipe (whole, core at 18 % for its port bits), on e8690ab (a FILL held

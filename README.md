@@ -185,7 +185,7 @@ unit):
 | mem | d26be84 | 20,457 | 2,734 | +1092.5 / +1632.0 | +22.0 / +4.0 | 0 | 0 | passes (laid out with d26be84's SDC: +204.6 / +691.4, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=mem`) |
 | evict | e8690ab | 7,630 with 3 macros | 1,256 | +1504.0 / +1852.9 | +39.2 / +6.8 | 0 | 0 | passes with a 12 ps hold margin (27 minutes at `NUM_CORES=2`, 3.6 GB peak; on 545ab4b, before the round-robin AW, -1.1 ps hold at BC) (`make pnr-check PNR_UNIT=evict`) |
 | tagdir | 13d7507 | 4,095 with 20 macros | 7,367 | +1578.8 / +1897.1 | +70.7 / +3.0 | 0 | 0 | passes with a 10 ps hold margin (5 ps: -1.3 ps at BC, `wr_row_i` into a macro; laid out with d26be84's SDC: +597.5 / +982.5, the same hold; timed again with cb39ff4's) (`make pnr-check PNR_UNIT=tagdir`) |
-| mshr_ctrl | 9c3029b | 33,204 | 4,233 | +1090.6 / +1664.8 | +32.2 / +3.9 | 0 | 0 | passes (core at 32 % for its ports; part of mshr; 1 hour 41 minutes at `NUM_CORES=4`, 14.2 GB peak in detailed routing) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
+| mshr_ctrl | e8690ab | 31,709 | 4,108 | +1071.2 / +1622.2 | +29.6 / +5.0 | 0 | 0 | passes with a 10 ps hold margin (5 ps left `dma_wr_data_i` into the DMA write-miss beat flops at -0.6 ps at BC; core at 32 % for its ports; part of mshr; 55 minutes at `NUM_CORES=4`, 13.9 GB peak in detailed routing) (`make pnr-check PNR_UNIT=mshr_ctrl`) |
 | pipe | e8690ab | 27,192 | 4,031 |  |  |  |  | not finished: global route -0.1 ps WC (estimated, -0.076 ps; `tagdir_rd_set_o` through S0's pick, port to port against both 30% budgets; known issue `pipe-port-paths`), hold +5.0 ps; stopped at the end of global route, as its detailed routing needs over 16 GB (16.4 GB at 20 % of its first iteration on da6b26e, global route -10.8 ps there); on f6c2bab -175.3 ps (`make pnr-check PNR_UNIT=pipe`) |
 | data | 604ff53 | 11,938 with 32 macros | 108,793 |  |  |  |  | not run with these constraints; on 604ff53 global route converged with 20 um channels and detailed routing stopped at 11.1 GB for memory (`make pnr-check PNR_UNIT=data`) |
 | fabric_only | 604ff53 | 22,907 | 3,498 |  |  |  |  | not run with these constraints; on 604ff53 detailed routing stopped at 8.0 GB in its first iteration for memory (part of fabric) (`make pnr-check PNR_UNIT=fabric_only`) |
