@@ -171,7 +171,7 @@ under-count.
 Measured
 ~~~~~~~~
 
-``make coverage`` in the clean-clone ``.ci/run`` of 8771720 (the seven
+``make coverage`` in the clean-clone ``.ci/run`` of f3455bc (the seven
 builds and the two size builds merged, 933 top-level test runs, unit benches
 not merged; target 90 %):
 

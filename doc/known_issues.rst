@@ -110,21 +110,18 @@ Missed targets and unfinished checks
   (Protocol model, Reductions).
 - ``ci-time``: met. CI aims at half an hour (requirements,
   verification and sign-off) and must stay within 200 CPU minutes (100
-  minutes on two cores). ``.ci/run`` on a clean clone of 8771720 (the RTL of
-  this tree) with an empty HOME, eight cores, beside the mshr_ctrl layout
-  (four threads): 28.1 minutes wall and 129.9 CPU minutes (user + sys), 12.1
-  GB peak. Per stage, CPU minutes with wall in brackets: lint 2.7 (1.1), elab
-  7.3 (6.6), units 16.6 (6.2), protocol 1.6 (1.2), formal 8.0 (4.7), mutants
-  11.3 (5.5), test and coverage 82.4 (20.4). 924 top-level runs passed, 9
-  known; 702 unit tests passed. Its mutants stage failed: ``m20``'s
-  equivalence check did not read the arbiter the writeback buffer now uses
-  and gave no verdict; with that fixed ``m20`` is proved (54 s alone), and
-  the whole ``.ci/run`` was not run again. On 0c0c390, the machine otherwise
-  idle: 18.9 minutes wall, 122.8 CPU minutes. Pinned to two cores
-  (``taskset -c 0,1``), a clean clone of 538ea31, beside a layout on the
-  other cores for its first half: 62.2 minutes wall and 123.7 CPU minutes.
+  minutes on two cores). ``.ci/run`` on a clean clone of f3455bc (the RTL of
+  this tree; later commits change documents only) with an empty HOME, eight
+  cores, the machine otherwise idle: passed in 19.2 minutes wall and 126.9
+  CPU minutes (user + sys), 12.1 GB peak. Per stage, CPU minutes with wall in
+  brackets: lint 2.6 (0.9), elab 7.3 (6.2), units 16.7 (5.8), protocol 1.5
+  (1.0), formal 7.8 (4.3), mutants 12.7 (4.2), test and coverage 78.3
+  (12.0). 924 top-level runs passed, 9 known; 702 unit tests passed. Pinned
+  to two cores (``taskset -c 0,1``), a clean clone of 538ea31 (before this
+  change), beside a layout on the other cores for its first half: 62.2
+  minutes wall and 123.7 CPU minutes.
 - ``coverage``: met. ``make coverage`` in the eight-core ``.ci/run`` of
-  8771720, the seven builds and the two size builds merged (933 test runs):
+  f3455bc, the seven builds and the two size builds merged (933 test runs):
   98.5 % of lines (721 of 732) and 98.3 % of branches (1,201 of 1,222), all
   16 cover points hit (``cover_flush_under_traffic_mask_change`` 136 times,
   ``cover_inject_two_array_writes`` 672). Unit benches are not merged.

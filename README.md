@@ -160,9 +160,9 @@ another RTL or run; other rows name their run.
 | whole-cache flush, CMO_CMD to DONE (`make test`: `cmo_all` idle, `cmo_all_traffic` under random traffic; one seed) | reported | min 1,335 / 4,902 cycles; odd 909 / 3,507; pnr 807 / 8,478; solo 120 / 213; default 798 / 4,899 (before the row walk 59,958 under traffic); crowd 231 / 13,251 (before 137,433); max 1,566 / 7,845 on e2ab5c4 (before: over the runner's limit) |
 | protocol model check, 3 clients, 2 lines, 2 data values (`make protocol-full`; reduced runs `make protocol`, in CI) | no invariant violation or deadlock | not met (known issue `protocol-model`): `make protocol-full` (2 threads, 6.0 GB cap) stopped on its memory cap (rumur's out of memory) after 4,449 s at 72,620,000 states explored, 395.9 million rules fired, 15.7 million queued and growing, 5.98 GB peak, no violation in the states expanded; liveness not reached; `make protocol`: races (87,669 states) and io (145,461 states), both with liveness, pass, 1 line only; `make -C dv/protocol eviction` (2 clients, 2 lines, outside CI): 1,456,001 states, no violation, liveness pass complete (Protocol model, Results) |
 | formal (`make formal`; `make formal-deep`) | proved | not met (known issues `formal`, `formal-progress`): by k-induction, one MSHR per request and victim line on the MSHR file, work issue and lock cam, with the pipe reduced to its lock rule over an abstract tag array and fill queue, joins and adopts left out (MSHRS 2 in `make formal`, 4 in `make formal-deep`), and single writer on the directory decision; the way claims (no miss takes, and no hit newly holds, a way claimed against it) in the lock and directory harnesses, a replay that keeps its way argued only; on the grant path (fill queue, grant-ack table, D pool and D lanes as RTL) the grant invariants, a pool slot's message within 20 cycles (`make formal`) and every grant of a fill entry within 664 cycles of its first beat (`make formal-deep`), both with memory and clients answering at once; with the lock proof's 265-cycle MSHR bound every acquire within 929 cycles under both proofs' assumptions, some not discharged; inclusion by the bank BMC only, depths 18 to 28, no eviction reached; victim choice without the ways ahead differs at step 22 (`victim-ahead`); `make formal` passes on this RTL (6 minutes 15 seconds, 8.6 CPU minutes) and the `make formal-deep` tasks that read the changed harnesses (lock4, progress, cover, walk; victim-ahead fails at step 22 as it must), the others on the RTL before (Formal checks, Results) |
-| line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.5% of lines (721 of 732), 98.3% of branches (1,201 of 1,222), 16 of 16 cover points (the eight-core `.ci/run` of 8771720, all nine builds, 933 test runs) |
-| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of 8771720: 5.5 minutes wall, 11.3 CPU minutes, with m20 giving no verdict there as its check did not read the writeback buffer's new arbiter; with that fixed, m20 proved alone in 54 s; Coverage and mutants, Mutants) |
-| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements); at most 200 CPU minutes | met (known issue `ci-time`): eight cores, clean clone of 8771720, empty HOME, beside the mshr_ctrl layout: 28.1 minutes wall and 129.9 CPU minutes: lint 2.7, elab 7.3, units 16.6, protocol 1.6, formal 8.0, mutants 11.3 (failed on m20, fixed since, see mutants), test and coverage 82.4; 924 top-level runs passed, 9 known; 12.1 GB peak; on 0c0c390 with the machine idle 18.9 minutes and 122.8 CPU minutes; pinned to two cores (538ea31): 62.2 minutes wall, 123.7 CPU minutes |
+| line and branch coverage (`make coverage`, all seven builds and the two size builds merged, in CI) | >= 90%, every cover point | 98.5% of lines (721 of 732), 98.3% of branches (1,201 of 1,222), 16 of 16 cover points (the eight-core `.ci/run` of f3455bc, all nine builds, 933 test runs) |
+| mutants (`make mutants`, in CI) | 30, at most 2 waived | 30 run: 25 killed, 3 shown equivalent by eqy on reduced designs (m07 on min with the DMA write line buffers cut, m14 with the fill-data flops cut, m20 from reset on min), 2 waived by reading (m03, m16), 0 open (known issue `mutants`; the `.ci/run` of f3455bc: 4.2 minutes wall, 12.7 CPU minutes; Coverage and mutants, Mutants) |
+| CI time (`.ci/run`, stage times printed at its end) | aim 30 minutes (requirements); at most 200 CPU minutes | met (known issue `ci-time`): eight cores, clean clone of f3455bc, empty HOME, machine otherwise idle: 19.2 minutes wall and 126.9 CPU minutes: lint 2.6, elab 7.3, units 16.7, protocol 1.5, formal 7.8, mutants 12.7, test and coverage 78.3; 924 top-level runs passed, 9 known; 12.1 GB peak; pinned to two cores (538ea31, before this change): 62.2 minutes wall, 123.7 CPU minutes |
 | synthesis and timing, default build (`make synth`, hierarchical, units kept as modules) | no negative slack | setup met on e8690ab (the RTL of this README): worst setup slack WC +198.0 ps, BC +1197.3 ps; register to register WC +736.5 ps (`pyl2_fillq`'s `live_o` to `pyl2_pipe_dpool`, 49 levels); hold, with no clock tree or hold repair, WC -6.3 ps at the ports (40 ps minimum input delay) and BC -35.6 ps between units (`pyl2_data` read data to the writeback buffer's macro; known issue `synth`); the worst paths run from `mem_rid_i` through the memory unit, the fill queue and the MSHR file into the writeback buffer's `dep_q` (48 levels); 1,912,777 cells with 440 macros, 1,146,862.5 um^2; a clean clone beside unit layouts and test builds, 76 minutes, stopped on and off for 36 minutes for a layout's memory, 11.6 GB peak; earlier runs +62.8 ps (9c3029b), +212.1 ps (f6c2bab), -382.2 ps (604ff53), -177.3 ps (1c06dd7), +149.5 ps (c2321a4); cells and area per unit in "Synthesis and layout", section Results (syn/) |
 | layout (`make pnr`, unit by unit) | routed, no DRC, no negative slack | not met (known issue `pnr`): cmo, dma_issue, pf, csr, mem, tagdir and mshr_ctrl pass (0 DRC violations, 0 unrouted nets, positive setup and hold slack at both corners; table below); evict fails hold at BC by 1.1 ps; the pipe's global route misses setup by 10.8 ps port to port (estimated) and its detailed routing was stopped at 16.4 GB; data, fabric_only, fillq, dma_read and dma_write not run with these constraints |
 | gate-level test (`make pnr-gatesim`) | passes, control outputs known after reset | passes on e8690ab (known issue `gatesim`): 0 unknown control outputs in the 2,000 cycles after reset from X, one AcquireS miss with 0 errors (pnr build netlist, 381,125 cells, 55 macros; 47 minutes wall with its synthesis, stopped on and off for a layout's memory, 3.7 GB peak; reset and one miss only) |
